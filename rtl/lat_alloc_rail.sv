@@ -1,0 +1,479 @@
+// Budget allocator, shared-rail build
+module lat_alloc_rail
+  import lat_cfg_pkg::*;
+  import lat_pkg::*;
+  import lat_alloc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Active tables
+    input alloc_cfg_t i_cfg,
+
+    // Epoch strobe and grant
+    input logic i_epoch_start,
+    input logic i_grant_valid,
+    input mw_t  i_grant_mw,
+
+    // Core power gating
+    input logic [NCORE-1:0] i_core_pg,
+
+    // P-state targets and floor status
+    output logic             o_valid,
+    output pstate_t [NA-1:0] o_target,
+    output mw_t              o_floor_sum,
+    output logic             o_floor_limit
+);
+
+  localparam int PER_RAIL = NCLUSTER / NRAIL;
+  localparam int CORES = NCORE / NCLUSTER;
+  localparam int PTR_W = $clog2(NCLUSTER);
+  localparam int RUN_W = 9;
+  localparam int CNT_W = 3;
+  localparam int ROUND_W = 4;
+  localparam int STAGE_W = 2;
+  localparam int ROUNDS = 15;
+
+  // Pipeline depths of the rail pricing
+  localparam logic [CNT_W-1:0] COST_READY = CNT_W'(4);
+  localparam logic [CNT_W-1:0] TOTAL_READY = CNT_W'(5);
+
+  localparam logic [RUN_W-1:0] RUN_LOAD = RUN_W'(ALLOC_LATENCY - 1);
+  localparam logic [RUN_W-1:0] RUN_END = RUN_W'(ALLOC_LATENCY);
+  localparam logic [ROUND_W-1:0] LAST_ROUND = ROUND_W'(ROUNDS);
+  localparam logic [STAGE_W-1:0] LAST_STAGE = STAGE_W'(PER_RAIL - 1);
+  localparam alloc_sum_t FLOOR_SUM_MAX = alloc_sum_t'({$bits(mw_t) {1'b1}});
+
+  typedef logic [2:0] count_t;
+  typedef logic [1:0] slot_t;
+  typedef logic [RAIL_COST_W-1:0] rail_cost_t;
+  typedef logic signed [ALLOC_SUM_W:0] remain_t;
+
+  typedef enum logic [2:0] {
+    PH_IDLE    = 3'd0,
+    PH_LEVEL   = 3'd1,
+    PH_LOWER   = 3'd2,
+    PH_STAGE   = 3'd3,
+    PH_PROMOTE = 3'd4,
+    PH_CHECK   = 3'd5,
+    PH_HOLD    = 3'd6
+  } phase_e;
+
+  if (NA != NCLUSTER) begin : g_bad_build
+    $error("lat_alloc_rail needs one allocation domain per cluster");
+  end
+
+  // Run control
+  phase_e                                    phase_r;
+  logic          [   RUN_W-1:0]              run_r;
+  logic          [   CNT_W-1:0]              cnt_r;
+  logic          [ ROUND_W-1:0]              round_r;
+  logic          [ STAGE_W-1:0]              stage_r;
+  logic          [   PTR_W-1:0]              ptr_r;
+  logic          [   PTR_W-1:0]              run_ptr_r;
+  mw_t                                       budget_r;
+  count_t        [NCLUSTER-1:0]              count_r;
+  logic                                      start;
+
+  // Results
+  alloc_sum_t                                floor_sum_r;
+  logic                                      floor_limit_r;
+  alloc_sum_t                                effective_r;
+  alloc_sum_t                                total_r;
+  pstate_t       [NCLUSTER-1:0]              pstate_r;
+  pstate_t       [NCLUSTER-1:0]              stage_pstate_r;
+  rail_cost_t    [   NRAIL-1:0]              stage_cost_r;
+  logic          [NCLUSTER-1:0]              cand_r;
+  rail_cost_t    [NCLUSTER-1:0]              inc_r;
+  pstate_t       [NCLUSTER-1:0]              target_r;
+  logic                                      check_ok_r;
+  logic                                      remain_neg_r;
+
+  // Outputs
+  logic                                      valid_r;
+  pstate_t       [NCLUSTER-1:0]              out_target_r;
+  mw_t                                       out_floor_sum_r;
+  logic                                      out_floor_limit_r;
+
+  // Submodule results
+  logic                                      level_done;
+  logic          [NCLUSTER-1:0][       15:0] alloc;
+  alloc_sum_t                                level_floor_sum;
+  logic                                      ptab_done;
+  domain_price_t [   CORES-1:0][NPSTATE-1:0] own_price;
+  pstate_t       [NCLUSTER-1:0]              quant;
+  pstate_t       [NCLUSTER-1:0]              price_pstate;
+  domain_price_t [NCLUSTER-1:0]              rail_price;
+  rail_cost_t    [   NRAIL-1:0]              rail_cost;
+  alloc_sum_t                                rail_total;
+  logic                                      promote_start;
+  logic                                      promote_done;
+  logic          [NCLUSTER-1:0]              promote;
+
+  // Per-domain settings
+  logic          [NCLUSTER-1:0]              present;
+  logic          [NCLUSTER-1:0][       15:0] ceil_eff;
+  pstate_t                                   top_pstate;
+  logic                                      lower;
+  logic          [NCLUSTER-1:0]              stage_pick;
+  pstate_t       [NCLUSTER-1:0]              stage_trial;
+  logic          [NCLUSTER-1:0]              stage_eligible;
+  alloc_sum_t                                floor_sum_nxt;
+  logic                                      floor_limit_nxt;
+  remain_t                                   remain;
+
+  assign start = i_grant_valid && (phase_r == PH_IDLE);
+
+  // Mark present clusters and effective ceilings
+  always_comb begin
+    for (int k = 0; k < NCLUSTER; k++) begin
+      present[k]  = (count_r[k] != '0);
+      ceil_eff[k] = (i_cfg.ceil_mw[k] < i_cfg.floor_mw[k]) ? i_cfg.floor_mw[k] : i_cfg.ceil_mw[k];
+    end
+  end
+
+  // Sequence the run at fixed cycles from the grant
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r   <= PH_IDLE;
+      run_r     <= '0;
+      cnt_r     <= '0;
+      round_r   <= '0;
+      stage_r   <= '0;
+      ptr_r     <= '0;
+      run_ptr_r <= '0;
+      budget_r  <= '0;
+      count_r   <= '0;
+    end else begin
+      if (phase_r != PH_IDLE) begin
+        run_r <= run_r + 1'b1;
+      end
+      case (phase_r)
+        PH_IDLE: begin
+          if (start) begin
+            phase_r   <= PH_LEVEL;
+            run_r     <= RUN_W'(1);
+            ptr_r     <= ptr_r + 1'b1;
+            run_ptr_r <= ptr_r;
+            budget_r  <= i_grant_mw;
+            for (int k = 0; k < NCLUSTER; k++) begin
+              count_r[k] <= count_t'(CORES - $countones(i_core_pg[k*CORES+:CORES]));
+            end
+          end
+        end
+        PH_LEVEL: begin
+          if (level_done) begin
+            phase_r <= PH_LOWER;
+            cnt_r   <= '0;
+            round_r <= '0;
+          end
+        end
+        PH_LOWER: begin
+          cnt_r <= cnt_r + 1'b1;
+          if (cnt_r == TOTAL_READY) begin
+            cnt_r   <= '0;
+            round_r <= round_r + 1'b1;
+            if (round_r == LAST_ROUND) begin
+              phase_r <= PH_STAGE;
+              stage_r <= '0;
+            end
+          end
+        end
+        PH_STAGE: begin
+          cnt_r <= cnt_r + 1'b1;
+          if (cnt_r == COST_READY) begin
+            cnt_r   <= '0;
+            stage_r <= stage_r + 1'b1;
+            if (stage_r == LAST_STAGE) begin
+              phase_r <= PH_PROMOTE;
+            end
+          end
+        end
+        PH_PROMOTE: begin
+          cnt_r <= CNT_W'(1);
+          if (promote_done) begin
+            phase_r <= PH_CHECK;
+            cnt_r   <= '0;
+          end
+        end
+        PH_CHECK: begin
+          cnt_r <= cnt_r + 1'b1;
+          if (cnt_r == TOTAL_READY) begin
+            phase_r <= PH_HOLD;
+          end
+        end
+        PH_HOLD: begin
+          if (run_r == RUN_END) begin
+            phase_r <= PH_IDLE;
+          end
+        end
+        default: phase_r <= PH_IDLE;
+      endcase
+    end
+  end
+
+  // Search the water level
+  lat_alloc_level #(
+      .N(NCLUSTER)
+  ) u_level (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (start),
+      .i_budget   (budget_r),
+      .i_present  (present),
+      .i_weight   (i_cfg.weight),
+      .i_floor    (i_cfg.floor_mw),
+      .i_ceil     (i_cfg.ceil_mw),
+      .o_done     (level_done),
+      .o_alloc    (alloc),
+      .o_floor_sum(level_floor_sum)
+  );
+
+  // Price the P-states at their own voltage
+  lat_alloc_ptab #(
+      .NMAX(CORES)
+  ) u_ptab (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(start),
+      .i_pcoef(i_cfg.pcoef),
+      .i_vsq  (i_cfg.vsq),
+      .o_done (ptab_done),
+      .o_price(own_price)
+  );
+
+  // Quantize every cluster at once
+  for (genvar k = 0; k < NCLUSTER; k++) begin : g_quant
+    lat_alloc_quant #(
+        .NMAX(CORES)
+    ) u_quant (
+        .i_alloc (alloc[k]),
+        .i_count (count_r[k]),
+        .i_price (own_price),
+        .o_pstate(quant[k])
+    );
+  end
+
+  // Decide the floor limit and the budget to fit
+  assign floor_sum_nxt   = level_floor_sum;
+  assign floor_limit_nxt = (level_floor_sum > alloc_sum_t'(budget_r));
+
+  // Find the highest P-state of any present cluster
+  always_comb begin
+    logic [NPSTATE-1:0] used;
+    for (int q = 0; q < NPSTATE; q++) begin
+      logic [NCLUSTER-1:0] at_level;
+      for (int k = 0; k < NCLUSTER; k++) begin
+        at_level[k] = present[k] && (pstate_r[k] == pstate_t'(q));
+      end
+      used[q] = |at_level;
+    end
+    top_pstate = highest_pstate(used);
+  end
+
+  assign lower = (round_r != LAST_ROUND) && (rail_total > effective_r) && (top_pstate != '0);
+
+  // Pick each rail's cluster for this stage in pointer order
+  always_comb begin
+    for (int g = 0; g < NRAIL; g++) begin
+      logic [1:0] first;
+      logic [1:0] slot;
+      first = (run_ptr_r[PTR_W-1:2] == slot_t'(g)) ? run_ptr_r[1:0] : 2'd0;
+      slot  = first + stage_r;
+      for (int i = 0; i < PER_RAIL; i++) begin
+        stage_pick[g*PER_RAIL+i] = (slot == slot_t'(i));
+      end
+    end
+    for (int k = 0; k < NCLUSTER; k++) begin
+      stage_eligible[k] = stage_pick[k] && present[k] && (stage_pstate_r[k] != pstate_t'(NPSTATE - 1));
+      stage_trial[k] = stage_eligible[k] ? stage_pstate_r[k] + 1'b1 : stage_pstate_r[k];
+    end
+  end
+
+  // Feed the rail pricing from the phase in progress
+  always_comb begin
+    if (phase_r == PH_STAGE) begin
+      price_pstate = stage_trial;
+    end else if (phase_r == PH_CHECK) begin
+      price_pstate = target_r;
+    end else begin
+      price_pstate = pstate_r;
+    end
+  end
+
+  lat_alloc_rail_price u_rail_price (
+      .i_clk   (i_clk),
+      .i_pstate(price_pstate),
+      .i_count (count_r),
+      .i_pcoef (i_cfg.pcoef),
+      .i_vsq   (i_cfg.vsq),
+      .o_price (rail_price),
+      .o_cost  (rail_cost),
+      .o_total (rail_total)
+  );
+
+  // Quantize, lower until the rail-priced total fits, then stage the increments
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      floor_sum_r    <= '0;
+      floor_limit_r  <= 1'b0;
+      effective_r    <= '0;
+      total_r        <= '0;
+      pstate_r       <= '0;
+      stage_pstate_r <= '0;
+      stage_cost_r   <= '0;
+      cand_r         <= '0;
+      inc_r          <= '0;
+    end else begin
+      if (phase_r == PH_LEVEL && level_done) begin
+        floor_sum_r   <= floor_sum_nxt;
+        floor_limit_r <= floor_limit_nxt;
+        effective_r   <= floor_limit_nxt ? floor_sum_nxt : alloc_sum_t'(budget_r);
+        pstate_r      <= quant;
+      end
+
+      if (phase_r == PH_LOWER && cnt_r == TOTAL_READY) begin
+        if (lower) begin
+          for (int k = 0; k < NCLUSTER; k++) begin
+            if (present[k] && pstate_r[k] == top_pstate) begin
+              pstate_r[k] <= pstate_r[k] - 1'b1;
+            end
+          end
+        end
+        if (round_r == LAST_ROUND) begin
+          total_r        <= rail_total;
+          stage_pstate_r <= pstate_r;
+          stage_cost_r   <= rail_cost;
+          cand_r         <= '0;
+          inc_r          <= '0;
+        end
+      end
+
+      if (phase_r == PH_STAGE && cnt_r == COST_READY) begin
+        for (int k = 0; k < NCLUSTER; k++) begin
+          if (stage_eligible[k] && rail_price[k] <= domain_price_t'(ceil_eff[k])) begin
+            cand_r[k] <= 1'b1;
+            stage_pstate_r[k] <= stage_trial[k];
+            stage_cost_r[k/PER_RAIL] <= rail_cost[k/PER_RAIL];
+            inc_r[k] <= (rail_cost[k/PER_RAIL] > stage_cost_r[k/PER_RAIL])
+                ? rail_cost[k/PER_RAIL] - stage_cost_r[k/PER_RAIL] : '0;
+          end
+        end
+      end
+    end
+  end
+
+  // Hand out the remainder from the rotating pointer
+  assign remain = remain_t'({1'b0, effective_r}) - remain_t'({1'b0, total_r});
+  assign promote_start = (phase_r == PH_PROMOTE) && (cnt_r == '0);
+
+  lat_alloc_promote #(
+      .N    (NCLUSTER),
+      .INC_W(RAIL_COST_W)
+  ) u_promote (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (promote_start),
+      .i_enable (!floor_limit_r && !i_cfg.manual),
+      .i_cand   (cand_r),
+      .i_inc    (inc_r),
+      .i_remain (remain),
+      .i_ptr    (run_ptr_r),
+      .o_done   (promote_done),
+      .o_promote(promote)
+  );
+
+  // Apply the promotion and check the final total
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      target_r     <= '0;
+      check_ok_r   <= 1'b1;
+      remain_neg_r <= 1'b0;
+    end else begin
+      if (phase_r == PH_PROMOTE && promote_done) begin
+        for (int k = 0; k < NCLUSTER; k++) begin
+          target_r[k] <= pstate_r[k] + pstate_t'(promote[k]);
+        end
+        remain_neg_r <= (remain < 0);
+      end
+      if (phase_r == PH_CHECK && cnt_r == TOTAL_READY) begin
+        check_ok_r <= (rail_total <= effective_r);
+      end
+    end
+  end
+
+  // Publish at the fixed cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r           <= 1'b0;
+      out_target_r      <= '0;
+      out_floor_sum_r   <= '0;
+      out_floor_limit_r <= 1'b0;
+    end else begin
+      valid_r <= 1'b0;
+      if (phase_r == PH_HOLD && run_r == RUN_LOAD) begin
+        valid_r           <= 1'b1;
+        out_floor_sum_r   <= (floor_sum_r > FLOOR_SUM_MAX) ? '1 : mw_t'(floor_sum_r);
+        out_floor_limit_r <= floor_limit_r;
+        for (int k = 0; k < NCLUSTER; k++) begin
+          if (!present[k]) begin
+            out_target_r[k] <= '0;
+          end else if (i_cfg.manual) begin
+            out_target_r[k] <= i_cfg.manual_target[k];
+          end else begin
+            out_target_r[k] <= target_r[k];
+          end
+        end
+      end
+    end
+  end
+
+  assign o_valid       = valid_r;
+  assign o_target      = out_target_r;
+  assign o_floor_sum   = out_floor_sum_r;
+  assign o_floor_limit = out_floor_limit_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  epoch_cycle_t epoch_cycle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_epoch_start) begin
+      epoch_cycle_r <= '0;
+    end else begin
+      epoch_cycle_r <= epoch_cycle_r + 1'b1;
+    end
+  end
+
+  a_valid_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> ##ALLOC_LATENCY o_valid);
+
+  a_valid_in_schedule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> epoch_cycle_r <= epoch_cycle_t'(ALLOC_READY_CYCLE));
+
+  a_idle_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_epoch_start |-> phase_r == PH_IDLE);
+
+  a_no_grant_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_valid |-> phase_r == PH_IDLE);
+
+  a_tables_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ptab_done |-> phase_r == PH_LEVEL);
+
+  a_done_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_r == RUN_LOAD && phase_r != PH_IDLE |-> phase_r == PH_HOLD);
+
+  for (genvar k = 0; k < NCLUSTER; k++) begin : g_gated_check
+    a_gated_target_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_valid && count_r[k] == '0 |-> o_target[k] == '0);
+  end
+
+  a_total_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_cfg.manual && !out_floor_limit_r && !remain_neg_r |-> check_ok_r);
+`endif
+
+endmodule
