@@ -1,0 +1,869 @@
+// Register block and timebase unit bench
+module tb_regs;
+  import lat_cfg_pkg::*;
+  import lat_pkg::*;
+
+  localparam int MAX_CYCLES = 60000;
+
+  // Register addresses from the register map
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] LIM_COMMIT = 12'h004;
+  localparam logic [11:0] LIM_PENDING = 12'h008;
+  localparam logic [11:0] LOCK = 12'h00C;
+  localparam logic [11:0] TIMEBASE_LO = 12'h010;
+  localparam logic [11:0] TIMEBASE_HI = 12'h014;
+  localparam logic [11:0] WIN_SHORT_LAST_LO = 12'h018;
+  localparam logic [11:0] WIN_SHORT_NEXT_LO = 12'h020;
+  localparam logic [11:0] WIN_SHORT_NEXT_HI = 12'h024;
+  localparam logic [11:0] WIN_LONG_LAST_LO = 12'h028;
+  localparam logic [11:0] WIN_LONG_NEXT_LO = 12'h030;
+  localparam logic [11:0] IRQ_STATUS = 12'h040;
+  localparam logic [11:0] IRQ_ENABLE = 12'h044;
+  localparam logic [11:0] TLM_MISSING_HI = 12'h054;
+  localparam logic [11:0] CAP_INTEG_LO = 12'h09C;
+  localparam logic [11:0] CAP_INTEG_HI = 12'h0A0;
+  localparam logic [11:0] CAP_HEADROOM = 12'h0A4;
+  localparam logic [11:0] LIM_FAST_MW = 12'h100;
+  localparam logic [11:0] LIM_SHORT_MW = 12'h104;
+  localparam logic [11:0] LIM_LONG_MW = 12'h108;
+  localparam logic [11:0] LIM_ENABLE = 12'h10C;
+  localparam logic [11:0] WIN_SHORT_LEN = 12'h110;
+  localparam logic [11:0] WIN_LONG_LEN = 12'h114;
+  localparam logic [11:0] AVG_SHORT_SHIFT = 12'h118;
+  localparam logic [11:0] AVG_LONG_SHIFT = 12'h11C;
+  localparam logic [11:0] CAP_KP = 12'h120;
+  localparam logic [11:0] CAP_KI = 12'h124;
+  localparam logic [11:0] CAP_MIN_MW = 12'h128;
+  localparam logic [11:0] CAP_MAX_MW = 12'h12C;
+  localparam logic [11:0] CAP_GAIN = 12'h180;
+  localparam logic [11:0] EST_WEIGHT = 12'h200;
+  localparam logic [11:0] ALLOC_WEIGHT = 12'h600;
+  localparam logic [11:0] ALLOC_CEIL_MW = 12'h800;
+  localparam logic [11:0] DVFS_VF = 12'hB80;
+  localparam logic [11:0] DVFS_CTRL = 12'hBC0;
+  localparam logic [11:0] DVFS_VREG_TIMEOUT = 12'hBC8;
+  localparam logic [11:0] DVFS_REQ_GAP = 12'hBD0;
+  localparam logic [11:0] DVFS_STATUS = 12'hBD4;
+  localparam logic [11:0] DVFS_VREG_ERR_LO = 12'hBD8;
+  localparam logic [11:0] DRP_THRESH = 12'hE00;
+  localparam logic [11:0] DRP_RELEASE_DWELL = 12'hE48;
+  localparam logic [11:0] DRP_SEV_DEPTH = 12'hE50;
+  localparam logic [11:0] DRP_EVENT_LOG = 12'hEC0;
+  localparam logic [11:0] CT_CUR_LIMIT = 12'hF00;
+  localparam logic [11:0] CT_TRIP_COUNT = 12'hF10;
+  localparam logic [11:0] CT_CUR_LEVEL = 12'hF18;
+  localparam logic [11:0] CT_THERM_LIMIT = 12'hF40;
+
+  localparam int IRQ_DVFS_ERR = 5;
+  localparam int IRQ_DRP_CROSS = 9;
+
+  // Clock and reset
+  logic                        clk;
+  logic                        rst_n;
+  int                          cycle;
+  int                          errors;
+
+  // APB
+  logic                        psel;
+  logic                        penable;
+  logic                        pwrite;
+  logic         [        11:0] paddr;
+  logic         [        31:0] pwdata;
+  logic         [         3:0] pstrb;
+  logic         [         2:0] pprot;
+  logic         [        31:0] prdata;
+  logic                        pready;
+  logic                        pslverr;
+  logic                        irq;
+
+  // Timebase
+  timebase_t                   timebase;
+  epoch_cycle_t                epoch_cycle;
+  logic                        epoch_start;
+  logic                        short_boundary;
+  logic                        long_boundary;
+  timebase_t                   short_last;
+  timebase_t                   long_last;
+  timebase_t                   short_next;
+  timebase_t                   long_next;
+
+  // Settings
+  drp_cfg_t                    drp_cfg;
+  ct_cfg_t                     ct_cfg;
+  avg_cfg_t                    avg_cfg;
+  win_cfg_t                    win_cfg;
+  cap_cfg_t                    cap_cfg;
+  est_cfg_t                    est_cfg;
+  alloc_cfg_t                  alloc_cfg;
+  dvfs_cfg_t                   dvfs_cfg;
+  logic         [      NV-1:0] vreg_err_clr;
+  logic         [      NF-1:0] pll_err_clr;
+
+  // Unit status driven by the bench
+  logic         [NCLUSTER-1:0] drp_cross;
+  logic         [NCLUSTER-1:0] drp_tripped;
+  thr_lane_t                   grp_level;
+  logic         [   NRAIL-1:0] cur_trip;
+  logic         [   NRAIL-1:0] cur_hold;
+  cur_code_t    [   NRAIL-1:0] cur_latest;
+  therm_code_t  [NCLUSTER-1:0] therm_latest;
+  logic         [NCLUSTER-1:0] therm_over;
+  logic         [   NCORE-1:0] tlm_missing;
+  logic         [   NCORE-1:0] tlm_oos;
+  integ_t                      cap_integ;
+  headroom_t                   cap_headroom;
+  logic                        dvfs_busy;
+  logic         [      NV-1:0] vreg_err;
+  logic         [      NF-1:0] pll_err;
+
+  lat_timebase u_timebase (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_win_cfg       (win_cfg),
+      .o_timebase      (timebase),
+      .o_epoch_cycle   (epoch_cycle),
+      .o_epoch_start   (epoch_start),
+      .o_short_boundary(short_boundary),
+      .o_long_boundary (long_boundary),
+      .o_short_last    (short_last),
+      .o_long_last     (long_last),
+      .o_short_next    (short_next),
+      .o_long_next     (long_next)
+  );
+
+  lat_regs u_regs (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_psel          (psel),
+      .i_penable       (penable),
+      .i_pwrite        (pwrite),
+      .i_paddr         (paddr),
+      .i_pwdata        (pwdata),
+      .i_pstrb         (pstrb),
+      .i_pprot         (pprot),
+      .o_prdata        (prdata),
+      .o_pready        (pready),
+      .o_pslverr       (pslverr),
+      .o_irq           (irq),
+      .i_timebase      (timebase),
+      .i_epoch_start   (epoch_start),
+      .i_short_boundary(short_boundary),
+      .i_long_boundary (long_boundary),
+      .i_short_last    (short_last),
+      .i_long_last     (long_last),
+      .i_short_next    (short_next),
+      .i_long_next     (long_next),
+      .o_drp_cfg       (drp_cfg),
+      .o_ct_cfg        (ct_cfg),
+      .o_avg_cfg       (avg_cfg),
+      .o_win_cfg       (win_cfg),
+      .o_cap_cfg       (cap_cfg),
+      .o_est_cfg       (est_cfg),
+      .o_alloc_cfg     (alloc_cfg),
+      .o_dvfs_cfg      (dvfs_cfg),
+      .o_vreg_err_clr  (vreg_err_clr),
+      .o_pll_err_clr   (pll_err_clr),
+      .i_drp_cross     (drp_cross),
+      .i_drp_tripped   (drp_tripped),
+      .i_grp_level     (grp_level),
+      .i_cur_trip      (cur_trip),
+      .i_cur_hold      (cur_hold),
+      .i_cur_latest    (cur_latest),
+      .i_therm_latest  (therm_latest),
+      .i_therm_over    (therm_over),
+      .i_tlm_missing   (tlm_missing),
+      .i_tlm_oos       (tlm_oos),
+      .i_est_valid     (1'b0),
+      .i_est_total_mw  ('0),
+      .i_est_dyn_mw    ('0),
+      .i_est_leak_mw   ('0),
+      .i_avg_valid     (1'b0),
+      .i_avg_fast_mw   ('0),
+      .i_avg_short_mw  ('0),
+      .i_avg_long_mw   ('0),
+      .i_cap_valid     (1'b0),
+      .i_grant_mw      ('0),
+      .i_cap_integ     (cap_integ),
+      .i_cap_headroom  (cap_headroom),
+      .i_cap_bind      ('0),
+      .i_cap_sat_hi    (1'b0),
+      .i_cap_sat_lo    (1'b0),
+      .i_alloc_valid   (1'b0),
+      .i_alloc_target  ('0),
+      .i_floor_sum     ('0),
+      .i_floor_limit   (1'b0),
+      .i_dvfs_busy     (dvfs_busy),
+      .i_dvfs_vidx     ('0),
+      .i_dvfs_fidx     ('0),
+      .i_vreg_err      (vreg_err),
+      .i_pll_err       (pll_err),
+      .i_ack_unexpected(1'b0)
+  );
+
+  // Generate the clock and count timebase cycles
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= rst_n ? cycle + 1 : 0;
+  end
+
+  // Check the timebase against the bench count
+  always @(negedge clk) begin
+    if (rst_n && timebase != 64'(cycle)) begin
+      fail($sformatf("timebase %0d in cycle %0d", timebase, cycle));
+    end
+    if (rst_n && (epoch_start != (cycle % 1024 == 0))) begin
+      fail($sformatf("epoch start %0b in cycle %0d", epoch_start, cycle));
+    end
+  end
+
+  // Stop a hung test
+  initial begin
+    repeat (MAX_CYCLES) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", MAX_CYCLES);
+    $finish;
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $display("[%0d] ERROR %s", cycle, text);
+  endfunction
+
+  function automatic void check(string what, logic [31:0] seen, logic [31:0] expected);
+    if (seen !== expected) begin
+      fail($sformatf("%s: seen 0x%08h, expected 0x%08h", what, seen, expected));
+    end
+  endfunction
+
+  // Run one transfer, setup phase in the current cycle
+  task automatic transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                          input logic [3:0] strobe, input logic [2:0] prot,
+                          output logic [31:0] read_data, output logic error);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = strobe;
+    pprot   = prot;
+    #1;
+    if (pready || pslverr) fail("response outside the access phase");
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    if (rst_n && !pready) fail($sformatf("no pready at 0x%03h", addr));
+    read_data = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    pstrb   = '0;
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
+                           input logic expect_error = 1'b0, input logic [3:0] strobe = 4'hF,
+                           input logic [2:0] prot = 3'b001);
+    logic [31:0] unused_data;
+    logic        error;
+    transfer(1'b1, addr, data, strobe, prot, unused_data, error);
+    if (error !== expect_error) begin
+      fail($sformatf("write 0x%03h: pslverr %0b, expected %0b", addr, error, expect_error));
+    end
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] data,
+                          input logic expect_error = 1'b0);
+    logic error;
+    transfer(1'b0, addr, '0, 4'h0, 3'b000, data, error);
+    if (error !== expect_error) begin
+      fail($sformatf("read 0x%03h: pslverr %0b, expected %0b", addr, error, expect_error));
+    end
+    if (error && data !== '0) fail($sformatf("read 0x%03h: data on an error", addr));
+  endtask
+
+  task automatic expect_reg(input string what, input logic [11:0] addr,
+                            input logic [31:0] expected);
+    logic [31:0] data;
+    read_reg(addr, data);
+    check(what, data, expected);
+  endtask
+
+  // Wait for the falling edge in a given timebase cycle
+  task automatic wait_cycle(input int target);
+    if (cycle > target) fail($sformatf("cycle %0d already passed", target));
+    while (cycle < target) @(negedge clk);
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Reset values of a sample of registers
+  task automatic test_reset();
+    logic [31:0] data;
+    $display("[%0d] reset values", cycle);
+    read_reg(ID, data);
+    if (cycle != 2) fail("first read did not start in cycle 0");
+    check("ID", data, 32'h4C41_5401);
+    expect_reg("LIM_PENDING", LIM_PENDING, 0);
+    expect_reg("LIM_FAST_MW", LIM_FAST_MW, 200000);
+    expect_reg("LIM_SHORT_MW", LIM_SHORT_MW, 180000);
+    expect_reg("LIM_LONG_MW", LIM_LONG_MW, 160000);
+    expect_reg("LIM_ENABLE", LIM_ENABLE, 32'h7);
+    expect_reg("WIN_SHORT_LEN", WIN_SHORT_LEN, 4);
+    expect_reg("WIN_LONG_LEN", WIN_LONG_LEN, 16);
+    expect_reg("AVG_SHORT_SHIFT", AVG_SHORT_SHIFT, 1);
+    expect_reg("AVG_LONG_SHIFT", AVG_LONG_SHIFT, 3);
+    expect_reg("CAP_KP", CAP_KP, 32'h0800);
+    expect_reg("CAP_KI", CAP_KI, 32'h0400);
+    expect_reg("CAP_MIN_MW", CAP_MIN_MW, 0);
+    expect_reg("CAP_MAX_MW", CAP_MAX_MW, 32'hFFFFF);
+    expect_reg("WIN_SHORT_NEXT_LO", WIN_SHORT_NEXT_LO, 4096);
+    expect_reg("WIN_SHORT_NEXT_HI", WIN_SHORT_NEXT_HI, 0);
+    expect_reg("WIN_LONG_NEXT_LO", WIN_LONG_NEXT_LO, 16384);
+    expect_reg("WIN_LONG_LAST_LO", WIN_LONG_LAST_LO, 0);
+    expect_reg("IRQ_ENABLE", IRQ_ENABLE, 0);
+    expect_reg("IRQ_STATUS", IRQ_STATUS, 0);
+    for (int i = 0; i < NLIMIT; i++) begin
+      expect_reg($sformatf("CAP_GAIN(%0d)", i), CAP_GAIN + 12'(4 * i), 32'h0100);
+    end
+    expect_reg("EST_WEIGHT(127)", EST_WEIGHT + 12'(4 * 127), 0);
+    for (int k = 0; k < NA; k++) begin
+      expect_reg($sformatf("ALLOC_WEIGHT(%0d)", k), ALLOC_WEIGHT + 12'(4 * k), 128);
+      expect_reg($sformatf("ALLOC_CEIL_MW(%0d)", k), ALLOC_CEIL_MW + 12'(4 * k), 32'hFFFF);
+    end
+    for (int q = 0; q < NPSTATE; q++) begin
+      expect_reg($sformatf("DVFS_VF(%0d)", q), DVFS_VF + 12'(4 * q),
+                 ((32'h50 + 8 * q) << 8) | (32'h40 + 12 * q));
+    end
+    expect_reg("DVFS_CTRL", DVFS_CTRL, 0);
+    expect_reg("DVFS_VREG_TIMEOUT", DVFS_VREG_TIMEOUT, 2000);
+    expect_reg("DVFS_REQ_GAP", DVFS_REQ_GAP, 300);
+    for (int k = 0; k < NCLUSTER; k++) begin
+      expect_reg($sformatf("DRP_THRESH(%0d)", k), DRP_THRESH + 12'(4 * k), 32'h2420);
+      expect_reg($sformatf("CT_THERM_LIMIT(%0d)", k), CT_THERM_LIMIT + 12'(4 * k), 32'h3FF);
+    end
+    for (int i = 0; i < 6; i++) begin
+      expect_reg($sformatf("DRP_SEV_DEPTH(%0d)", i), DRP_SEV_DEPTH + 12'(4 * i), 4 * (i + 1));
+    end
+    expect_reg("DRP_RELEASE_DWELL", DRP_RELEASE_DWELL, 16);
+    expect_reg("CT_CUR_LIMIT(3)", CT_CUR_LIMIT + 12'd12, 32'hFFF);
+    expect_reg("CT_TRIP_COUNT", CT_TRIP_COUNT, 3);
+    expect_reg("CT_CUR_LEVEL", CT_CUR_LEVEL, 4);
+
+    // Check that the settings reach the units
+    check("drp_cfg trip", 32'(drp_cfg.trip[15]), 32'h20);
+    check("drp_cfg rearm", 32'(drp_cfg.rearm[0]), 32'h24);
+    check("ct_cfg release", 32'(ct_cfg.release_count), 2);
+    check("win_cfg short", 32'(win_cfg.short_len), 4);
+    check("avg_cfg long", 32'(avg_cfg.long_shift), 3);
+    check("cap_cfg long", 32'(cap_cfg.limit_mw[2]), 160000);
+    check("alloc_cfg manual", 32'(alloc_cfg.manual), 0);
+    check("est_cfg scale", 32'(est_cfg.dyn_scale), 0);
+    check("dvfs_cfg boot", 32'(dvfs_cfg.boot_pstate), 0);
+  endtask
+
+  // Byte strobes on direct and shadowed registers
+  task automatic test_strobe();
+    $display("[%0d] byte strobes", cycle);
+    write_reg(DRP_RELEASE_DWELL, 32'hABCD, 1'b0, 4'b0001);
+    expect_reg("dwell lane 0", DRP_RELEASE_DWELL, 32'h00CD);
+    write_reg(DRP_RELEASE_DWELL, 32'h1200, 1'b0, 4'b0010);
+    expect_reg("dwell lane 1", DRP_RELEASE_DWELL, 32'h12CD);
+    write_reg(DRP_RELEASE_DWELL, 32'hFFFF_FFFF, 1'b0, 4'b1100);
+    expect_reg("dwell upper lanes", DRP_RELEASE_DWELL, 32'h12CD);
+    write_reg(DRP_THRESH + 12'd20, 32'h2A);
+    expect_reg("DRP_THRESH(5)", DRP_THRESH + 12'd20, 32'h002A);
+    check("trip 5", 32'(drp_cfg.trip[5]), 32'h2A);
+    check("rearm 5", 32'(drp_cfg.rearm[5]), 0);
+    write_reg(DRP_THRESH + 12'd20, 32'h3F00, 1'b0, 4'b0010);
+    expect_reg("DRP_THRESH(5) lane 1", DRP_THRESH + 12'd20, 32'h3F2A);
+    write_reg(DRP_THRESH + 12'd20, 32'hFFFF_FFFF);
+    expect_reg("DRP_THRESH(5) bits", DRP_THRESH + 12'd20, 32'h3F3F);
+    write_reg(LIM_FAST_MW, 32'h0001_2345, 1'b0, 4'b0100);
+    expect_reg("fast limit before commit", LIM_FAST_MW, 200000);
+    write_reg(LIM_COMMIT, 1);
+    wait_cycle((cycle / 1024 + 1) * 1024 + 1);
+    expect_reg("fast limit lane 2", LIM_FAST_MW, 32'h0001_0D40);
+    expect_reg("pending cleared", LIM_PENDING, 32'b110);
+  endtask
+
+  // Each refused transfer, with no state change
+  task automatic test_errors();
+    logic [31:0] data;
+    $display("[%0d] refused transfers", cycle);
+    read_reg(LOCK, data, 1'b1);
+    read_reg(DRP_EVENT_LOG, data, 1'b1);
+    read_reg(12'hF98, data, 1'b1);
+    read_reg(12'h0FC, data, 1'b1);
+    write_reg(LOCK, 1, 1'b1);
+    write_reg(12'hEC4, 1, 1'b1);
+    if (NA < 64) begin
+      read_reg(ALLOC_WEIGHT + 12'(4 * NA), data, 1'b1);
+      write_reg(ALLOC_WEIGHT + 12'(4 * NA), 5, 1'b1);
+    end
+
+    $display("[%0d] unprivileged and read-only writes", cycle);
+    write_reg(DRP_RELEASE_DWELL, 77, 1'b1, 4'hF, 3'b000);
+    write_reg(DRP_RELEASE_DWELL, 77, 1'b1, 4'hF, 3'b110);
+    expect_reg("dwell unchanged", DRP_RELEASE_DWELL, 16);
+    write_reg(ID, 0, 1'b1);
+    write_reg(DVFS_STATUS, 0, 1'b1);
+    write_reg(LIM_PENDING, 7, 1'b1);
+    write_reg(TIMEBASE_LO, 0, 1'b1);
+    expect_reg("pending unchanged", LIM_PENDING, 0);
+
+    $display("[%0d] VF table lock", cycle);
+    write_reg(DVFS_VF + 12'd12, 32'h7766);
+    expect_reg("VF(3) written", DVFS_VF + 12'd12, 32'h7766);
+    write_reg(DVFS_CTRL, 1);
+    write_reg(DVFS_VF + 12'd12, 32'h1111, 1'b1);
+    expect_reg("VF(3) kept while enabled", DVFS_VF + 12'd12, 32'h7766);
+    write_reg(DVFS_CTRL, 0);
+    dvfs_busy = 1'b1;
+    write_reg(DVFS_VF + 12'd12, 32'h2222, 1'b1);
+    expect_reg("VF(3) kept while busy", DVFS_VF + 12'd12, 32'h7766);
+    dvfs_busy = 1'b0;
+    write_reg(DVFS_VF + 12'd12, 32'h3333);
+    expect_reg("VF(3) after idle", DVFS_VF + 12'd12, 32'h3333);
+    check("vf in dvfs_cfg", 32'(dvfs_cfg.vf[3]), 32'h3333);
+
+    $display("[%0d] zero window length", cycle);
+    write_reg(WIN_SHORT_LEN, 0, 1'b1);
+    write_reg(WIN_LONG_LEN, 32'h100, 1'b1);
+    write_reg(WIN_SHORT_LEN, 32'h0000_0300, 1'b0, 4'b0010);
+    expect_reg("pending still clear", LIM_PENDING, 0);
+
+    $display("[%0d] shadow write while pending", cycle);
+    write_reg(CAP_KP, 32'h0900);
+    write_reg(LIM_COMMIT, 1);
+    expect_reg("pending set", LIM_PENDING, 7);
+    write_reg(CAP_KP, 32'h0A00, 1'b1);
+    write_reg(EST_WEIGHT, 32'h0123, 1'b1);
+    write_reg(LIM_SHORT_MW, 1000, 1'b1);
+    write_reg(LIM_LONG_MW, 1000, 1'b1);
+    write_reg(WIN_LONG_LEN, 8, 1'b1);
+    write_reg(DRP_RELEASE_DWELL, 40);
+    expect_reg("direct write while pending", DRP_RELEASE_DWELL, 40);
+    wait_cycle((cycle / 1024 + 1) * 1024 + 1);
+    expect_reg("committed Kp", CAP_KP, 32'h0900);
+    expect_reg("weight not written", EST_WEIGHT, 0);
+    expect_reg("epoch applied", LIM_PENDING, 32'b110);
+    wait_cycle(8193);
+    expect_reg("short length committed", WIN_SHORT_LEN, 4);
+    expect_reg("short limit kept", LIM_SHORT_MW, 180000);
+    wait_cycle(16385);
+    expect_reg("long limit kept", LIM_LONG_MW, 160000);
+    expect_reg("all applied", LIM_PENDING, 0);
+
+    $display("[%0d] access whose setup phase is in reset", cycle);
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = DRP_RELEASE_DWELL;
+    pwdata  = 32'd99;
+    pstrb   = 4'hF;
+    pprot   = 3'b001;
+    #1;
+    if (pready) fail("pready in reset");
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    if (pready) fail("pready in reset access");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    #1;
+    if (!pready || !pslverr) fail("access after a setup in reset was not refused");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    expect_reg("dwell after reset", DRP_RELEASE_DWELL, 16);
+  endtask
+
+  // Commit rules at the window boundaries
+  task automatic test_commit();
+    logic [31:0] data;
+    logic        error;
+    $display("[%0d] commit in the boundary cycle", cycle);
+    write_reg(LIM_LONG_MW, 250000);
+    write_reg(WIN_SHORT_LEN, 2);
+
+    // Put the LIM_COMMIT access phase on cycle 16384, a boundary of every group
+    wait_cycle(16383);
+    transfer(1'b1, LIM_COMMIT, 1, 4'hF, 3'b001, data, error);
+    check("commit accepted", 32'(error), 0);
+    expect_reg("pending after boundary commit", LIM_PENDING, 7);
+    expect_reg("long limit not applied", LIM_LONG_MW, 160000);
+    write_reg(LIM_LONG_MW, 111, 1'b1);
+    expect_reg("short next from old length", WIN_SHORT_NEXT_LO, 20480);
+
+    // Read the active value around the epoch boundary
+    wait_cycle(17408);
+    transfer(1'b0, LIM_PENDING, 0, 4'h0, 3'b000, data, error);
+    check("epoch pending in boundary setup", data, 7);
+    transfer(1'b0, LIM_PENDING, 0, 4'h0, 3'b000, data, error);
+    check("epoch applied after boundary", data, 32'b110);
+
+    // The short group applies at 20480, the new length sets 22528
+    wait_cycle(20480);
+    transfer(1'b0, WIN_SHORT_LEN, 0, 4'h0, 3'b000, data, error);
+    check("short length in boundary cycle", data, 4);
+    transfer(1'b0, WIN_SHORT_LEN, 0, 4'h0, 3'b000, data, error);
+    check("short length after boundary", data, 2);
+    wait_cycle(20490);
+    expect_reg("short next", WIN_SHORT_NEXT_LO, 22528);
+    expect_reg("short last", WIN_SHORT_LAST_LO, 20480);
+
+    // The long group waits for 32768
+    wait_cycle(32766);
+    expect_reg("long limit before", LIM_LONG_MW, 160000);
+    wait_cycle(32768);
+    transfer(1'b0, LIM_LONG_MW, 0, 4'h0, 3'b000, data, error);
+    check("long limit in boundary setup", data, 160000);
+    check("long limit at the unit", 32'(cap_cfg.limit_mw[2]), 250000);
+    expect_reg("long limit after", LIM_LONG_MW, 250000);
+    expect_reg("all applied", LIM_PENDING, 0);
+
+    $display("[%0d] commit while pending lands on the boundary", cycle);
+    write_reg(CAP_KI, 32'h0123);
+    write_reg(LIM_COMMIT, 1);
+    wait_cycle(33791);
+    transfer(1'b1, LIM_COMMIT, 1, 4'hF, 3'b001, data, error);
+    check("second commit accepted", 32'(error), 0);
+    expect_reg("Ki applied", CAP_KI, 32'h0123);
+    expect_reg("epoch not re-armed", LIM_PENDING, 32'b110);
+  endtask
+
+  // Boundary strobes follow the committed lengths
+  int short_seen[$];
+  int long_seen [$];
+
+  always @(negedge clk) begin
+    if (rst_n && short_boundary) short_seen.push_back(cycle);
+    if (rst_n && long_boundary) long_seen.push_back(cycle);
+  end
+
+  task automatic check_boundaries();
+    int short_expected[$] = '{
+        4096,
+        8192,
+        12288,
+        16384,
+        20480,
+        22528,
+        24576,
+        26624,
+        28672,
+        30720,
+        32768,
+        34816
+    };
+    int long_expected[$] = '{16384, 32768};
+    $display("[%0d] boundary strobes", cycle);
+    foreach (short_expected[i]) begin
+      if (i >= short_seen.size() || short_seen[i] != short_expected[i]) begin
+        fail($sformatf("short boundary %0d expected at %0d", i, short_expected[i]));
+      end
+    end
+    if (short_seen.size() != short_expected.size()) fail("extra short boundary");
+    foreach (long_expected[i]) begin
+      if (i >= long_seen.size() || long_seen[i] != long_expected[i]) begin
+        fail($sformatf("long boundary %0d expected at %0d", i, long_expected[i]));
+      end
+    end
+    if (long_seen.size() != long_expected.size()) fail("extra long boundary");
+  endtask
+
+  // Interrupts, sticky bits and error clears
+  task automatic test_irq();
+    logic [31:0] data;
+    logic        error;
+    logic [31:0] seen_low;
+    $display("[%0d] interrupt status", cycle);
+    write_reg(IRQ_ENABLE, 1 << IRQ_DRP_CROSS);
+    @(negedge clk);
+    drp_cross[3] = 1'b1;
+    @(negedge clk);
+    drp_cross[3] = 1'b0;
+    if (!irq) fail("irq not raised after a crossing");
+    expect_reg("crossing status", IRQ_STATUS, 1 << IRQ_DRP_CROSS);
+
+    // Clear in the same cycle as a new crossing, the set wins
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = IRQ_STATUS;
+    pwdata  = 32'h7FF;
+    pstrb   = 4'hF;
+    pprot   = 3'b001;
+    @(negedge clk);
+    penable   = 1'b1;
+    drp_cross = 16'h8000;
+    @(negedge clk);
+    psel      = 1'b0;
+    penable   = 1'b0;
+    drp_cross = '0;
+    expect_reg("set wins", IRQ_STATUS, 1 << IRQ_DRP_CROSS);
+    write_reg(IRQ_STATUS, 1 << IRQ_DRP_CROSS);
+    @(negedge clk);
+    if (irq) fail("irq still high after the clear");
+    expect_reg("status cleared", IRQ_STATUS, 0);
+
+    $display("[%0d] telemetry bitmaps", cycle);
+    tlm_missing[40] = 1'b1;
+    @(negedge clk);
+    tlm_missing[40] = 1'b0;
+    expect_reg("missing core 40", TLM_MISSING_HI, 32'h100);
+    write_reg(TLM_MISSING_HI, 32'h100, 1'b0, 4'b1101);
+    expect_reg("strobed-off clear", TLM_MISSING_HI, 32'h100);
+    write_reg(TLM_MISSING_HI, 32'h100);
+    expect_reg("missing cleared", TLM_MISSING_HI, 0);
+
+    $display("[%0d] domain error clear", cycle);
+    vreg_err[1] = 1'b1;
+    @(negedge clk);
+    expect_reg("error status", DVFS_VREG_ERR_LO, 32'h2);
+    read_reg(IRQ_STATUS, data);
+    check("DVFS_ERR raised", data & (1 << IRQ_DVFS_ERR), 1 << IRQ_DVFS_ERR);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = DVFS_VREG_ERR_LO;
+    pwdata  = 32'h2;
+    pstrb   = 4'hF;
+    pprot   = 3'b001;
+    #1;
+    if (|vreg_err_clr) fail("clear in the setup phase");
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    seen_low = 32'(vreg_err_clr);
+    check("clear pulse", seen_low, 32'h2);
+    vreg_err[1] = 1'b0;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    #1;
+    if (|vreg_err_clr) fail("clear longer than one cycle");
+    transfer(1'b0, DVFS_VREG_ERR_LO, 0, 4'h0, 3'b000, data, error);
+    check("error cleared", data, 0);
+
+    $display("[%0d] 64-bit reads", cycle);
+    cap_integ = -34'sd5;
+    transfer(1'b0, CAP_INTEG_LO, 0, 4'h0, 3'b000, data, error);
+    check("integ low", data, 32'hFFFF_FFFB);
+    cap_integ = 34'sd7;
+    expect_reg("integ high held", CAP_INTEG_HI, 32'hFFFF_FFFF);
+    cap_headroom = -24'sd2;
+    expect_reg("headroom sign", CAP_HEADROOM, 32'hFFFF_FFFE);
+    transfer(1'b0, TIMEBASE_LO, 0, 4'h0, 3'b000, data, error);
+    check("timebase low", data, 32'(cycle - 2));
+    expect_reg("timebase high", TIMEBASE_HI, 0);
+  endtask
+
+  // Writable registers of the map, with their implemented bits and class
+  typedef enum int {
+    CLASS_DIRECT,
+    CLASS_EPOCH,
+    CLASS_SHORT,
+    CLASS_LONG
+  } reg_class_e;
+
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] bits;
+    logic [31:0] reset;
+    reg_class_e  klass;
+    logic [31:0] shadow;
+    logic [31:0] active;
+  } map_entry_t;
+
+  map_entry_t map[$];
+
+  function automatic void add_reg(logic [11:0] addr, logic [31:0] bits, logic [31:0] reset,
+                                  reg_class_e klass);
+    map_entry_t entry;
+    entry.addr   = addr;
+    entry.bits   = bits;
+    entry.reset  = reset;
+    entry.klass  = klass;
+    entry.shadow = reset;
+    entry.active = reset;
+    map.push_back(entry);
+  endfunction
+
+  function automatic void add_table(logic [11:0] base, int count, logic [31:0] bits,
+                                    logic [31:0] reset, reg_class_e klass);
+    for (int i = 0; i < count; i++) add_reg(base + 12'(4 * i), bits, reset, klass);
+  endfunction
+
+  // Build the map from the register tables of the specification
+  function automatic void build_map();
+    add_reg(IRQ_ENABLE, 32'h7FF, 0, CLASS_DIRECT);
+    add_reg(LIM_FAST_MW, 32'hFFFFF, 200000, CLASS_EPOCH);
+    add_reg(LIM_SHORT_MW, 32'hFFFFF, 180000, CLASS_SHORT);
+    add_reg(LIM_LONG_MW, 32'hFFFFF, 160000, CLASS_LONG);
+    add_reg(LIM_ENABLE, 32'h7FFFFF, 7, CLASS_EPOCH);
+    add_reg(WIN_SHORT_LEN, 32'hFF, 4, CLASS_SHORT);
+    add_reg(WIN_LONG_LEN, 32'hFF, 16, CLASS_LONG);
+    add_reg(AVG_SHORT_SHIFT, 32'hF, 1, CLASS_SHORT);
+    add_reg(AVG_LONG_SHIFT, 32'hF, 3, CLASS_LONG);
+    add_reg(CAP_KP, 32'hFFFF, 32'h800, CLASS_EPOCH);
+    add_reg(CAP_KI, 32'hFFFF, 32'h400, CLASS_EPOCH);
+    add_reg(CAP_MIN_MW, 32'hFFFFF, 0, CLASS_EPOCH);
+    add_reg(CAP_MAX_MW, 32'hFFFFF, 32'hFFFFF, CLASS_EPOCH);
+    add_reg(12'h130, 32'hFFFF, 0, CLASS_EPOCH);
+    add_reg(12'h134, 32'hFFFF, 0, CLASS_EPOCH);
+    add_reg(12'h138, 32'h1, 0, CLASS_EPOCH);
+    add_table(CAP_GAIN, NLIMIT, 32'hFFFF, 32'h100, CLASS_EPOCH);
+    add_table(EST_WEIGHT, 128, 32'hFFF, 0, CLASS_EPOCH);
+    add_table(12'h400, 128, 32'hFFFF, 0, CLASS_EPOCH);
+    add_table(ALLOC_WEIGHT, NA, 32'hFF, 128, CLASS_EPOCH);
+    add_table(12'h700, NA, 32'hFFFF, 0, CLASS_EPOCH);
+    add_table(ALLOC_CEIL_MW, NA, 32'hFFFF, 32'hFFFF, CLASS_EPOCH);
+    add_table(12'h900, NA, 32'hF, 0, CLASS_EPOCH);
+    add_table(12'hB00, 16, 32'hFFFF, 0, CLASS_EPOCH);
+    add_table(12'hB40, 16, 32'hFFFF, 0, CLASS_EPOCH);
+    for (int q = 0; q < 16; q++) begin
+      add_reg(DVFS_VF + 12'(4 * q), 32'hFFFF, ((32'h50 + 8 * q) << 8) | (32'h40 + 12 * q),
+              CLASS_DIRECT);
+    end
+    add_reg(12'hBC4, 32'hF, 0, CLASS_DIRECT);
+    add_reg(DVFS_VREG_TIMEOUT, 32'hFFFF, 2000, CLASS_DIRECT);
+    add_reg(12'hBCC, 32'hFFFF, 2000, CLASS_DIRECT);
+    add_reg(DVFS_REQ_GAP, 32'hFFFF, 300, CLASS_DIRECT);
+    add_table(DRP_THRESH, 16, 32'h3F3F, 32'h2420, CLASS_DIRECT);
+    add_reg(12'hE40, 32'h1, 0, CLASS_DIRECT);
+    add_reg(12'hE44, 32'h1, 0, CLASS_DIRECT);
+    add_reg(DRP_RELEASE_DWELL, 32'hFFFF, 16, CLASS_DIRECT);
+    for (int i = 0; i < 6; i++)
+    add_reg(DRP_SEV_DEPTH + 12'(4 * i), 32'h3F, 4 * (i + 1), CLASS_DIRECT);
+    add_table(CT_CUR_LIMIT, 4, 32'hFFF, 32'hFFF, CLASS_DIRECT);
+    add_reg(CT_TRIP_COUNT, 32'hF, 3, CLASS_DIRECT);
+    add_reg(12'hF14, 32'hF, 2, CLASS_DIRECT);
+    add_reg(CT_CUR_LEVEL, 32'h7, 4, CLASS_DIRECT);
+    add_table(CT_THERM_LIMIT, 16, 32'h3FF, 32'h3FF, CLASS_DIRECT);
+  endfunction
+
+  // Random writes to every writable register, checked against the map
+  task automatic test_regmap();
+    int unsigned        seed;
+    logic        [31:0] data;
+    logic        [31:0] mask;
+    logic        [31:0] merged;
+    logic        [ 3:0] strobe;
+    int                 order  [$];
+    bit                 refuse;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    build_map();
+    $display("[%0d] register map of %0d writable registers, seed %0d", cycle, map.size(), seed);
+
+    // Write every register twice in a random order
+    for (int pass = 0; pass < 2; pass++) begin
+      order.delete();
+      foreach (map[i]) order.push_back(i);
+      order.shuffle();
+      foreach (order[n]) begin
+        int i = order[n];
+        data = $urandom();
+        strobe = 4'($urandom());
+        mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+        merged = ((map[i].klass == CLASS_DIRECT ? map[i].active : map[i].shadow) & ~mask)
+            | (data & mask);
+        refuse = (map[i].addr == WIN_SHORT_LEN || map[i].addr == WIN_LONG_LEN) && merged[7:0] == '0;
+        write_reg(map[i].addr, data, refuse, strobe);
+        if (!refuse) begin
+          if (map[i].klass == CLASS_DIRECT) map[i].active = merged & map[i].bits;
+          else map[i].shadow = merged & map[i].bits;
+        end
+      end
+      $display("[%0d] pass %0d written", cycle, pass);
+    end
+
+    // Read back: direct values, and the reset values of the active copies
+    foreach (map[i]) begin
+      read_reg(map[i].addr, data);
+      check($sformatf("0x%03h before commit", map[i].addr), data, map[i].active);
+    end
+
+    // Commit and read the active copies after the long boundary
+    write_reg(LIM_COMMIT, 1);
+    foreach (map[i]) begin
+      if (map[i].klass != CLASS_DIRECT) map[i].active = map[i].shadow;
+    end
+    wait_cycle(16385);
+    expect_reg("all groups applied", LIM_PENDING, 0);
+    foreach (map[i]) begin
+      read_reg(map[i].addr, data);
+      check($sformatf("0x%03h after commit", map[i].addr), data, map[i].active);
+    end
+    $display("[%0d] register map checked", cycle);
+  endtask
+
+  // Run the selected test
+  initial begin
+    string name;
+    errors       = 0;
+    rst_n        = 1'b0;
+    psel         = 1'b0;
+    penable      = 1'b0;
+    pwrite       = 1'b0;
+    paddr        = '0;
+    pwdata       = '0;
+    pstrb        = '0;
+    pprot        = '0;
+    drp_cross    = '0;
+    drp_tripped  = '0;
+    grp_level    = '0;
+    cur_trip     = '0;
+    cur_hold     = '0;
+    cur_latest   = '0;
+    therm_latest = '0;
+    therm_over   = '0;
+    tlm_missing  = '0;
+    tlm_oos      = '0;
+    cap_integ    = '0;
+    cap_headroom = '0;
+    dvfs_busy    = 1'b0;
+    vreg_err     = '0;
+    pll_err      = '0;
+    if (!$value$plusargs("TEST=%s", name)) name = "reset";
+    $display("[0] test %s", name);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    case (name)
+      "reset": test_reset();
+      "strobe": test_strobe();
+      "errors": test_errors();
+      "commit": begin
+        test_commit();
+        wait_cycle(35000);
+        check_boundaries();
+      end
+      "irq": test_irq();
+      "regmap": test_regmap();
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

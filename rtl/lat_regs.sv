@@ -1,0 +1,819 @@
+// APB register block
+module lat_regs
+  import lat_cfg_pkg::*;
+  import lat_pkg::*;
+#(
+    // Shipped PI gains in Q4.12, the reset values of CAP_KP and CAP_KI
+    parameter logic [15:0] CAP_KP_RESET = 16'h0800,
+    parameter logic [15:0] CAP_KI_RESET = 16'h0400
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4 slave
+    input  logic        i_psel,
+    input  logic        i_penable,
+    input  logic        i_pwrite,
+    // The byte offset and the secure and instruction bits are ignored
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [11:0] i_paddr,
+    input  logic [31:0] i_pwdata,
+    input  logic [ 3:0] i_pstrb,
+    input  logic [ 2:0] i_pprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [31:0] o_prdata,
+    output logic        o_pready,
+    output logic        o_pslverr,
+    output logic        o_irq,
+
+    // Timebase
+    input timebase_t i_timebase,
+    input logic      i_epoch_start,
+    input logic      i_short_boundary,
+    input logic      i_long_boundary,
+    input timebase_t i_short_last,
+    input timebase_t i_long_last,
+    input timebase_t i_short_next,
+    input timebase_t i_long_next,
+
+    // Settings
+    output drp_cfg_t            o_drp_cfg,
+    output ct_cfg_t             o_ct_cfg,
+    output avg_cfg_t            o_avg_cfg,
+    output win_cfg_t            o_win_cfg,
+    output cap_cfg_t            o_cap_cfg,
+    output est_cfg_t            o_est_cfg,
+    output alloc_cfg_t          o_alloc_cfg,
+    output dvfs_cfg_t           o_dvfs_cfg,
+    output logic       [NV-1:0] o_vreg_err_clr,
+    output logic       [NF-1:0] o_pll_err_clr,
+
+    // Droop and limiter status
+    input logic        [NCLUSTER-1:0] i_drp_cross,
+    input logic        [NCLUSTER-1:0] i_drp_tripped,
+    input thr_lane_t                  i_grp_level,
+    input logic        [   NRAIL-1:0] i_cur_trip,
+    input logic        [   NRAIL-1:0] i_cur_hold,
+    input cur_code_t   [   NRAIL-1:0] i_cur_latest,
+    input therm_code_t [NCLUSTER-1:0] i_therm_latest,
+    input logic        [NCLUSTER-1:0] i_therm_over,
+
+    // Telemetry errors
+    input logic [NCORE-1:0] i_tlm_missing,
+    input logic [NCORE-1:0] i_tlm_oos,
+
+    // Epoch results
+    input logic               i_est_valid,
+    input mw_t                i_est_total_mw,
+    input mw_t                i_est_dyn_mw,
+    input mw_t                i_est_leak_mw,
+    input logic               i_avg_valid,
+    input mw_t                i_avg_fast_mw,
+    input mw_t                i_avg_short_mw,
+    input mw_t                i_avg_long_mw,
+    input logic               i_cap_valid,
+    input mw_t                i_grant_mw,
+    input integ_t             i_cap_integ,
+    input headroom_t          i_cap_headroom,
+    input logic      [   4:0] i_cap_bind,
+    input logic               i_cap_sat_hi,
+    input logic               i_cap_sat_lo,
+    input logic               i_alloc_valid,
+    input pstate_t   [NA-1:0] i_alloc_target,
+    input mw_t                i_floor_sum,
+    input logic               i_floor_limit,
+
+    // DVFS status
+    input logic             i_dvfs_busy,
+    input pstate_t [NV-1:0] i_dvfs_vidx,
+    input pstate_t [NF-1:0] i_dvfs_fidx,
+    input logic    [NV-1:0] i_vreg_err,
+    input logic    [NF-1:0] i_pll_err,
+    input logic             i_ack_unexpected
+);
+
+  typedef logic [11:0] reg_addr_t;
+  typedef logic [9:0] word_t;
+  typedef logic [31:0] data_t;
+  typedef logic [4:0] entry_t;
+
+  // Control and status
+  localparam reg_addr_t ADDR_ID = 12'h000;
+  localparam reg_addr_t ADDR_LIM_COMMIT = 12'h004;
+  localparam reg_addr_t ADDR_LIM_PENDING = 12'h008;
+  localparam reg_addr_t ADDR_TIMEBASE_LO = 12'h010;
+  localparam reg_addr_t ADDR_TIMEBASE_HI = 12'h014;
+  localparam reg_addr_t ADDR_WIN_SHORT_LAST_LO = 12'h018;
+  localparam reg_addr_t ADDR_WIN_SHORT_LAST_HI = 12'h01C;
+  localparam reg_addr_t ADDR_WIN_SHORT_NEXT_LO = 12'h020;
+  localparam reg_addr_t ADDR_WIN_SHORT_NEXT_HI = 12'h024;
+  localparam reg_addr_t ADDR_WIN_LONG_LAST_LO = 12'h028;
+  localparam reg_addr_t ADDR_WIN_LONG_LAST_HI = 12'h02C;
+  localparam reg_addr_t ADDR_WIN_LONG_NEXT_LO = 12'h030;
+  localparam reg_addr_t ADDR_WIN_LONG_NEXT_HI = 12'h034;
+  localparam reg_addr_t ADDR_IRQ_STATUS = 12'h040;
+  localparam reg_addr_t ADDR_IRQ_ENABLE = 12'h044;
+  localparam reg_addr_t ADDR_TLM_MISSING_LO = 12'h050;
+  localparam reg_addr_t ADDR_TLM_MISSING_HI = 12'h054;
+  localparam reg_addr_t ADDR_TLM_OOS_LO = 12'h058;
+  localparam reg_addr_t ADDR_TLM_OOS_HI = 12'h05C;
+  localparam reg_addr_t ADDR_RESULT_STATUS = 12'h060;
+
+  // Epoch results
+  localparam reg_addr_t ADDR_EST_TOTAL_MW = 12'h080;
+  localparam reg_addr_t ADDR_EST_DYN_MW = 12'h084;
+  localparam reg_addr_t ADDR_EST_LEAK_MW = 12'h088;
+  localparam reg_addr_t ADDR_AVG_FAST_MW = 12'h08C;
+  localparam reg_addr_t ADDR_AVG_SHORT_MW = 12'h090;
+  localparam reg_addr_t ADDR_AVG_LONG_MW = 12'h094;
+  localparam reg_addr_t ADDR_CAP_GRANT_MW = 12'h098;
+  localparam reg_addr_t ADDR_CAP_INTEG_LO = 12'h09C;
+  localparam reg_addr_t ADDR_CAP_INTEG_HI = 12'h0A0;
+  localparam reg_addr_t ADDR_CAP_HEADROOM = 12'h0A4;
+  localparam reg_addr_t ADDR_CAP_STATUS = 12'h0A8;
+  localparam reg_addr_t ADDR_ALLOC_FLOOR_SUM_MW = 12'h0AC;
+  localparam reg_addr_t ADDR_ALLOC_STATUS = 12'h0B0;
+
+  // Limits, windows and capping
+  localparam reg_addr_t ADDR_LIM_FAST_MW = 12'h100;
+  localparam reg_addr_t ADDR_LIM_SHORT_MW = 12'h104;
+  localparam reg_addr_t ADDR_LIM_LONG_MW = 12'h108;
+  localparam reg_addr_t ADDR_LIM_ENABLE = 12'h10C;
+  localparam reg_addr_t ADDR_WIN_SHORT_LEN = 12'h110;
+  localparam reg_addr_t ADDR_WIN_LONG_LEN = 12'h114;
+  localparam reg_addr_t ADDR_AVG_SHORT_SHIFT = 12'h118;
+  localparam reg_addr_t ADDR_AVG_LONG_SHIFT = 12'h11C;
+  localparam reg_addr_t ADDR_CAP_KP = 12'h120;
+  localparam reg_addr_t ADDR_CAP_KI = 12'h124;
+  localparam reg_addr_t ADDR_CAP_MIN_MW = 12'h128;
+  localparam reg_addr_t ADDR_CAP_MAX_MW = 12'h12C;
+  localparam reg_addr_t ADDR_CAP_GAIN = 12'h180;
+
+  // Reset values
+  localparam data_t ID_VALUE = 32'h4C41_5401;
+  localparam mw_t FAST_LIMIT_RESET = 20'd200000;
+  localparam mw_t SHORT_LIMIT_RESET = 20'd180000;
+  localparam mw_t LONG_LIMIT_RESET = 20'd160000;
+  localparam win_len_t SHORT_LEN_RESET = 8'd4;
+  localparam win_len_t LONG_LEN_RESET = 8'd16;
+  localparam win_shift_t SHORT_SHIFT_RESET = 4'd1;
+  localparam win_shift_t LONG_SHIFT_RESET = 4'd3;
+  localparam gain_t GAIN_RESET = 16'h0100;
+
+  // Widest setting written here (the limit enables)
+  localparam int SETTING_W = NLIMIT;
+
+  // Interrupt sources
+  localparam int NIRQ = 11;
+  typedef enum int {
+    IRQ_TLM_MISSING    = 0,
+    IRQ_TLM_OOS        = 1,
+    IRQ_CAP_SAT_HI     = 2,
+    IRQ_CAP_SAT_LO     = 3,
+    IRQ_FLOOR_LIMIT    = 4,
+    IRQ_DVFS_ERR       = 5,
+    IRQ_ACK_UNEXPECTED = 6,
+    IRQ_THERM_OVER     = 7,
+    IRQ_CUR_TRIP       = 8,
+    IRQ_DRP_CROSS      = 9,
+    IRQ_EVT_OVERFLOW   = 10
+  } irq_bit_e;
+
+  // Commit groups
+  typedef enum logic [1:0] {
+    GROUP_NONE  = 2'd0,
+    GROUP_EPOCH = 2'd1,
+    GROUP_SHORT = 2'd2,
+    GROUP_LONG  = 2'd3
+  } group_e;
+
+  localparam int PEND_EPOCH = 0;
+  localparam int PEND_SHORT = 1;
+  localparam int PEND_LONG = 2;
+
+  // Address decode of one register
+  typedef struct packed {
+    logic   mapped;
+    logic   read_only;
+    logic   length;
+    logic   vf_entry;
+    group_e group;
+    data_t  value;
+    data_t  base;
+  } decode_t;
+
+  // Held 64-bit high halves
+  typedef struct packed {
+    data_t timebase;
+    data_t short_last;
+    data_t short_next;
+    data_t long_last;
+    data_t long_next;
+    data_t integ;
+  } hold_t;
+
+  // Match an entry of a table of count words
+  function automatic logic in_table(word_t addr, word_t base, word_t count);
+    return (addr >= base) && ({1'b0, addr} < {1'b0, base} + {1'b0, count});
+  endfunction
+
+  function automatic entry_t table_index(word_t addr, word_t base);
+    return entry_t'(addr - base);
+  endfunction
+
+  function automatic cap_cfg_t cap_reset();
+    cap_cfg_t cfg;
+    cfg = '0;
+    cfg.limit_mw[LIMIT_FAST] = FAST_LIMIT_RESET;
+    cfg.limit_mw[LIMIT_SHORT] = SHORT_LIMIT_RESET;
+    cfg.limit_mw[LIMIT_LONG] = LONG_LIMIT_RESET;
+    cfg.limit_en = NLIMIT'((1 << NLIMIT_PWR) - 1);
+    for (int i = 0; i < NLIMIT; i++) begin
+      cfg.gain[i] = GAIN_RESET;
+    end
+    cfg.kp     = CAP_KP_RESET;
+    cfg.ki     = CAP_KI_RESET;
+    cfg.max_mw = '1;
+    return cfg;
+  endfunction
+
+  // Transfer phases
+  word_t paddr_word;
+  logic setup;
+  logic access;
+  decode_t decode;
+  decode_t decode_r;
+  logic setup_ok_r;
+  data_t write_mask;
+  logic [SETTING_W-1:0] write_value;
+  data_t clear_mask;
+  logic vf_locked;
+  logic group_pending;
+  logic zero_length;
+  logic write_refused;
+  logic read_refused;
+  logic write_ok;
+  logic read_ok;
+
+  // Submodule access
+  logic tables_hit;
+  logic tables_read_only;
+  data_t tables_value;
+  data_t tables_base;
+  logic direct_hit;
+  logic direct_read_only;
+  logic direct_vf_entry;
+  data_t direct_value;
+
+  // Limits and windows
+  cap_cfg_t cap_shadow_r;
+  cap_cfg_t cap_shadow_nxt;
+  cap_cfg_t cap_r;
+  cap_cfg_t cap_nxt;
+  avg_cfg_t avg_shadow_r;
+  avg_cfg_t avg_shadow_nxt;
+  avg_cfg_t avg_r;
+  avg_cfg_t avg_nxt;
+  win_cfg_t win_shadow_r;
+  win_cfg_t win_shadow_nxt;
+  win_cfg_t win_r;
+  win_cfg_t win_nxt;
+  logic [2:0] pending_r;
+  logic [2:0] pending_nxt;
+  logic commit_write;
+  logic [2:0] group_boundary;
+  hold_t hold_r;
+  hold_t hold_nxt;
+  logic [63:0] integ_wide;
+
+  // Status
+  logic [NIRQ-1:0] irq_status_r;
+  logic [NIRQ-1:0] irq_status_nxt;
+  logic [NIRQ-1:0] irq_enable_r;
+  logic [NIRQ-1:0] irq_enable_nxt;
+  logic [NIRQ-1:0] irq_set;
+  logic irq_r;
+  logic [NCORE-1:0] missing_r;
+  logic [NCORE-1:0] missing_nxt;
+  logic [NCORE-1:0] oos_r;
+  logic [NCORE-1:0] oos_nxt;
+  logic [3:0] result_seen_r;
+  logic [NV-1:0] vreg_err_prev_r;
+  logic [NF-1:0] pll_err_prev_r;
+  logic [NCLUSTER-1:0] therm_over_prev_r;
+
+  assign paddr_word = i_paddr[11:2];
+  assign setup = i_psel && !i_penable;
+  assign access = i_psel && i_penable;
+  assign integ_wide = {{(64 - INTEG_W) {i_cap_integ[INTEG_W-1]}}, i_cap_integ};
+
+  // Estimator and allocator tables
+  lat_regs_tables u_tables (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_addr        (paddr_word),
+      .o_hit         (tables_hit),
+      .o_read_only   (tables_read_only),
+      .o_value       (tables_value),
+      .o_base        (tables_base),
+      .i_write       (write_ok),
+      .i_write_value (write_value[15:0]),
+      .i_load        (i_epoch_start && pending_r[PEND_EPOCH]),
+      .o_est_cfg     (o_est_cfg),
+      .o_alloc_cfg   (o_alloc_cfg),
+      .i_alloc_target(i_alloc_target)
+  );
+
+  // Droop, limiter and DVFS settings
+  lat_regs_direct u_direct (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_addr        (paddr_word),
+      .o_hit         (direct_hit),
+      .o_read_only   (direct_read_only),
+      .o_vf_entry    (direct_vf_entry),
+      .o_value       (direct_value),
+      .i_write       (write_ok),
+      .i_write_value (write_value[15:0]),
+      .i_clear_mask  (clear_mask),
+      .o_drp_cfg     (o_drp_cfg),
+      .o_ct_cfg      (o_ct_cfg),
+      .o_dvfs_cfg    (o_dvfs_cfg),
+      .o_vreg_err_clr(o_vreg_err_clr),
+      .o_pll_err_clr (o_pll_err_clr),
+      .i_drp_tripped (i_drp_tripped),
+      .i_grp_level   (i_grp_level),
+      .i_cur_hold    (i_cur_hold),
+      .i_cur_latest  (i_cur_latest),
+      .i_therm_latest(i_therm_latest),
+      .i_therm_over  (i_therm_over),
+      .i_dvfs_busy   (i_dvfs_busy),
+      .i_dvfs_vidx   (i_dvfs_vidx),
+      .i_dvfs_fidx   (i_dvfs_fidx),
+      .i_vreg_err    (i_vreg_err),
+      .i_pll_err     (i_pll_err)
+  );
+
+  // Decode the address and read in the setup phase
+  always_comb begin
+    entry_t index;
+    decode = '{
+        mapped: 1'b1,
+        read_only: 1'b1,
+        length: 1'b0,
+        vf_entry: 1'b0,
+        group: GROUP_NONE,
+        value: '0,
+        base: '0
+    };
+    index = '0;
+    case (paddr_word)
+      ADDR_ID[11:2]: decode.value = ID_VALUE;
+      ADDR_LIM_COMMIT[11:2]: decode.read_only = 1'b0;
+      ADDR_LIM_PENDING[11:2]: decode.value = 32'(pending_r);
+      ADDR_TIMEBASE_LO[11:2]: decode.value = i_timebase[31:0];
+      ADDR_TIMEBASE_HI[11:2]: decode.value = hold_r.timebase;
+      ADDR_WIN_SHORT_LAST_LO[11:2]: decode.value = i_short_last[31:0];
+      ADDR_WIN_SHORT_LAST_HI[11:2]: decode.value = hold_r.short_last;
+      ADDR_WIN_SHORT_NEXT_LO[11:2]: decode.value = i_short_next[31:0];
+      ADDR_WIN_SHORT_NEXT_HI[11:2]: decode.value = hold_r.short_next;
+      ADDR_WIN_LONG_LAST_LO[11:2]: decode.value = i_long_last[31:0];
+      ADDR_WIN_LONG_LAST_HI[11:2]: decode.value = hold_r.long_last;
+      ADDR_WIN_LONG_NEXT_LO[11:2]: decode.value = i_long_next[31:0];
+      ADDR_WIN_LONG_NEXT_HI[11:2]: decode.value = hold_r.long_next;
+      ADDR_IRQ_STATUS[11:2]: begin
+        decode.value     = 32'(irq_status_r);
+        decode.read_only = 1'b0;
+      end
+      ADDR_IRQ_ENABLE[11:2]: begin
+        decode.value     = 32'(irq_enable_r);
+        decode.read_only = 1'b0;
+      end
+      ADDR_TLM_MISSING_LO[11:2]: begin
+        decode.value     = missing_r[31:0];
+        decode.read_only = 1'b0;
+      end
+      ADDR_TLM_MISSING_HI[11:2]: begin
+        decode.value     = missing_r[63:32];
+        decode.read_only = 1'b0;
+      end
+      ADDR_TLM_OOS_LO[11:2]: begin
+        decode.value     = oos_r[31:0];
+        decode.read_only = 1'b0;
+      end
+      ADDR_TLM_OOS_HI[11:2]: begin
+        decode.value     = oos_r[63:32];
+        decode.read_only = 1'b0;
+      end
+      ADDR_RESULT_STATUS[11:2]: decode.value = 32'(result_seen_r);
+      ADDR_EST_TOTAL_MW[11:2]: decode.value = 32'(i_est_total_mw);
+      ADDR_EST_DYN_MW[11:2]: decode.value = 32'(i_est_dyn_mw);
+      ADDR_EST_LEAK_MW[11:2]: decode.value = 32'(i_est_leak_mw);
+      ADDR_AVG_FAST_MW[11:2]: decode.value = 32'(i_avg_fast_mw);
+      ADDR_AVG_SHORT_MW[11:2]: decode.value = 32'(i_avg_short_mw);
+      ADDR_AVG_LONG_MW[11:2]: decode.value = 32'(i_avg_long_mw);
+      ADDR_CAP_GRANT_MW[11:2]: decode.value = 32'(i_grant_mw);
+      ADDR_CAP_INTEG_LO[11:2]: decode.value = integ_wide[31:0];
+      ADDR_CAP_INTEG_HI[11:2]: decode.value = hold_r.integ;
+      ADDR_CAP_HEADROOM[11:2]: begin
+        decode.value = {{(32 - HEADROOM_W) {i_cap_headroom[HEADROOM_W-1]}}, i_cap_headroom};
+      end
+      ADDR_CAP_STATUS[11:2]: decode.value = {22'd0, i_cap_sat_lo, i_cap_sat_hi, 3'd0, i_cap_bind};
+      ADDR_ALLOC_FLOOR_SUM_MW[11:2]: decode.value = 32'(i_floor_sum);
+      ADDR_ALLOC_STATUS[11:2]: decode.value = 32'(i_floor_limit);
+      ADDR_LIM_FAST_MW[11:2]: begin
+        decode.value = 32'(cap_r.limit_mw[LIMIT_FAST]);
+        decode.base  = 32'(cap_shadow_r.limit_mw[LIMIT_FAST]);
+        decode.group = GROUP_EPOCH;
+      end
+      ADDR_LIM_SHORT_MW[11:2]: begin
+        decode.value = 32'(cap_r.limit_mw[LIMIT_SHORT]);
+        decode.base  = 32'(cap_shadow_r.limit_mw[LIMIT_SHORT]);
+        decode.group = GROUP_SHORT;
+      end
+      ADDR_LIM_LONG_MW[11:2]: begin
+        decode.value = 32'(cap_r.limit_mw[LIMIT_LONG]);
+        decode.base  = 32'(cap_shadow_r.limit_mw[LIMIT_LONG]);
+        decode.group = GROUP_LONG;
+      end
+      ADDR_LIM_ENABLE[11:2]: begin
+        decode.value = 32'(cap_r.limit_en);
+        decode.base  = 32'(cap_shadow_r.limit_en);
+        decode.group = GROUP_EPOCH;
+      end
+      ADDR_WIN_SHORT_LEN[11:2]: begin
+        decode.value  = 32'(win_r.short_len);
+        decode.base   = 32'(win_shadow_r.short_len);
+        decode.group  = GROUP_SHORT;
+        decode.length = 1'b1;
+      end
+      ADDR_WIN_LONG_LEN[11:2]: begin
+        decode.value  = 32'(win_r.long_len);
+        decode.base   = 32'(win_shadow_r.long_len);
+        decode.group  = GROUP_LONG;
+        decode.length = 1'b1;
+      end
+      ADDR_AVG_SHORT_SHIFT[11:2]: begin
+        decode.value = 32'(avg_r.short_shift);
+        decode.base  = 32'(avg_shadow_r.short_shift);
+        decode.group = GROUP_SHORT;
+      end
+      ADDR_AVG_LONG_SHIFT[11:2]: begin
+        decode.value = 32'(avg_r.long_shift);
+        decode.base  = 32'(avg_shadow_r.long_shift);
+        decode.group = GROUP_LONG;
+      end
+      ADDR_CAP_KP[11:2]: begin
+        decode.value = 32'(cap_r.kp);
+        decode.base  = 32'(cap_shadow_r.kp);
+        decode.group = GROUP_EPOCH;
+      end
+      ADDR_CAP_KI[11:2]: begin
+        decode.value = 32'(cap_r.ki);
+        decode.base  = 32'(cap_shadow_r.ki);
+        decode.group = GROUP_EPOCH;
+      end
+      ADDR_CAP_MIN_MW[11:2]: begin
+        decode.value = 32'(cap_r.min_mw);
+        decode.base  = 32'(cap_shadow_r.min_mw);
+        decode.group = GROUP_EPOCH;
+      end
+      ADDR_CAP_MAX_MW[11:2]: begin
+        decode.value = 32'(cap_r.max_mw);
+        decode.base  = 32'(cap_shadow_r.max_mw);
+        decode.group = GROUP_EPOCH;
+      end
+      default: begin
+        if (in_table(paddr_word, ADDR_CAP_GAIN[11:2], word_t'(NLIMIT))) begin
+          index = table_index(paddr_word, ADDR_CAP_GAIN[11:2]);
+          decode.value = 32'(cap_r.gain[index]);
+          decode.base = 32'(cap_shadow_r.gain[index]);
+          decode.group = GROUP_EPOCH;
+          decode.read_only = 1'b0;
+        end else if (tables_hit) begin
+          decode.value = tables_value;
+          decode.base = tables_base;
+          decode.read_only = tables_read_only;
+          decode.group = tables_read_only ? GROUP_NONE : GROUP_EPOCH;
+        end else if (direct_hit) begin
+          decode.value = direct_value;
+          decode.base = direct_value;
+          decode.read_only = direct_read_only;
+          decode.vf_entry = direct_vf_entry;
+        end else begin
+          decode.mapped = 1'b0;
+        end
+      end
+    endcase
+    if (decode.group != GROUP_NONE) begin
+      decode.read_only = 1'b0;
+    end
+    if (decode.group == GROUP_NONE && !tables_hit && !direct_hit) begin
+      decode.base = decode.value;
+    end
+  end
+
+  // Register the decode at the end of the setup phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_ok_r <= 1'b0;
+      decode_r   <= '0;
+    end else begin
+      setup_ok_r <= setup;
+      if (setup) begin
+        decode_r <= decode;
+      end
+    end
+  end
+
+  // Check the transfer in the access phase
+  assign write_mask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
+  assign write_value = SETTING_W'((decode_r.base & ~write_mask) | (i_pwdata & write_mask));
+  assign clear_mask = i_pwdata & write_mask;
+
+  assign vf_locked = decode_r.vf_entry && (o_dvfs_cfg.enable || i_dvfs_busy);
+  assign zero_length = decode_r.length && (write_value[7:0] == '0);
+  assign group_pending = ((decode_r.group == GROUP_EPOCH) && pending_r[PEND_EPOCH])
+      || ((decode_r.group == GROUP_SHORT) && pending_r[PEND_SHORT])
+      || ((decode_r.group == GROUP_LONG) && pending_r[PEND_LONG]);
+
+  assign read_refused = !setup_ok_r || !decode_r.mapped;
+  assign write_refused = read_refused || decode_r.read_only || !i_pprot[0] || vf_locked
+      || group_pending || zero_length;
+
+  assign write_ok = i_rst_n && access && i_pwrite && !write_refused;
+  assign read_ok = i_rst_n && access && !i_pwrite && !read_refused;
+
+  // Drive the APB response
+  assign o_pready = i_rst_n && access;
+  assign o_pslverr = i_rst_n && access && (i_pwrite ? write_refused : read_refused);
+  assign o_prdata = read_ok ? decode_r.value : '0;
+
+  // Write the shadow copies and the interrupt enable
+  always_comb begin
+    entry_t index;
+    index = '0;
+    cap_shadow_nxt = cap_shadow_r;
+    avg_shadow_nxt = avg_shadow_r;
+    win_shadow_nxt = win_shadow_r;
+    irq_enable_nxt = irq_enable_r;
+    if (write_ok) begin
+      case (paddr_word)
+        ADDR_IRQ_ENABLE[11:2]: irq_enable_nxt = write_value[NIRQ-1:0];
+        ADDR_LIM_FAST_MW[11:2]: cap_shadow_nxt.limit_mw[LIMIT_FAST] = write_value[19:0];
+        ADDR_LIM_SHORT_MW[11:2]: cap_shadow_nxt.limit_mw[LIMIT_SHORT] = write_value[19:0];
+        ADDR_LIM_LONG_MW[11:2]: cap_shadow_nxt.limit_mw[LIMIT_LONG] = write_value[19:0];
+        ADDR_LIM_ENABLE[11:2]: cap_shadow_nxt.limit_en = write_value[NLIMIT-1:0];
+        ADDR_WIN_SHORT_LEN[11:2]: win_shadow_nxt.short_len = write_value[7:0];
+        ADDR_WIN_LONG_LEN[11:2]: win_shadow_nxt.long_len = write_value[7:0];
+        ADDR_AVG_SHORT_SHIFT[11:2]: avg_shadow_nxt.short_shift = write_value[3:0];
+        ADDR_AVG_LONG_SHIFT[11:2]: avg_shadow_nxt.long_shift = write_value[3:0];
+        ADDR_CAP_KP[11:2]: cap_shadow_nxt.kp = write_value[15:0];
+        ADDR_CAP_KI[11:2]: cap_shadow_nxt.ki = write_value[15:0];
+        ADDR_CAP_MIN_MW[11:2]: cap_shadow_nxt.min_mw = write_value[19:0];
+        ADDR_CAP_MAX_MW[11:2]: cap_shadow_nxt.max_mw = write_value[19:0];
+        default: begin
+          if (in_table(paddr_word, ADDR_CAP_GAIN[11:2], word_t'(NLIMIT))) begin
+            index = table_index(paddr_word, ADDR_CAP_GAIN[11:2]);
+            cap_shadow_nxt.gain[index] = write_value[15:0];
+          end
+        end
+      endcase
+    end
+  end
+
+  // Track the commit groups
+  assign commit_write   = write_ok && (paddr_word == ADDR_LIM_COMMIT[11:2]) && clear_mask[0];
+  assign group_boundary = {i_long_boundary, i_short_boundary, i_epoch_start};
+
+  // A commit that meets its own boundary does not re-arm the group, because
+  // the shadows are already locked to the set that is loading.
+  always_comb begin
+    for (int g = 0; g < 3; g++) begin
+      pending_nxt[g] = pending_r[g] ? !group_boundary[g] : commit_write;
+    end
+  end
+
+  // Load the active copies at their boundaries
+  always_comb begin
+    cap_nxt = cap_r;
+    avg_nxt = avg_r;
+    win_nxt = win_r;
+    if (i_epoch_start && pending_r[PEND_EPOCH]) begin
+      cap_nxt = cap_shadow_r;
+      cap_nxt.limit_mw[LIMIT_SHORT] = cap_r.limit_mw[LIMIT_SHORT];
+      cap_nxt.limit_mw[LIMIT_LONG] = cap_r.limit_mw[LIMIT_LONG];
+    end
+    if (i_short_boundary && pending_r[PEND_SHORT]) begin
+      cap_nxt.limit_mw[LIMIT_SHORT] = cap_shadow_r.limit_mw[LIMIT_SHORT];
+      avg_nxt.short_shift = avg_shadow_r.short_shift;
+      win_nxt.short_len = win_shadow_r.short_len;
+    end
+    if (i_long_boundary && pending_r[PEND_LONG]) begin
+      cap_nxt.limit_mw[LIMIT_LONG] = cap_shadow_r.limit_mw[LIMIT_LONG];
+      avg_nxt.long_shift = avg_shadow_r.long_shift;
+      win_nxt.long_len = win_shadow_r.long_len;
+    end
+  end
+
+  // Capture the high halves on a low-half read
+  always_comb begin
+    hold_nxt = hold_r;
+    if (setup && !i_pwrite) begin
+      case (paddr_word)
+        ADDR_TIMEBASE_LO[11:2]: hold_nxt.timebase = i_timebase[63:32];
+        ADDR_WIN_SHORT_LAST_LO[11:2]: hold_nxt.short_last = i_short_last[63:32];
+        ADDR_WIN_SHORT_NEXT_LO[11:2]: hold_nxt.short_next = i_short_next[63:32];
+        ADDR_WIN_LONG_LAST_LO[11:2]: hold_nxt.long_last = i_long_last[63:32];
+        ADDR_WIN_LONG_NEXT_LO[11:2]: hold_nxt.long_next = i_long_next[63:32];
+        ADDR_CAP_INTEG_LO[11:2]: hold_nxt.integ = integ_wide[63:32];
+        default: ;
+      endcase
+    end
+  end
+
+  // Collect the interrupt events
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_TLM_MISSING] = |i_tlm_missing;
+    irq_set[IRQ_TLM_OOS] = |i_tlm_oos;
+    irq_set[IRQ_CAP_SAT_HI] = i_cap_valid && i_cap_sat_hi;
+    irq_set[IRQ_CAP_SAT_LO] = i_cap_valid && i_cap_sat_lo;
+    irq_set[IRQ_FLOOR_LIMIT] = i_alloc_valid && i_floor_limit;
+    irq_set[IRQ_DVFS_ERR] = |(i_vreg_err & ~vreg_err_prev_r) || |(i_pll_err & ~pll_err_prev_r);
+    irq_set[IRQ_ACK_UNEXPECTED] = i_ack_unexpected;
+    irq_set[IRQ_THERM_OVER] = |(i_therm_over & ~therm_over_prev_r);
+    irq_set[IRQ_CUR_TRIP] = |i_cur_trip;
+    irq_set[IRQ_DRP_CROSS] = |i_drp_cross;
+  end
+
+  // Clear sticky bits on a write of 1, letting a new event win
+  always_comb begin
+    irq_status_nxt = irq_status_r | irq_set;
+    missing_nxt = missing_r | i_tlm_missing;
+    oos_nxt = oos_r | i_tlm_oos;
+    if (write_ok) begin
+      case (paddr_word)
+        ADDR_IRQ_STATUS[11:2]: irq_status_nxt = (irq_status_r & ~clear_mask[NIRQ-1:0]) | irq_set;
+        ADDR_TLM_MISSING_LO[11:2]:
+        missing_nxt[31:0] = (missing_r[31:0] & ~clear_mask) | i_tlm_missing[31:0];
+        ADDR_TLM_MISSING_HI[11:2]:
+        missing_nxt[63:32] = (missing_r[63:32] & ~clear_mask) | i_tlm_missing[63:32];
+        ADDR_TLM_OOS_LO[11:2]: oos_nxt[31:0] = (oos_r[31:0] & ~clear_mask) | i_tlm_oos[31:0];
+        ADDR_TLM_OOS_HI[11:2]: oos_nxt[63:32] = (oos_r[63:32] & ~clear_mask) | i_tlm_oos[63:32];
+        default: ;
+      endcase
+    end
+  end
+
+  // Hold settings and status
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_shadow_r <= cap_reset();
+      cap_r <= cap_reset();
+      avg_shadow_r <= '{short_shift: SHORT_SHIFT_RESET, long_shift: LONG_SHIFT_RESET};
+      avg_r <= '{short_shift: SHORT_SHIFT_RESET, long_shift: LONG_SHIFT_RESET};
+      win_shadow_r <= '{short_len: SHORT_LEN_RESET, long_len: LONG_LEN_RESET};
+      win_r <= '{short_len: SHORT_LEN_RESET, long_len: LONG_LEN_RESET};
+      pending_r <= '0;
+      hold_r <= '0;
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+      irq_r <= 1'b0;
+      missing_r <= '0;
+      oos_r <= '0;
+      result_seen_r <= '0;
+      vreg_err_prev_r <= '0;
+      pll_err_prev_r <= '0;
+      therm_over_prev_r <= '0;
+    end else begin
+      cap_shadow_r <= cap_shadow_nxt;
+      cap_r <= cap_nxt;
+      avg_shadow_r <= avg_shadow_nxt;
+      avg_r <= avg_nxt;
+      win_shadow_r <= win_shadow_nxt;
+      win_r <= win_nxt;
+      pending_r <= pending_nxt;
+      hold_r <= hold_nxt;
+      irq_status_r <= irq_status_nxt;
+      irq_enable_r <= irq_enable_nxt;
+      irq_r <= |(irq_status_nxt & irq_enable_nxt);
+      missing_r <= missing_nxt;
+      oos_r <= oos_nxt;
+      result_seen_r <= result_seen_r | {i_alloc_valid, i_cap_valid, i_avg_valid, i_est_valid};
+      vreg_err_prev_r <= i_vreg_err;
+      pll_err_prev_r <= i_pll_err;
+      therm_over_prev_r <= i_therm_over;
+    end
+  end
+
+  // Drive the settings
+  assign o_cap_cfg = cap_r;
+  assign o_avg_cfg = avg_r;
+  assign o_win_cfg = win_r;
+  assign o_irq = irq_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_pready_access :
+  assert property (@(posedge i_clk) o_pready |-> i_psel && i_penable && i_rst_n);
+
+  a_pready_every_access :
+  assert property (@(posedge i_clk) i_rst_n && i_psel && i_penable |-> o_pready);
+
+  a_pslverr_access :
+  assert property (@(posedge i_clk) o_pslverr |-> o_pready);
+
+  a_prdata_idle :
+  assert property (@(posedge i_clk) !(o_pready && !i_pwrite) |-> o_prdata == '0);
+
+  a_error_no_write :
+  assert property (@(posedge i_clk) o_pslverr |-> !write_ok);
+
+  a_error_no_clear :
+  assert property (@(posedge i_clk) o_pslverr |-> !(|o_vreg_err_clr) && !(|o_pll_err_clr));
+
+  a_error_settings_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |=> $stable(
+      o_drp_cfg
+  ) && $stable(
+      o_ct_cfg
+  ) && $stable(
+      o_dvfs_cfg
+  ) && $stable(
+      irq_enable_r
+  ) && $stable(
+      cap_shadow_r
+  ) && $stable(
+      avg_shadow_r
+  ) && $stable(
+      win_shadow_r
+  ) && $stable(
+      u_tables.est_shadow_r
+  ) && $stable(
+      u_tables.alloc_shadow_r
+  ));
+
+  a_pending_shadow_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r[PEND_EPOCH] |=> $stable(
+      u_tables.est_shadow_r
+  ) && $stable(
+      u_tables.alloc_shadow_r
+  ) && $stable(
+      cap_shadow_r.kp
+  ) && $stable(
+      cap_shadow_r.gain
+  ));
+
+  a_epoch_commit_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_epoch_start |=> $stable(
+      o_est_cfg
+  ) && $stable(
+      o_alloc_cfg
+  ) && $stable(
+      cap_r.kp
+  ) && $stable(
+      cap_r.limit_mw[LIMIT_FAST]
+  ));
+
+  a_short_commit_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_short_boundary |=> $stable(
+      win_r.short_len
+  ) && $stable(
+      avg_r.short_shift
+  ) && $stable(
+      cap_r.limit_mw[LIMIT_SHORT]
+  ));
+
+  a_long_commit_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_long_boundary |=> $stable(
+      win_r.long_len
+  ) && $stable(
+      avg_r.long_shift
+  ) && $stable(
+      cap_r.limit_mw[LIMIT_LONG]
+  ));
+
+  a_pending_clears_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pending_r[PEND_LONG] && !i_long_boundary |=> pending_r[PEND_LONG]);
+
+  a_window_length_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      win_r.short_len != '0 && win_r.long_len != '0);
+
+  a_irq_set_wins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      irq_set[IRQ_DRP_CROSS] |=> irq_status_r[IRQ_DRP_CROSS]);
+
+  a_irq_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
+
+  a_event_log_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !irq_status_r[IRQ_EVT_OVERFLOW]);
+
+  a_single_decode :
+  assert property (@(posedge i_clk) !(tables_hit && direct_hit));
+`endif
+
+endmodule
