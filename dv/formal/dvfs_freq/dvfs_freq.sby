@@ -1,0 +1,30 @@
+# Frequency ceiling of the DVFS sequencer on one regulator with two PLLs: a
+# PLL code that is requested, and the code of every lock, is at most the
+# table frequency of the regulator's voltage low bound, vf[vlb].fcode.
+# Targets, acknowledges, clears, grants, enable, reset and the epoch position
+# are free. The frequency codes are any constant non-decreasing table, the
+# boot P-state is 0, and the timeouts are 3 (regulator) and 2 (PLL) cycles
+# with a gap of 2.
+# variants: rail ivr
+# The invariants under the FORMAL define in the voltage and frequency domain
+# modules make the properties inductive.
+# proof: unbounded, k-induction depth 4 (smtbmc yices)
+
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL lat_cfg_pkg.sv lat_pkg.sv lat_dvfs_hs.sv lat_dvfs_vdom.sv lat_dvfs_fdom.sv lat_dvfs_freq_fv.sv --top lat_dvfs_freq_fv
+prep -top lat_dvfs_freq_fv
+
+[files]
+../../../rtl/lat_cfg_pkg.sv
+../../../rtl/lat_pkg.sv
+../../../rtl/lat_dvfs_hs.sv
+../../../rtl/lat_dvfs_vdom.sv
+../../../rtl/lat_dvfs_fdom.sv
+lat_dvfs_freq_fv.sv

@@ -1,0 +1,24 @@
+# Reachability of the frequency ceiling proof: each PLL locks above the
+# table's lowest frequency at a P-state above 1, so the proof's assumptions
+# leave raises possible.
+# variants: rail ivr
+# cover: bounded, depth 60 (smtbmc yices)
+
+[options]
+mode cover
+depth 60
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL lat_cfg_pkg.sv lat_pkg.sv lat_dvfs_hs.sv lat_dvfs_vdom.sv lat_dvfs_fdom.sv lat_dvfs_freq_fv.sv --top lat_dvfs_freq_fv
+prep -top lat_dvfs_freq_fv
+
+[files]
+../../../rtl/lat_cfg_pkg.sv
+../../../rtl/lat_pkg.sv
+../../../rtl/lat_dvfs_hs.sv
+../../../rtl/lat_dvfs_vdom.sv
+../../../rtl/lat_dvfs_fdom.sv
+lat_dvfs_freq_fv.sv

@@ -1,0 +1,214 @@
+// DVFS four-phase handshake engine
+module lat_dvfs_hs #(
+    parameter int CODE_W  = 8,
+    parameter int COUNT_W = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Settings of this cycle
+    input logic [COUNT_W-1:0] i_timeout,
+    input logic [COUNT_W-1:0] i_gap,
+
+    // Domain side
+    input  logic              i_start,
+    input  logic [CODE_W-1:0] i_code,
+    input  logic              i_err_clr,
+    output logic              o_idle,
+    output logic              o_busy,
+    output logic              o_err,
+    output logic              o_acked,
+    output logic              o_unexpected,
+
+    // Device side, acknowledge already synchronized
+    output logic              o_req,
+    output logic [CODE_W-1:0] o_code,
+    input  logic              i_ack
+);
+
+  typedef enum logic [2:0] {
+    ST_GAP  = 3'd0,
+    ST_LOW  = 3'd1,
+    ST_IDLE = 3'd2,
+    ST_RISE = 3'd3,
+    ST_FALL = 3'd4,
+    ST_ERR  = 3'd5
+  } state_e;
+
+  state_e state_r;
+  state_e state_nxt;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
+  logic retry_r;
+  logic retry_nxt;
+  logic held_r;
+  logic held_nxt;
+  logic [CODE_W-1:0] code_r;
+  logic [CODE_W-1:0] code_nxt;
+  logic spurious_r;
+  logic spurious_nxt;
+
+  logic timed;
+  logic [COUNT_W:0] count_inc;
+  logic gap_end;
+  logic phase_end;
+  logic waiting_high;
+  logic waiting_low;
+  logic timeout;
+
+  // Count cycles in the current state
+  assign count_inc = {1'b0, count_r} + 1'b1;
+  assign gap_end = count_inc >= {1'b0, i_gap};
+  assign phase_end = count_inc >= {1'b0, i_timeout};
+  assign timed = (state_r == ST_LOW) || (state_r == ST_RISE) || (state_r == ST_FALL);
+
+  // Decide what each timed state is waiting for
+  assign waiting_high = state_r == ST_RISE;
+  assign waiting_low = (state_r == ST_LOW) || (state_r == ST_FALL);
+  assign timeout = timed && phase_end && ((waiting_high && !i_ack) || (waiting_low && i_ack));
+
+  // Flag a high acknowledge with nothing outstanding
+  assign o_unexpected = (state_r == ST_IDLE) && i_ack && !spurious_r;
+
+  always_comb begin
+    state_nxt = state_r;
+    count_nxt = count_r;
+    retry_nxt = retry_r;
+    held_nxt = held_r;
+    code_nxt = code_r;
+    spurious_nxt = spurious_r;
+
+    // Track one flag per high level of the acknowledge
+    if (!i_ack) begin
+      spurious_nxt = 1'b0;
+    end else if (o_unexpected) begin
+      spurious_nxt = 1'b1;
+    end
+
+    // Advance the count, restarted below on every change of state
+    if (timed || (state_r == ST_GAP)) begin
+      count_nxt = count_inc[COUNT_W-1:0];
+    end
+
+    case (state_r)
+      ST_GAP: begin
+        if (gap_end) begin
+          state_nxt = ST_LOW;
+        end
+      end
+      ST_LOW: begin
+        if (!i_ack) begin
+          state_nxt = held_r ? ST_RISE : ST_IDLE;
+        end
+      end
+      ST_IDLE: begin
+        if (i_start) begin
+          code_nxt  = i_code;
+          held_nxt  = 1'b1;
+          state_nxt = i_ack ? ST_LOW : ST_RISE;
+        end
+      end
+      ST_RISE: begin
+        if (i_ack) begin
+          state_nxt = ST_FALL;
+        end
+      end
+      ST_FALL: begin
+        if (!i_ack) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+      ST_ERR: begin
+        if (i_err_clr) begin
+          state_nxt = ST_GAP;
+          retry_nxt = 1'b0;
+        end
+      end
+      default: begin
+        state_nxt = ST_ERR;
+      end
+    endcase
+
+    // Withdraw on a timeout, then retry once or give up
+    if (timeout) begin
+      if (retry_r) begin
+        state_nxt = ST_ERR;
+        held_nxt  = 1'b0;
+      end else begin
+        state_nxt = ST_GAP;
+        retry_nxt = 1'b1;
+      end
+    end
+
+    // Forget the handshake once the engine is idle
+    if (state_nxt == ST_IDLE) begin
+      retry_nxt = 1'b0;
+      held_nxt  = 1'b0;
+    end
+
+    if (state_nxt != state_r) begin
+      count_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r    <= ST_GAP;
+      count_r    <= '0;
+      retry_r    <= 1'b0;
+      held_r     <= 1'b0;
+      code_r     <= '0;
+      spurious_r <= 1'b0;
+    end else begin
+      state_r    <= state_nxt;
+      count_r    <= count_nxt;
+      retry_r    <= retry_nxt;
+      held_r     <= held_nxt;
+      code_r     <= code_nxt;
+      spurious_r <= spurious_nxt;
+    end
+  end
+
+  // Outputs
+  assign o_req   = state_r == ST_RISE;
+  assign o_code  = code_r;
+  assign o_idle  = state_r == ST_IDLE;
+  assign o_err   = state_r == ST_ERR;
+  assign o_busy  = !o_idle && !o_err;
+  assign o_acked = (state_r == ST_RISE) && i_ack;
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Start only from idle
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
+
+  // Request stays high until acknowledged or timed out
+  a_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req && !i_ack && !timeout |=> o_req);
+
+  // Request withdrawn by its timeout
+  a_req_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req |-> (count_inc <= {1'b0, i_timeout}) || (count_r == '0));
+
+  // Code stable while requested
+  a_code_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req |=> $stable(o_code) || !o_req);
+
+  // Request rises only after a low acknowledge
+  a_rise_after_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_req ##1 o_req |-> !$past(i_ack));
+
+  // Timed phases end by their timeout
+  a_phase_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) timed && phase_end |=> state_r != $past(
+      state_r
+  ));
+
+  a_gap_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_GAP) && gap_end |=> state_r == ST_LOW);
+`endif
+
+endmodule

@@ -1,0 +1,263 @@
+// DVFS voltage domain
+module lat_dvfs_vdom
+  import lat_pkg::*;
+#(
+    parameter int FPV = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Settings of this cycle
+    input logic                    i_enable,
+    input vf_entry_t [NPSTATE-1:0] i_vf,
+    input pstate_t                 i_boot_pstate,
+    input logic      [       15:0] i_timeout,
+    input logic      [       15:0] i_gap,
+
+    // Epoch position
+    input logic         i_epoch_start,
+    input epoch_cycle_t i_epoch_cycle,
+
+    // Frequency domains on this regulator
+    input  pstate_t [FPV-1:0] i_target,
+    input  fcode_t  [FPV-1:0] i_fhb,
+    input  logic    [FPV-1:0] i_fboot,
+    output fcode_t            o_ceiling,
+    output logic              o_normal,
+    output logic              o_start,
+
+    // Error clear and status
+    input  logic i_err_clr,
+    output logic o_err,
+    output logic o_busy,
+    output logic o_unexpected,
+
+    // Regulator port, acknowledge already synchronized
+    output logic   o_req,
+    output vcode_t o_code,
+    input  logic   i_ack,
+
+    // Acknowledged index and epoch report
+    output pstate_t o_vidx,
+    output vrep_t   o_vrep
+);
+
+  localparam epoch_span_t NO_CHANGE = epoch_span_t'(EPOCH_CYCLES);
+  localparam epoch_cycle_t EPOCH_LAST = epoch_cycle_t'(EPOCH_CYCLES - 1);
+
+  // Mode
+  logic        boot_r;
+  logic        known_r;
+  logic        fresh;
+
+  // Bounds and acknowledged state
+  pstate_t     vlb_r;
+  pstate_t     vidx_r;
+  pstate_t     req_idx_r;
+  vcode_t      vcode_acked_r;
+  logic        ack_seen_r;
+  logic        hold_r;
+
+  // Epoch report
+  pstate_t     start_idx_r;
+  pstate_t     vidx_prev_r;
+  vcode_t      vcode_prev_r;
+  vcode_t      vcode_now;
+  logic        changed_r;
+  epoch_span_t change_at_r;
+  vrep_t       vrep_r;
+
+  // Request choice
+  pstate_t     vtarget;
+  pstate_t     want_idx;
+  fcode_t      want_fcode;
+  logic        fits;
+  logic        want;
+  logic        start;
+
+  // Engine
+  logic        hs_idle;
+  logic        hs_busy;
+  logic        hs_err;
+  logic        hs_acked;
+
+  assign fresh = !boot_r && !known_r;
+
+  // Take the highest target of the frequency domains
+  always_comb begin
+    vtarget = '0;
+    for (int j = 0; j < FPV; j++) begin
+      if (i_target[j] > vtarget) begin
+        vtarget = i_target[j];
+      end
+    end
+  end
+
+  // Choose the next request
+  always_comb begin
+    if (boot_r) begin
+      want_idx = i_boot_pstate;
+    end else if (fresh) begin
+      want_idx = vlb_r;
+    end else begin
+      want_idx = vtarget;
+    end
+  end
+
+  // Check every frequency high bound against the new voltage
+  assign want_fcode = i_vf[want_idx].fcode;
+
+  always_comb begin
+    fits = 1'b1;
+    for (int j = 0; j < FPV; j++) begin
+      if (i_fhb[j] > want_fcode) begin
+        fits = 1'b0;
+      end
+    end
+  end
+
+  // Boot after every PLL, refresh after a clear, otherwise follow the target
+  always_comb begin
+    if (boot_r) begin
+      want = !(|i_fboot);
+    end else if (fresh) begin
+      want = 1'b1;
+    end else begin
+      want = vtarget != vidx_r;
+    end
+  end
+
+  assign start = i_enable && hs_idle && !hold_r && fits && want;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      boot_r        <= 1'b1;
+      known_r       <= 1'b0;
+      vlb_r         <= '0;
+      vidx_r        <= '0;
+      req_idx_r     <= '0;
+      vcode_acked_r <= '0;
+      ack_seen_r    <= 1'b0;
+      hold_r        <= 1'b0;
+    end else begin
+      // Widen the low bound at a start
+      if (start) begin
+        req_idx_r <= want_idx;
+        if (want_idx < vlb_r) begin
+          vlb_r <= want_idx;
+        end
+      end
+
+      // Tighten it at an acknowledge, fall back on an error
+      if (hs_acked) begin
+        vlb_r         <= req_idx_r;
+        vidx_r        <= req_idx_r;
+        vcode_acked_r <= o_code;
+        ack_seen_r    <= 1'b1;
+        boot_r        <= 1'b0;
+        known_r       <= 1'b1;
+      end else if (hs_err) begin
+        boot_r  <= 1'b0;
+        known_r <= 1'b0;
+      end
+
+      // Hold the next start until the epoch of the change has ended, an
+      // acknowledge in the last cycle takes effect in the next epoch and holds it
+      if (hs_acked) begin
+        hold_r <= 1'b1;
+      end else if (i_epoch_cycle == EPOCH_LAST) begin
+        hold_r <= 1'b0;
+      end
+    end
+  end
+
+  // Track the first change of the acknowledged index in each epoch
+  assign vcode_now = ack_seen_r ? vcode_acked_r : i_vf[0].vcode;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_idx_r  <= '0;
+      vidx_prev_r  <= '0;
+      vcode_prev_r <= '0;
+      changed_r    <= 1'b0;
+      change_at_r  <= NO_CHANGE;
+      vrep_r       <= '{old_idx: '0, new_idx: '0, n_old: NO_CHANGE, vcode: '0};
+    end else begin
+      vidx_prev_r  <= vidx_r;
+      vcode_prev_r <= vcode_now;
+      if (i_epoch_start) begin
+        vrep_r.old_idx <= start_idx_r;
+        vrep_r.new_idx <= vidx_prev_r;
+        vrep_r.n_old   <= changed_r ? change_at_r : NO_CHANGE;
+        vrep_r.vcode   <= vcode_prev_r;
+        start_idx_r    <= vidx_r;
+        changed_r      <= 1'b0;
+      end else if (!changed_r && (vidx_r != vidx_prev_r)) begin
+        changed_r   <= 1'b1;
+        change_at_r <= epoch_span_t'(i_epoch_cycle);
+      end
+    end
+  end
+
+  // Handshake engine
+  lat_dvfs_hs #(
+      .CODE_W ($bits(vcode_t)),
+      .COUNT_W(16)
+  ) u_hs (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_timeout   (i_timeout),
+      .i_gap       (i_gap),
+      .i_start     (start),
+      .i_code      (i_vf[want_idx].vcode),
+      .i_err_clr   (i_err_clr),
+      .o_idle      (hs_idle),
+      .o_busy      (hs_busy),
+      .o_err       (hs_err),
+      .o_acked     (hs_acked),
+      .o_unexpected(o_unexpected),
+      .o_req       (o_req),
+      .o_code      (o_code),
+      .i_ack       (i_ack)
+  );
+
+  // Outputs
+  assign o_ceiling = i_vf[vlb_r].fcode;
+  assign o_normal  = known_r;
+  assign o_start   = start;
+  assign o_err     = hs_err;
+  assign o_busy    = hs_busy;
+  assign o_vidx    = vidx_r;
+  assign o_vrep    = vrep_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Low bound never above the acknowledged index
+  a_vlb_below :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vlb_r <= vidx_r);
+
+  // Low bound never above the request in flight
+  a_vlb_below_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vlb_r <= req_idx_r);
+
+  // At most one change of the acknowledged index per epoch
+  a_one_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      changed_r && !i_epoch_start |-> vidx_r == vidx_prev_r);
+
+  a_no_change_after_boundary_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_epoch_start && (vidx_r != vidx_prev_r) |-> hold_r);
+`endif
+
+  // Inductive invariants for the frequency proof
+`ifdef FORMAL
+  always_comb begin
+    if (i_rst_n) begin
+      assert (vlb_r <= req_idx_r);
+      assert (vlb_r <= vidx_r);
+    end
+  end
+`endif
+
+endmodule
