@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+"""Run every SymbiYosys proof of one build variant and report each result."""
+
+import argparse
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+FORMAL = ROOT / "dv" / "formal"
+VARIANTS = ("rail", "ivr")
+DEFAULT_DEPTH = 20
+
+
+def parse_sby(path):
+    """Return the variants, tasks, mode, depth and engine stated in a .sby file."""
+    info = {"variants": None, "tasks": [], "mode": {}, "depth": {}, "engine": None}
+    section = None
+    for raw in path.read_text().splitlines():
+        line = raw.strip()
+        match = re.match(r"#\s*variants\s*:\s*(.*)$", line)
+        if match:
+            info["variants"] = match.group(1).split()
+            continue
+        if not line or line.startswith("#"):
+            continue
+        match = re.match(r"\[(\w+)(\s+[^\]]*)?\]$", line)
+        if match:
+            section = match.group(1)
+            continue
+        if section == "tasks":
+            names = line.split(":", 1)[0].split()
+            info["tasks"].extend(names)
+        elif section == "options":
+            # Options may carry a task prefix such as "ivr: depth 30"
+            tags, _, body = line.rpartition(":") if re.match(r"^[\w\s]+:", line) else ("", "", line)
+            words = body.split()
+            if len(words) >= 2 and words[0] in ("mode", "depth"):
+                for tag in tags.split() or ["*"]:
+                    info[words[0]][tag] = words[1]
+        elif section == "engines" and info["engine"] is None:
+            info["engine"] = line.split(":", 1)[1].strip() if re.match(r"^[\w\s]+:", line) else line
+    return info
+
+
+def describe(info, task):
+    """Proof kind and depth as the .sby states them."""
+    mode = info["mode"].get(task, info["mode"].get("*", "bmc"))
+    depth = info["depth"].get(task, info["depth"].get("*", str(DEFAULT_DEPTH)))
+    engine = info["engine"] or "default engine"
+    if mode == "prove" and engine.startswith("abc pdr"):
+        return f"unbounded proof ({engine})"
+    if mode == "prove":
+        return f"k-induction proof depth {depth} ({engine})"
+    if mode == "bmc":
+        return f"bounded check depth {depth} ({engine})"
+    return f"{mode} depth {depth} ({engine})"
+
+
+def read_status(workdir):
+    status = workdir / "status"
+    if not status.exists():
+        return None
+    words = status.read_text().split()
+    return words[0] if words else None
+
+
+def run_proof(sby, task, workdir, timeout):
+    command = ["sby", "-f", "-d", str(workdir), sby.name]
+    if task:
+        command.append(task)
+    workdir.parent.mkdir(parents=True, exist_ok=True)
+    log = workdir.parent / f"{workdir.name}.log"
+    env = dict(os.environ, TMPDIR="/tmp")
+    env.setdefault("TERM", "xterm")
+    start = time.time()
+    with open(log, "w") as handle:
+        try:
+            proc = subprocess.Popen(
+                command, cwd=sby.parent, stdout=handle, stderr=subprocess.STDOUT,
+                env=env, start_new_session=True,
+            )
+        except OSError as err:
+            return "ERROR", f"cannot start sby: {err}", time.time() - start, log
+        try:
+            code = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGTERM)
+            try:
+                proc.wait(timeout=30)
+            except subprocess.TimeoutExpired:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
+            return "ERROR", f"timed out after {timeout} s", time.time() - start, log
+    status = read_status(workdir)
+    elapsed = time.time() - start
+    if code == 0 and status == "PASS":
+        return "PASS", "", elapsed, log
+    if status in ("FAIL", "UNKNOWN", "ERROR", "TIMEOUT"):
+        return ("ERROR" if status == "TIMEOUT" else status), f"sby exit {code}", elapsed, log
+    return "ERROR", f"sby exit {code}, no status", elapsed, log
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--variant", choices=VARIANTS, required=True)
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per proof")
+    parser.add_argument("--only", default=None, help="run only proofs whose folder matches")
+    parser.add_argument("--build-dir", default=None, help="work folder, build/formal/<variant> by default")
+    args = parser.parse_args()
+
+    if subprocess.run(["which", "sby"], capture_output=True).returncode != 0:
+        print("formal: ERROR sby is not on PATH")
+        return 1
+
+    files = sorted(FORMAL.glob("*/*.sby"))
+    if args.only:
+        files = [f for f in files if re.search(args.only, f.parent.name)]
+    jobs = []
+    results = []
+    for sby in files:
+        name = f"{sby.parent.name}/{sby.name}"
+        info = parse_sby(sby)
+        if info["variants"] is None:
+            results.append(("ERROR", name, "-", "no '# variants:' line", 0.0))
+            continue
+        unknown = [v for v in info["variants"] if v not in VARIANTS]
+        if unknown:
+            results.append(("ERROR", name, "-", f"unknown variant {' '.join(unknown)}", 0.0))
+            continue
+        if args.variant not in info["variants"]:
+            print(f"formal: {name} does not apply to {args.variant}")
+            continue
+        if not info["tasks"]:
+            tasks = [None]
+        elif args.variant in info["tasks"]:
+            tasks = [args.variant]
+        else:
+            tasks = list(info["tasks"])
+        for task in tasks:
+            jobs.append((sby, name, task, info))
+
+    if not jobs and not results:
+        print(f"formal: ERROR no proof found for {args.variant}")
+        return 1
+
+    build = Path(args.build_dir).resolve() if args.build_dir else ROOT / "build" / "formal" / args.variant
+    for index, (sby, name, task, info) in enumerate(jobs, 1):
+        label = f"{name} task {task}" if task else name
+        kind = describe(info, task)
+        print(f"formal: [{index}/{len(jobs)}] {label}: {kind} ...", flush=True)
+        stem = f"{sby.parent.name}_{sby.stem}" + (f"_{task}" if task else "")
+        verdict, note, elapsed, log = run_proof(sby, task, build / stem, args.timeout)
+        print(f"formal: [{index}/{len(jobs)}] {label}: {verdict} in {elapsed:.1f} s", flush=True)
+        if verdict != "PASS":
+            note = f"{note} (see {log.relative_to(ROOT)})"
+        results.append((verdict, label, kind, note, elapsed))
+
+    print(f"formal results for {args.variant}:")
+    for verdict, label, kind, note, elapsed in results:
+        text = f"{verdict:7s} {label}: {kind}, {elapsed:.1f} s"
+        print(text + (f", {note}" if note else ""))
+    failed = [r for r in results if r[0] != "PASS"]
+    print(f"formal: {len(results) - len(failed)} of {len(results)} proofs passed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
