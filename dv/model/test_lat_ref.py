@@ -1,0 +1,330 @@
+#!/usr/bin/env python3
+"""Self-tests of the epoch-loop reference model on hand-worked cases."""
+
+import sys
+
+import numpy as np
+
+import lat_ref as ref
+
+CHECKS = []
+
+
+def check(func):
+    CHECKS.append(func)
+    return func
+
+
+@check
+def blend_weight_quarter():
+    weight = np.zeros((16, 8), dtype=np.int64)
+    weight[3, :] = 1000
+    weight[5, :] = 2000
+    # 256 cycles at 1000 and 768 at 2000 is 1750 exactly
+    assert list(ref.blend_weight(weight, 3, 5, 256)) == [1750] * 8
+    # no change reports n_old 1024 and gives the old row
+    assert list(ref.blend_weight(weight, 3, 3, 1024)) == [1000] * 8
+    # floor of 1000/1024 * 1 + 2000 * 1023/1024 = 1999.02
+    assert ref.blend_weight(weight, 3, 5, 1)[0] == 1999
+
+
+@check
+def leak_bilinear():
+    leak = np.full((16, 8), 100, dtype=np.int64)
+    assert ref.leak_core(leak, 0x00, 0) == 100
+    assert ref.leak_core(leak, 0xFF, 0x3FF) == 100
+    leak[2, 0] = 200
+    # half way between rows 1 and 2 at column 0
+    assert ref.leak_core(leak, 0x18, 0) == 150
+    # the last row clamps its upper neighbour to itself
+    leak[15, :] = 400
+    assert ref.leak_core(leak, 0xF8, 0) == 400
+    # a quarter of the way to column 1 from row 2 column 0 (200 to 100)
+    assert ref.leak_core(leak, 0x20, 32) == 175
+
+
+@check
+def estimator_small():
+    est = {"weight": np.zeros((16, 8), dtype=np.int64),
+           "leak": np.zeros((16, 8), dtype=np.int64),
+           "dyn_scale": 1 << 8, "leak_scale": 1 << 16}
+    est["weight"][0, :] = 16
+    est["weight"][1, :] = 32
+    counts = np.zeros((64, 8), dtype=np.int64)
+    counts[0, :] = 1 << 10
+    vrep = [{"old_idx": 0, "new_idx": 1, "n_old": 512, "vcode": 0}
+            for _ in range(4)]
+    present = [False] * 64
+    res = ref.estimate("rail", counts, vrep, present, [0] * 16, est)
+    # weight 24, 8 events of 1024 counts, dyn_scale 2^8 then >> 24
+    assert res["dyn_acc"] == 8 * 1024 * 24
+    assert res["dyn_mw"] == (8 * 1024 * 24 * 256) >> 24 == 3
+    assert res["leak_mw"] == 0 and res["total_mw"] == 3
+    # leakage counts present cores only and saturates the sum
+    est["leak"][:, :] = 0xFFFF
+    est["leak_scale"] = 0xFFFF
+    present = [True] * 64
+    res = ref.estimate("rail", counts, vrep, present, [0] * 16, est)
+    assert res["leak_sum"] == 64 * 0xFFFF
+    assert res["leak_mw"] == ref.MW_MAX
+    assert res["total_mw"] == ref.MW_MAX
+
+
+@check
+def estimator_ivr_domain_per_core():
+    est = {"weight": np.zeros((16, 8), dtype=np.int64),
+           "leak": np.zeros((16, 8), dtype=np.int64),
+           "dyn_scale": 1 << 24, "leak_scale": 0}
+    est["weight"][2, 0] = 7
+    counts = np.zeros((64, 8), dtype=np.int64)
+    counts[:, 0] = 1
+    vrep = [{"old_idx": 0, "new_idx": 0, "n_old": 1024, "vcode": 0}
+            for _ in range(64)]
+    vrep[9] = {"old_idx": 2, "new_idx": 2, "n_old": 1024, "vcode": 0}
+    res = ref.estimate("ivr", counts, vrep, [True] * 64, [0] * 16, est)
+    assert res["dyn_mw"] == 7
+
+
+@check
+def estimator_worked_example():
+    est = {"weight": np.zeros((16, 8), dtype=np.int64),
+           "leak": np.full((16, 8), 1000, dtype=np.int64),
+           "dyn_scale": 0x8000, "leak_scale": 0}
+    est["weight"][2, 0] = 100
+    est["weight"][5, 0] = 300
+    counts = np.zeros((64, 8), dtype=np.int64)
+    counts[0, 0] = 1000
+    vrep = [{"old_idx": 2, "new_idx": 5, "n_old": 256, "vcode": 0x38}
+            for _ in range(4)]
+    res = ref.estimate("rail", counts, vrep, [False] * 64, [0] * 16, est)
+    assert res["dyn_acc"] == 250000 and res["dyn_mw"] == 488
+    assert ref.leak_core(est["leak"], 0x38, 0x0C0) == 1000
+
+
+@check
+def averager_steps():
+    avg = ref.Averager()
+    assert avg.update(1000, 1, 3)["short_mw"] == 500
+    out = avg.update(1000, 1, 3)
+    assert out["short_mw"] == 750 and out["fast_mw"] == 1000
+    # long window, shift 3: 125.0 then 234.375
+    assert out["long_mw"] == 234
+    # a negative difference shifts with floor
+    state = (1000 << 8) + 1
+    assert ref.Averager.step(state, 0, 3) == state - 32001
+
+
+@check
+def window_schedule():
+    assert ref.window_boundaries(4, [], 20000) == [4096, 8192, 12288, 16384]
+    # a length committed mid-window applies at the next boundary
+    assert ref.window_boundaries(4, [(5000, 2)], 14000) == [4096, 8192,
+                                                           10240, 12288]
+    # a commit completing on the boundary cycle waits one more boundary
+    assert ref.window_boundaries(4, [(8192, 2)], 18000) == [4096, 8192,
+                                                           12288, 14336,
+                                                           16384]
+
+
+def cap_cfg(**kw):
+    cfg = {"limit_mw": [200000, 180000, 160000], "limit_en": 0x7,
+           "gain": [0x100] * 23, "kp": 0x800, "ki": 0x400,
+           "min_mw": 0, "max_mw": ref.MW_MAX}
+    cfg.update(kw)
+    return cfg
+
+
+CT_CFG = {"cur_limit": [0xFFF] * 4, "therm_limit": [0x3FF] * 16}
+
+
+@check
+def cap_bind_and_grant():
+    cap = ref.CapCtrl()
+    avg = {"fast_mw": 150000, "short_mw": 150000, "long_mw": 150000}
+    out = cap.update(avg, [0] * 4, [0] * 16, 0, cap_cfg(), CT_CFG)
+    # long headroom 10000 binds, grant = 0 + 0.5 * 10000
+    assert out["bind"] == 2 and out["headroom"] == 10000
+    assert out["grant_mw"] == 5000
+    assert out["integ"] == 10000 * 0x400
+    out = cap.update(avg, [0] * 4, [0] * 16, 0, cap_cfg(), CT_CFG)
+    assert out["grant_mw"] == (2500 * 4096 + 0x800 * 10000) >> 12 == 7500
+
+
+@check
+def cap_worked_example():
+    cap = ref.CapCtrl()
+    cap.integ = 150000 * 4096
+    avg = {"fast_mw": 190000, "short_mw": 0, "long_mw": 0}
+    out = cap.update(avg, [0] * 4, [0] * 16, 20000, cap_cfg(limit_en=1),
+                     CT_CFG)
+    assert out["headroom"] == 10000 and out["grant_mw"] == 155000
+    assert not out["sat_hi"] and not out["sat_lo"]
+    assert out["integ"] == 624640000
+
+
+@check
+def cap_no_limit_enabled():
+    cap = ref.CapCtrl()
+    avg = {"fast_mw": 0, "short_mw": 0, "long_mw": 0}
+    out = cap.update(avg, [0] * 4, [0] * 16, 0, cap_cfg(limit_en=0), CT_CFG)
+    assert out["bind"] == ref.BIND_NONE and out["headroom"] == ref.HEADROOM_MAX
+    # grant saturates at the fast limit and integration into it is held
+    assert out["grant_mw"] == 200000 and out["sat_hi"]
+    assert out["integ"] == 0
+
+
+@check
+def cap_gain_and_tie():
+    cap = ref.CapCtrl()
+    avg = {"fast_mw": 190000, "short_mw": 170000, "long_mw": 150000}
+    # equal headrooms of 10000 bind the lowest index
+    out = cap.update(avg, [0] * 4, [0] * 16, 0, cap_cfg(), CT_CFG)
+    assert out["bind"] == 0
+    # gain 0.5 on the fast limit makes it 5000
+    gains = [0x100] * 23
+    gains[0] = 0x80
+    out = cap.update(avg, [0] * 4, [0] * 16, 0, cap_cfg(gain=gains), CT_CFG)
+    assert out["heads"][0] == 5000 and out["bind"] == 0
+    # a negative headroom shifts with floor
+    assert ref.scaled_headroom(-3, 0x80) == -2
+    assert ref.scaled_headroom(1 << 22, 0xFFFF) == ref.HEADROOM_MAX
+
+
+@check
+def cap_floor_clamp_and_recovery():
+    cap = ref.CapCtrl()
+    over = {"fast_mw": 250000, "short_mw": 250000, "long_mw": 250000}
+    for _ in range(5):
+        out = cap.update(over, [0] * 4, [0] * 16, 120000, cap_cfg(), CT_CFG)
+    # held at the floor sum, integrator clamped, saturated low
+    assert out["grant_mw"] == 120000 and out["sat_lo"]
+    assert out["integ"] == 120000 << 12
+    # a load drop moves the integrator up at once
+    low = {"fast_mw": 50000, "short_mw": 50000, "long_mw": 50000}
+    out = cap.update(low, [0] * 4, [0] * 16, 120000, cap_cfg(), CT_CFG)
+    assert out["integ"] > 120000 << 12
+    assert out["grant_mw"] > 120000
+
+
+@check
+def cap_no_wrap_ki_zero():
+    cap = ref.CapCtrl()
+    avg = {"fast_mw": 0, "short_mw": 0, "long_mw": 0}
+    for ki in (0, 1):
+        for _ in range(3000):
+            out = cap.update(avg, [0] * 4, [0] * 16, 0,
+                             cap_cfg(ki=ki, kp=1), CT_CFG)
+            assert 0 <= out["integ"] <= 200000 << 12
+            assert out["grant_mw"] <= 200000
+
+
+@check
+def water_level_equal():
+    weights = [128] * 4
+    floors = [0] * 4
+    ceils = [0xFFFF] * 4
+    level = ref.water_level(40000, weights, floors, ceils, range(4))
+    # level * 128 >> 8 rounds down, so 20001 still gives 10000 a domain
+    assert level == 20001
+    level = ref.water_level(40003, weights, floors, ceils, range(4))
+    assert level == 20001
+    level = ref.water_level(40004, weights, floors, ceils, range(4))
+    assert level == 20003
+
+
+def alloc_cfg(na, **kw):
+    cfg = {"manual": False, "manual_target": [0] * na, "weight": [128] * na,
+           "floor_mw": [0] * na, "ceil_mw": [0xFFFF] * na,
+           "pcoef": [2 * (1000 + 100 * q) for q in range(16)],
+           "vsq": [32768] * 16}
+    cfg.update(kw)
+    return cfg
+
+
+@check
+def alloc_ceiling_below_floor():
+    # the floor wins at every level
+    assert ref.alloc_of_level(0, 128, 5000, 3000) == 5000
+    assert ref.alloc_of_level(0xFFFFFF, 128, 5000, 3000) == 5000
+    assert ref.alloc_of_level(8000, 128, 1000, 3000) == 3000
+    assert ref.alloc_of_level(4000, 0, 1000, 3000) == 1000
+
+
+@check
+def alloc_equal_weights_rotate():
+    alloc = ref.Allocator("ivr")
+    cfg = alloc_cfg(64)
+    # 1303 mW a core quantizes to P3 (1300) and leaves 250 mW, which
+    # promotes two cores by 100 mW each from the pointer
+    info = alloc.run(64 * 1300 + 250, [True] * 64, cfg)
+    assert info["level"] >> 1 == 1303
+    assert info["remainder"] == 250
+    assert info["target"][:3] == [4, 4, 3] and info["target"][63] == 3
+    info = alloc.run(64 * 1300 + 250, [True] * 64, cfg)
+    assert info["target"][:4] == [3, 4, 4, 3]
+    assert info["final_total"] <= 64 * 1300 + 250
+
+
+@check
+def alloc_floors_exceed():
+    alloc = ref.Allocator("ivr")
+    cfg = alloc_cfg(64, floor_mw=[2000] * 64)
+    info = alloc.run(100000, [True] * 64, cfg)
+    assert info["floor_limit"] and alloc.floor_sum == 128000
+    assert info["target"] == [10] * 64
+
+
+@check
+def alloc_gated_and_manual():
+    alloc = ref.Allocator("rail")
+    present = [True] * 64
+    for c in range(8, 12):
+        present[c] = False
+    present[0] = False
+    cfg = alloc_cfg(16, floor_mw=[500] * 16)
+    info = alloc.run(1000000, present, cfg)
+    # cluster 2 is gated, cluster 0 has three cores
+    assert info["target"][2] == 0 and alloc.floor_sum == 15 * 500
+    assert info["target"][0] == 15 and info["target"][1] == 15
+    cfg = alloc_cfg(16, manual=True, manual_target=list(range(16)))
+    info = alloc.run(0, present, cfg)
+    assert info["target"][:4] == [0, 1, 0, 3] and info["target"][15] == 15
+    assert alloc.pointer == 2
+
+
+@check
+def alloc_rail_pricing():
+    alloc = ref.Allocator("rail")
+    present = [c < 16 for c in range(64)]
+    # P(q, r) = 100 (r + 1) per core whatever q
+    cfg = alloc_cfg(16, weight=[0] * 16, floor_mw=[6400, 800, 800, 800] +
+                    [0] * 12, pcoef=[32768] * 16,
+                    vsq=[200 * (r + 1) for r in range(16)])
+    info = alloc.run(9000, present, cfg)
+    assert info["quant"][:4] == [15, 1, 1, 1]
+    # lowering takes the rail from P15 to P4, 16 cores at 500 mW
+    assert info["lowered"][:4] == [4, 1, 1, 1] and info["total"] == 8000
+    # cluster 0 first would raise the rail and cost 1600, which stops it
+    assert info["increment"][:4] == [1600, 0, 0, 0]
+    assert info["target"][:4] == [4, 1, 1, 1]
+    info = alloc.run(9000, present, cfg)
+    assert info["increment"][:4] == [1600, 0, 0, 0]
+    assert info["target"][:4] == [4, 2, 2, 2]
+    assert info["target"][4:] == [0] * 12 and info["final_total"] == 8000
+
+
+def main():
+    failed = 0
+    for func in CHECKS:
+        try:
+            func()
+            print(f"model self-test {func.__name__}: pass", flush=True)
+        except AssertionError as err:
+            failed += 1
+            print(f"model self-test {func.__name__}: FAIL {err}", flush=True)
+    print(f"model self-tests: {len(CHECKS) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,95 @@
+# Epoch-loop reference model
+
+The model reproduces the epoch loop of Latina-PMC from the interface
+specification: telemetry slots, power estimator, limit averager, window
+boundaries and commits, capping controller, budget allocator of both builds
+(with the rail build's rail-voltage pricing and lowering) and the DVFS rules
+that the estimator and the safety bound depend on. Every integer step follows
+the specification bit for bit, so the top-level tests compare the design's
+results with it on every epoch.
+
+| File | Contents |
+|---|---|
+| `lat_ref.py` | The model: telemetry slots, estimator, averager, windows, capping controller, allocator |
+| `test_lat_ref.py` | Self-tests on hand-worked cases, including the worked examples of the specification |
+| `plant.py` | Floating-point plant of the bench's cores, regulators and PLLs, and the table calibration that matches it |
+| `regs_header.py` | Register addresses and reset values, read from the software header through the runner's parser |
+| `ep_program.py` | Pre script of the epoch-loop tests, writes the stimulus program |
+| `ep_log.py` | Reads the bench log into timelines and replays the register writes with their commits |
+| `ep_check.py` | Post script of the epoch-loop tests, checks the log against the model |
+| `pi_check.py` | SciPy check of the shipped PI gains against the plant |
+| `droop_model.py` | Droop path model, kept with the bench |
+
+Run the self-tests with `python3 dv/model/test_lat_ref.py`. The pre script
+of every epoch-loop test runs them first and refuses to write a program if
+one fails.
+
+## Epoch-loop tests
+
+The tests are listed in `dv/tests/top/epoch.tests` and run in both builds
+unless the line says otherwise.
+
+| Test | What it checks beyond the common chain |
+|---|---|
+| `ep_estimator` | Voltage changes inside counted epochs, and in the rail build clusters held at a sibling's higher rail voltage |
+| `ep_tlm_gating` | Cores gated mid-epoch and inside their own slot, missing and out-of-slot beats, the per-core status words, `IRQ_STATUS` and the first rise of `o_irq` |
+| `ep_avg_window` | Short and long shifts and lengths committed at their boundaries, a refused shadow write while pending, boundary registers |
+| `ep_cap` | Integrator held at its top clamp with Ki 0, 1 and 0xFFFF, grant at the floor sum with the limit exceeded, recovery after a load drop |
+| `ep_alloc` | Equal weights with rotating promotion, floors above the budget, gated domains, manual mode, random weights and ceilings |
+| `ep_rail_mixed` | Rail build only: one cluster per rail at P12 and three at P4 with the table total at the fast limit, then a step from 50 to 100 percent activity. The fast window must stay within the fast limit plus 5 percent |
+| `ep_vrep_return` | A raise acknowledged early in an epoch with a return targeted in the same epoch: at most one voltage change per regulator and epoch at the ports, and an estimate that differs from a no-change report |
+| `ep_closed_loop` | Step from 50 to 100 percent activity with the loop closed. Prints the long-window settling and the fast-window overshoot beside the targets, then runs `pi_check.py` |
+
+Every test also checks, on every epoch with results, the estimator (total,
+dynamic and leakage), the averager, the capping controller (grant,
+integrator, headroom, binding limit and flags) and the allocator (every
+target, floor sum and floor-limit flag) against the model, and every PLL
+request outside boot mode against the table frequency of its regulator's
+voltage low bound. Each unit is fed the design's own results of the unit
+before it, so a mismatch points at one unit.
+
+### Program
+
+The pre script writes `program.txt` into the case folder. Each line is a
+timebase cycle and a command, and the test runs the lines in order, each no
+earlier than its cycle.
+
+| Command | Action |
+|---|---|
+| `W <addr> <data>` | APB write, hexadecimal, must not answer `PSLVERR` |
+| `WERR <addr> <data>` | APB write that must answer `PSLVERR` |
+| `ACT <core> <permille>` | Core activity, core -1 for every core |
+| `GATE <core> <0/1>` | Power-gate a core |
+| `SKIP <core> <beat>` | Drop the next beat of a core |
+| `OOS <core> <cycle>` | Send a beat outside the core's slot |
+| `VFAULT`, `PFAULT <domain> <kind> <extra>` | Regulator or PLL fault |
+| `RESULTS <epoch>` | Read every epoch result from epoch cycle 700 |
+| `STATUS`, `WINDOWS` | Read the telemetry status words, or the window registers |
+
+### Log lines
+
+The test samples the design's inputs at each rising edge and logs them
+against the timebase cycle in which the design sees them, together with its
+outputs of that cycle: `S_PG`, `S_BEAT`, `S_THM`, `S_CUR`, `S_VACK`,
+`S_VREQ`, `S_PACK`, `S_PREQ`, `S_PS`, `S_EP`, `S_IRQ`, and `S_PWR` (the
+bench's core power averaged over an epoch). Register reads are `RES` lines.
+The post script requires the epoch strobe at epoch cycle 3 of every epoch,
+which ties the sampled cycles to the timebase.
+
+## Plant and gains
+
+`dv/tests/cases/closed_loop.json` holds the plant constants copied from the
+bench's core, regulator and PLL models, the temperature at which the
+allocator's P-state table is priced, and the activity step. `plant.py`
+derives from them the estimator weights and leakage table and the
+allocator's price table that both the closed-loop test and `pi_check.py`
+use.
+
+`pi_check.py` reads Kp, Ki, the limits and the shifts from the reset values
+in the register header. It prints the closed-loop poles of the linearized
+loop for each window and plant gain, then simulates the step with the
+model's integer controller chain, the floating-point plant, the P-state
+quantization and the DVFS timing, and prints the settling and the overshoot
+beside the targets. It exits 1 when a pole lies on or outside the unit
+circle and 2 when a target is missed, and it lists gain pairs that also
+settle a step of the limit itself inside 40 epochs.
