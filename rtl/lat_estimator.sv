@@ -1,0 +1,574 @@
+// Power estimator
+module lat_estimator
+  import lat_cfg_pkg::*;
+  import lat_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input est_cfg_t                    i_cfg,
+    input logic                        i_epoch_start,
+    input epoch_cycle_t                i_epoch_cycle,
+    input tlm_beat_t                   i_beat,
+    input vrep_t        [      NV-1:0] i_vrep,
+    input therm_code_t  [NCLUSTER-1:0] i_therm_code,
+    input logic         [   NCORE-1:0] i_core_pg,
+
+    output logic o_valid,
+    output mw_t  o_total_mw,
+    output mw_t  o_dyn_mw,
+    output mw_t  o_leak_mw
+);
+
+  // Schedule in epoch cycles
+  localparam int BEAT_FIRST = 1;
+  localparam int BEAT_LAST = 279;
+  localparam int LEAK_FIRST = 2;
+  localparam int LEAK_LAST = LEAK_FIRST + NCORE - 1;
+  localparam int BEAT_LATENCY = 9;
+  localparam int LEAK_LATENCY = 6;
+  localparam int ACC_DONE = BEAT_LAST + BEAT_LATENCY;
+  localparam int LEAK_DONE = LEAK_LAST + LEAK_LATENCY;
+  localparam int RESULT_CYCLE = ACC_DONE + 4;
+
+  // Check the schedule against the epoch budget
+  if (RESULT_CYCLE > EST_READY_CYCLE) begin : g_schedule_check
+    $error("estimator result later than the epoch budget");
+  end
+
+  // Widths
+  localparam int CORE_W = $clog2(NCORE);
+  localparam int BEAT_W = $clog2(TLM_BEATS);
+  localparam int VSHIFT = $clog2(CORES_PER_V);
+  localparam int COUNT_W = $bits(evt_count_t);
+  localparam int WEIGHT_W = $bits(est_weight_t);
+  localparam int SPAN_W = $bits(epoch_span_t);
+  localparam int BLEND_W = WEIGHT_W + SPAN_W + 2;
+  localparam int TERM_W = COUNT_W + WEIGHT_W;
+  localparam int DYN_ACC_W = 38;
+  localparam int SCALE_W = 16;
+  localparam int LEAK_W = $bits(leak_entry_t);
+  localparam int LEAK_ROW_W = LEAK_W + 4;
+  localparam int LEAK_MIX_W = LEAK_ROW_W + 7;
+  localparam int LEAK_SUM_W = 22;
+  localparam int MW_W = $bits(mw_t);
+  localparam mw_t MW_MAX = '1;
+  localparam epoch_span_t SPAN_FULL = epoch_span_t'(EPOCH_CYCLES);
+
+  typedef logic [CORE_W-1:0] core_t;
+  typedef logic [BEAT_W-1:0] beat_idx_t;
+  typedef logic [CORE_W-VSHIFT-1:0] domain_t;
+  typedef logic [WEIGHT_W-1:0] weight_t;
+  typedef logic signed [WEIGHT_W:0] weight_diff_t;
+  typedef logic signed [BLEND_W-1:0] blend_t;
+  typedef logic [TERM_W-1:0] term_t;
+  typedef logic [DYN_ACC_W-1:0] dyn_acc_t;
+  typedef logic [LEAK_ROW_W-1:0] leak_row_t;
+  typedef logic [LEAK_MIX_W-1:0] leak_mix_t;
+  typedef logic [LEAK_SUM_W-1:0] leak_sum_t;
+
+  // Beat pipeline, two events per stage
+  logic s1_valid_r;
+  domain_t s1_domain_r;
+  beat_idx_t s1_beat_r;
+  evt_count_t [1:0] s1_count_r;
+
+  logic s2_valid_r;
+  beat_idx_t s2_beat_r;
+  evt_count_t [1:0] s2_count_r;
+  pstate_t s2_old_idx_r;
+  pstate_t s2_new_idx_r;
+  epoch_span_t s2_span_r;
+
+  logic s3_valid_r;
+  evt_count_t [1:0] s3_count_r;
+  weight_t [1:0] s3_w_old_r;
+  weight_t [1:0] s3_w_new_r;
+  epoch_span_t s3_span_r;
+
+  logic s4_valid_r;
+  evt_count_t [1:0] s4_count_r;
+  weight_diff_t [1:0] s4_diff_r;
+  weight_t [1:0] s4_w_new_r;
+  epoch_span_t s4_span_r;
+
+  logic s5_valid_r;
+  evt_count_t [1:0] s5_count_r;
+  blend_t [1:0] s5_blend_r;
+  weight_t [1:0] s5_w_new_r;
+
+  logic s6_valid_r;
+  evt_count_t [1:0] s6_count_r;
+  weight_t [1:0] s6_weight_r;
+
+  logic s7_valid_r;
+  term_t [1:0] s7_term_r;
+
+  logic s8_valid_r;
+  logic [TERM_W:0] s8_pair_r;
+
+  dyn_acc_t dyn_acc_r;
+
+  // Dynamic scaling
+  logic [2*SCALE_W-1:0] dyn_pp0_r;
+  logic [2*SCALE_W-1:0] dyn_pp1_r;
+  logic [DYN_ACC_W-SCALE_W-1:0] dyn_pp2_r;
+  logic [2*SCALE_W-24:0] dyn_low_r;
+  logic [DYN_ACC_W-SCALE_W:0] dyn_high_r;
+  mw_t dyn_mw_r;
+
+  // Boundary snapshot
+  logic [NCORE-1:0] pg_snap_r;
+  therm_code_t [NCLUSTER-1:0] therm_snap_r;
+  logic [1:0] epochs_seen_r;
+
+  // Leakage pipeline, one core per cycle
+  logic l1_valid_r;
+  logic l1_present_r;
+  vcode_t l1_vcode_r;
+  therm_code_t l1_therm_r;
+
+  logic l2_valid_r;
+  logic l2_present_r;
+  leak_entry_t [1:0][1:0] l2_entry_r;
+  logic [3:0] l2_fv_r;
+  logic [6:0] l2_ft_r;
+
+  logic l3_valid_r;
+  logic l3_present_r;
+  leak_row_t [1:0] l3_row_r;
+  logic [6:0] l3_ft_r;
+
+  logic l4_valid_r;
+  logic l4_present_r;
+  leak_mix_t [1:0] l4_term_r;
+
+  logic l5_valid_r;
+  logic l5_present_r;
+  leak_entry_t l5_leak_r;
+
+  leak_sum_t leak_sum_r;
+
+  // Leakage scaling
+  logic [SCALE_W-1:0] leak_pp_low_r;
+  logic [LEAK_SUM_W-1:0] leak_pp_high_r;
+  mw_t leak_mw_r;
+
+  // Outputs
+  logic valid_r;
+  mw_t total_mw_r;
+  mw_t dyn_out_r;
+  mw_t leak_out_r;
+
+  // Accept beats inside the collection window
+  logic beat_accept;
+  assign beat_accept = i_beat.valid
+      && (i_epoch_cycle >= epoch_cycle_t'(BEAT_FIRST))
+      && (i_epoch_cycle <= epoch_cycle_t'(BEAT_LAST));
+
+  // Unpack the beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= beat_accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_domain_r <= i_beat.slot[CORE_W+BEAT_W-1:BEAT_W+VSHIFT];
+    s1_beat_r <= i_beat.slot[BEAT_W-1:0];
+    s1_count_r[0] <= i_beat.absent ? '0 : i_beat.data[15:0];
+    s1_count_r[1] <= i_beat.absent ? '0 : i_beat.data[31:16];
+  end
+
+  // Read the voltage report of the core's domain
+  pstate_t s1_old_idx;
+  pstate_t s1_new_idx;
+  epoch_span_t s1_span;
+  assign s1_old_idx = i_vrep[s1_domain_r].old_idx;
+  assign s1_new_idx = i_vrep[s1_domain_r].new_idx;
+  assign s1_span = i_vrep[s1_domain_r].n_old;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_beat_r <= s1_beat_r;
+    s2_count_r <= s1_count_r;
+    s2_old_idx_r <= s1_old_idx;
+    s2_new_idx_r <= s1_new_idx;
+    s2_span_r <= (s1_span > SPAN_FULL) ? SPAN_FULL : s1_span;
+  end
+
+  // Look up the old and new weights
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+    end else begin
+      s3_valid_r <= s2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s3_count_r <= s2_count_r;
+    s3_span_r  <= s2_span_r;
+    for (int k = 0; k < 2; k++) begin
+      s3_w_old_r[k] <= i_cfg.weight[s2_old_idx_r][{s2_beat_r, k[0]}];
+      s3_w_new_r[k] <= i_cfg.weight[s2_new_idx_r][{s2_beat_r, k[0]}];
+    end
+  end
+
+  // Subtract the new weight from the old
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_valid_r <= 1'b0;
+    end else begin
+      s4_valid_r <= s3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s4_count_r <= s3_count_r;
+    s4_span_r  <= s3_span_r;
+    s4_w_new_r <= s3_w_new_r;
+    for (int k = 0; k < 2; k++) begin
+      s4_diff_r[k] <= $signed({1'b0, s3_w_old_r[k]}) - $signed({1'b0, s3_w_new_r[k]});
+    end
+  end
+
+  // Scale the difference by the cycles at the old index
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s5_valid_r <= 1'b0;
+    end else begin
+      s5_valid_r <= s4_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s5_count_r <= s4_count_r;
+    s5_w_new_r <= s4_w_new_r;
+    for (int k = 0; k < 2; k++) begin
+      s5_blend_r[k] <= blend_t'(s4_diff_r[k]) * blend_t'($signed({1'b0, s4_span_r}));
+    end
+  end
+
+  // Blend, which always lands within 0 to 4095
+  blend_t [1:0] s5_weight;
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      s5_weight[k] = $signed({{(BLEND_W - WEIGHT_W) {1'b0}}, s5_w_new_r[k]}) +
+          (s5_blend_r[k] >>> 10);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s6_valid_r <= 1'b0;
+    end else begin
+      s6_valid_r <= s5_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s6_count_r <= s5_count_r;
+    for (int k = 0; k < 2; k++) begin
+      s6_weight_r[k] <= $unsigned(s5_weight[k][WEIGHT_W-1:0]);
+    end
+  end
+
+  // Multiply counts by weights
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s7_valid_r <= 1'b0;
+    end else begin
+      s7_valid_r <= s6_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 2; k++) begin
+      s7_term_r[k] <= term_t'(s6_count_r[k]) * term_t'(s6_weight_r[k]);
+    end
+  end
+
+  // Add the two events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s8_valid_r <= 1'b0;
+    end else begin
+      s8_valid_r <= s7_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s8_pair_r <= {1'b0, s7_term_r[0]} + {1'b0, s7_term_r[1]};
+  end
+
+  // Accumulate the epoch
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dyn_acc_r <= '0;
+    end else if (i_epoch_start) begin
+      dyn_acc_r <= '0;
+    end else if (s8_valid_r) begin
+      dyn_acc_r <= dyn_acc_r + dyn_acc_t'(s8_pair_r);
+    end
+  end
+
+  // Scale the dynamic sum with three partial products
+  always_ff @(posedge i_clk) begin
+    dyn_pp0_r <= dyn_acc_r[SCALE_W-1:0] * i_cfg.dyn_scale;
+    dyn_pp1_r <= dyn_acc_r[2*SCALE_W-1:SCALE_W] * i_cfg.dyn_scale;
+    dyn_pp2_r <= (DYN_ACC_W - SCALE_W)'(dyn_acc_r[DYN_ACC_W-1:2*SCALE_W])
+        * (DYN_ACC_W - SCALE_W)'(i_cfg.dyn_scale);
+  end
+
+  // Fold the partial products around bit 32
+  logic [2*SCALE_W-24:0] dyn_low_sum;
+  assign dyn_low_sum = (2 * SCALE_W - 23)'(({1'b0, dyn_pp0_r}
+      + {1'b0, dyn_pp1_r[SCALE_W-1:0], {SCALE_W{1'b0}}}) >> 24);
+
+  always_ff @(posedge i_clk) begin
+    dyn_low_r  <= dyn_low_sum;
+    dyn_high_r <= {1'b0, dyn_pp2_r} + (DYN_ACC_W - SCALE_W + 1)'(dyn_pp1_r[2*SCALE_W-1:SCALE_W]);
+  end
+
+  // Shift by 24 and saturate
+  logic [DYN_ACC_W-SCALE_W+8:0] dyn_shifted;
+  assign dyn_shifted = {dyn_high_r, 8'd0} + (DYN_ACC_W - SCALE_W + 9)'(dyn_low_r);
+
+  always_ff @(posedge i_clk) begin
+    if (|dyn_shifted[DYN_ACC_W-SCALE_W+8:MW_W]) begin
+      dyn_mw_r <= MW_MAX;
+    end else begin
+      dyn_mw_r <= dyn_shifted[MW_W-1:0];
+    end
+  end
+
+  // Take the boundary snapshot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pg_snap_r <= '1;
+      therm_snap_r <= '0;
+      epochs_seen_r <= '0;
+    end else if (i_epoch_start) begin
+      pg_snap_r <= i_core_pg;
+      therm_snap_r <= i_therm_code;
+      if (epochs_seen_r != 2'd2) begin
+        epochs_seen_r <= epochs_seen_r + 2'd1;
+      end
+    end
+  end
+
+  // Fetch voltage and temperature of one core
+  logic leak_issue;
+  core_t leak_core;
+  domain_t leak_domain;
+  assign leak_issue = (i_epoch_cycle >= epoch_cycle_t'(LEAK_FIRST))
+      && (i_epoch_cycle <= epoch_cycle_t'(LEAK_LAST));
+  assign leak_core = core_t'(i_epoch_cycle - epoch_cycle_t'(LEAK_FIRST));
+  assign leak_domain = leak_core[CORE_W-1:VSHIFT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      l1_valid_r <= 1'b0;
+    end else begin
+      l1_valid_r <= leak_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    l1_present_r <= !pg_snap_r[leak_core];
+    l1_vcode_r   <= i_vrep[leak_domain].vcode;
+    l1_therm_r   <= therm_snap_r[leak_core[CORE_W-1:2]];
+  end
+
+  // Fetch four table corners, upper neighbours clamped
+  logic [3:0] l1_row;
+  logic [3:0] l1_row_up;
+  logic [2:0] l1_col;
+  logic [2:0] l1_col_up;
+  assign l1_row = l1_vcode_r[7:4];
+  assign l1_col = l1_therm_r[9:7];
+  assign l1_row_up = (l1_row == 4'd15) ? l1_row : l1_row + 4'd1;
+  assign l1_col_up = (l1_col == 3'd7) ? l1_col : l1_col + 3'd1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      l2_valid_r <= 1'b0;
+    end else begin
+      l2_valid_r <= l1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    l2_present_r <= l1_present_r;
+    l2_entry_r[0][0] <= i_cfg.leak[l1_row][l1_col];
+    l2_entry_r[1][0] <= i_cfg.leak[l1_row_up][l1_col];
+    l2_entry_r[0][1] <= i_cfg.leak[l1_row][l1_col_up];
+    l2_entry_r[1][1] <= i_cfg.leak[l1_row_up][l1_col_up];
+    l2_fv_r <= l1_vcode_r[3:0];
+    l2_ft_r <= l1_therm_r[6:0];
+  end
+
+  // Interpolate along voltage
+  leak_row_t l2_fv_low;
+  leak_row_t l2_fv_high;
+  assign l2_fv_high = leak_row_t'(l2_fv_r);
+  assign l2_fv_low  = leak_row_t'(16) - l2_fv_high;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      l3_valid_r <= 1'b0;
+    end else begin
+      l3_valid_r <= l2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    l3_present_r <= l2_present_r;
+    l3_ft_r <= l2_ft_r;
+    for (int j = 0; j < 2; j++) begin
+      l3_row_r[j] <= leak_row_t'(l2_entry_r[0][j]) * l2_fv_low
+          + leak_row_t'(l2_entry_r[1][j]) * l2_fv_high;
+    end
+  end
+
+  // Weigh the two rows by temperature
+  leak_mix_t l3_ft_low;
+  leak_mix_t l3_ft_high;
+  assign l3_ft_high = leak_mix_t'(l3_ft_r);
+  assign l3_ft_low  = leak_mix_t'(128) - l3_ft_high;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      l4_valid_r <= 1'b0;
+    end else begin
+      l4_valid_r <= l3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    l4_present_r <= l3_present_r;
+    l4_term_r[0] <= leak_mix_t'(l3_row_r[0]) * l3_ft_low;
+    l4_term_r[1] <= leak_mix_t'(l3_row_r[1]) * l3_ft_high;
+  end
+
+  // Add the rows and drop the 11 weight bits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      l5_valid_r <= 1'b0;
+    end else begin
+      l5_valid_r <= l4_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    l5_present_r <= l4_present_r;
+    l5_leak_r <= leak_entry_t'((l4_term_r[0] + l4_term_r[1]) >> 11);
+  end
+
+  // Sum over the present cores
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leak_sum_r <= '0;
+    end else if (i_epoch_start) begin
+      leak_sum_r <= '0;
+    end else if (l5_valid_r && l5_present_r) begin
+      leak_sum_r <= leak_sum_r + leak_sum_t'(l5_leak_r);
+    end
+  end
+
+  // Scale the leakage sum with two partial products
+  logic [SCALE_W-1:0] leak_pp_low;
+  assign leak_pp_low = SCALE_W'(((2 * SCALE_W)'(leak_sum_r[SCALE_W-1:0])
+      * (2 * SCALE_W)'(i_cfg.leak_scale)) >> SCALE_W);
+
+  always_ff @(posedge i_clk) begin
+    leak_pp_low_r <= leak_pp_low;
+    leak_pp_high_r <= LEAK_SUM_W'(leak_sum_r[LEAK_SUM_W-1:SCALE_W]) * LEAK_SUM_W'(i_cfg.leak_scale);
+  end
+
+  logic [LEAK_SUM_W:0] leak_shifted;
+  assign leak_shifted = {1'b0, leak_pp_high_r} + (LEAK_SUM_W + 1)'(leak_pp_low_r);
+
+  always_ff @(posedge i_clk) begin
+    if (|leak_shifted[LEAK_SUM_W:MW_W]) begin
+      leak_mw_r <= MW_MAX;
+    end else begin
+      leak_mw_r <= leak_shifted[MW_W-1:0];
+    end
+  end
+
+  // Publish the results, skipping the first epoch after reset
+  logic result_load;
+  logic [MW_W:0] total_sum;
+  assign result_load = (i_epoch_cycle == epoch_cycle_t'(RESULT_CYCLE - 1)) && (epochs_seen_r == 2'd2);
+  assign total_sum = {1'b0, dyn_mw_r} + {1'b0, leak_mw_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+      total_mw_r <= '0;
+      dyn_out_r <= '0;
+      leak_out_r <= '0;
+    end else begin
+      valid_r <= result_load;
+      if (result_load) begin
+        total_mw_r <= total_sum[MW_W] ? MW_MAX : total_sum[MW_W-1:0];
+        dyn_out_r  <= dyn_mw_r;
+        leak_out_r <= leak_mw_r;
+      end
+    end
+  end
+
+  assign o_valid = valid_r;
+  assign o_total_mw = total_mw_r;
+  assign o_dyn_mw = dyn_out_r;
+  assign o_leak_mw = leak_out_r;
+
+`ifndef SYNTHESIS
+  // Check the epoch strobe against the epoch cycle
+  a_epoch_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_epoch_start == (i_epoch_cycle == '0));
+
+  // Beat chain idle after the accumulator is final
+  a_beat_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_epoch_cycle > epoch_cycle_t'(ACC_DONE)) |->
+      !(s1_valid_r || s2_valid_r || s3_valid_r || s4_valid_r
+        || s5_valid_r || s6_valid_r || s7_valid_r || s8_valid_r));
+
+  // Leakage chain idle after the leakage sum is final
+  a_leak_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_epoch_cycle > epoch_cycle_t'(LEAK_DONE)) |->
+      !(l1_valid_r || l2_valid_r || l3_valid_r || l4_valid_r || l5_valid_r));
+
+  // Accumulator never wraps
+  logic [DYN_ACC_W:0] acc_check;
+  assign acc_check = {1'b0, dyn_acc_r} + (DYN_ACC_W + 1)'(s8_pair_r);
+  a_acc_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s8_valid_r && !i_epoch_start) |-> !acc_check[DYN_ACC_W]);
+
+  // Blended weight stays inside the table range
+  a_weight_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s5_valid_r |-> (s5_weight[0] >= 0) && (s5_weight[0] < 4096)
+      && (s5_weight[1] >= 0) && (s5_weight[1] < 4096));
+
+  // Results only at the fixed cycle
+  a_valid_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> (i_epoch_cycle == epoch_cycle_t'(RESULT_CYCLE)));
+`endif
+
+endmodule
