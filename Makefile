@@ -3,6 +3,7 @@ VARIANT ?= rail
 FILELIST := rtl/lat_pmc_$(VARIANT).f
 BUILD := build/$(VARIANT)
 JOBS ?= $(shell nproc)
+BUILD_JOBS ?= $(shell expr $(JOBS) / 2 + 1)
 export TMPDIR := /tmp
 
 .PHONY: lint lint-verilator lint-slang elab test formal all clean
@@ -22,10 +23,10 @@ lint-slang:
 elab:
 	@echo "elab: yosys on $(VARIANT)"
 	@mkdir -p $(BUILD)
-	yosys -q -l $(BUILD)/elab.log -p "read_slang -f $(FILELIST) --top lat_pmc; tcl syn/elab_check.tcl"
+	ELAB_DIR=$(BUILD) yosys -q -l $(BUILD)/elab.log -p "read_slang -f $(FILELIST) --top lat_pmc; tcl syn/elab_check.tcl"
 
 test:
-	python3 dv/run_tests.py --variant $(VARIANT) --jobs $(JOBS)
+	python3 dv/run_tests.py --variant $(VARIANT) --jobs $(JOBS) --build-jobs $(BUILD_JOBS)
 
 formal:
 	python3 dv/formal/run_formal.py --variant $(VARIANT)

@@ -20,9 +20,7 @@ package lat_cfg_pkg;
 `endif
 
   // Cores per domain
-  localparam int CORES_PER_F = 64 / NF;
   localparam int CORES_PER_V = 64 / NV;
-  localparam int CORES_PER_A = 64 / NA;
   localparam int F_PER_V = NF / NV;
 
 endpackage

@@ -75,14 +75,8 @@ package lat_pkg;
     pstate_t    pstate;
   } ps_cmd_t;
 
-  // Throttle tree word
+  // Throttle tree lane, one level per group
   typedef thr_level_t [NGROUP-1:0] thr_lane_t;
-
-  typedef struct packed {
-    thr_lane_t thr;
-    ps_cmd_t   ps;
-    logic      epoch;
-  } tree_word_t;
 
   // Telemetry beat at the tree root
   typedef struct packed {

@@ -80,8 +80,12 @@ module lat_pmc
   logic        [NCLUSTER-1:0] drp_cross;
   logic        [NCLUSTER-1:0] drp_tripped;
   thr_level_t  [NCLUSTER-1:0] drp_severity;
+  // Keep the crossing fields for the event log, which is not built yet
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
   drp_code_t   [NCLUSTER-1:0] drp_evt_code;
   timebase_t                  drp_evt_time;
+`pragma diagnostic pop
   thr_lane_t                  grp_level;
 
   // Current and thermal limiter

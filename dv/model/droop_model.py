@@ -1,0 +1,464 @@
+#!/usr/bin/env python3
+"""Droop path reference model."""
+
+import argparse
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+from run_tests import parse_regs_header  # noqa: E402
+
+NCLUSTER = 16
+NGROUP = 4
+NRAIL = 4
+NCORE = 64
+MAX_REPORT = 20
+ZERO_PORTS = "0" * NCORE
+
+
+class Settings:
+    """Register copies that the droop path and the limiter read."""
+
+    def __init__(self, registers, macros):
+        self.registers = registers
+        self.macros = macros
+        self.values = {}
+        self.by_addr = {}
+        names = [
+            "DRP_THRESH",
+            "DRP_FILTER",
+            "DRP_SCOPE",
+            "DRP_RELEASE_DWELL",
+            "DRP_SEV_DEPTH",
+            "CT_CUR_LIMIT",
+            "CT_TRIP_COUNT",
+            "CT_RELEASE_COUNT",
+            "CT_CUR_LEVEL",
+            "DVFS_VF",
+        ]
+        for name in names:
+            if name not in registers:
+                raise SystemExit(f"register {name} is not in the header")
+            reg = registers[name]
+            for element in range(reg["count"]):
+                self.by_addr[reg["addr"] + reg["stride"] * element] = (name, element)
+        self.reset()
+
+    def reset(self):
+        for name, element in self.by_addr.values():
+            self.values[(name, element)] = self.registers[name]["reset"][element]
+        self.decode()
+
+    def field(self, name, field, value):
+        shift = self.macros.get(f"LAT_{name}_{field}_SHIFT", 0)
+        mask = self.macros.get(f"LAT_{name}_{field}_MASK")
+        if mask is None:
+            raise SystemExit(f"field {name}.{field} is not in the header")
+        return (value & mask) >> shift
+
+    def write(self, addr, data, strb):
+        key = self.by_addr.get(addr & ~3)
+        if key is None:
+            return False
+        name = key[0]
+        lanes = 0
+        for lane in range(4):
+            if strb >> lane & 1:
+                lanes |= 0xFF << (8 * lane)
+        mask = lanes & self.registers[name]["bits"]
+        old = self.values[key]
+        self.values[key] = (old & ~mask) | (data & mask)
+        self.decode()
+        return True
+
+    def decode(self):
+        v = self.values
+        self.trip = [self.field("DRP_THRESH", "TRIP", v[("DRP_THRESH", k)]) for k in range(NCLUSTER)]
+        self.rearm = [self.field("DRP_THRESH", "REARM", v[("DRP_THRESH", k)]) for k in range(NCLUSTER)]
+        self.filter_en = v[("DRP_FILTER", 0)] & 1
+        self.scope_group = v[("DRP_SCOPE", 0)] & 1
+        self.dwell = v[("DRP_RELEASE_DWELL", 0)] & 0xFFFF
+        self.sev_depth = [v[("DRP_SEV_DEPTH", i)] & 0x3F for i in range(6)]
+        self.cur_limit = [v[("CT_CUR_LIMIT", r)] & 0xFFF for r in range(NRAIL)]
+        self.trip_count = v[("CT_TRIP_COUNT", 0)] & 0xF
+        self.release_count = v[("CT_RELEASE_COUNT", 0)] & 0xF
+        self.cur_level = v[("CT_CUR_LEVEL", 0)] & 0x7
+        self.vf_fcode = [v[("DVFS_VF", q)] & 0xFF for q in range(16)]
+
+
+class DroopPath:
+    """Cycle model of the front end, sequencer, limiter and tree."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.tripped = [0] * NCLUSTER
+        self.below_1 = [0] * NCLUSTER
+        self.below_2 = [0] * NCLUSTER
+        # Front-end outputs of the last two samples: (cross, tripped, severity, scope)
+        self.fe_pipe = [None, None]
+        self.level = [0] * NGROUP
+        self.dwell_count = [0] * NGROUP
+        self.hold = [0] * NRAIL
+        self.over_count = [0] * NRAIL
+        self.under_count = [0] * NRAIL
+        # o_level of the last cycles, newest last, for the tree delay
+        self.level_out = [[0] * NGROUP for _ in range(4)]
+        self.crossings = 0
+        self.escalations = 0
+        self.cur_trips = 0
+
+    def quiet(self, codes, cfg):
+        if any(self.tripped) or any(self.below_1) or any(self.below_2) or any(self.hold):
+            return False
+        if any(self.level) or any(any(row) for row in self.level_out):
+            return False
+        for f in self.fe_pipe:
+            if f is not None and (any(f[0]) or any(f[1])):
+                return False
+        return all(codes[k] > cfg.trip[k] for k in range(NCLUSTER))
+
+    def step(self, codes, cfg, cur_sample):
+        """Advance one cycle. cur_sample maps rail to the sample of this cycle."""
+        # Front end on the sample of this cycle
+        cross = [0] * NCLUSTER
+        severity = [0] * NCLUSTER
+        for k in range(NCLUSTER):
+            c = codes[k]
+            trip = cfg.trip[k]
+            below = 1 if c <= trip else 0
+            rearm = 1 if (c > trip and c >= cfg.rearm[k]) else 0
+            depth = trip - c if below else 0
+            level = 1
+            for j in range(2, 8):
+                if depth >= cfg.sev_depth[j - 2]:
+                    level = j
+            armed = not self.tripped[k]
+            crossing = armed and below
+            if crossing and cfg.filter_en:
+                crossing = self.below_1[k] or self.below_2[k]
+            if crossing:
+                self.tripped[k] = 1
+                self.crossings += 1
+            elif self.tripped[k] and rearm:
+                self.tripped[k] = 0
+            cross[k] = 1 if crossing else 0
+            severity[k] = level if self.tripped[k] else 0
+            self.below_2[k] = self.below_1[k]
+            self.below_1[k] = below
+        fe_now = (cross, list(self.tripped), severity, cfg.scope_group)
+
+        # Current limiter on the samples of this cycle
+        cur_trip = [0] * NRAIL
+        cur_hold = list(self.hold)
+        trip_n = max(cfg.trip_count, 1)
+        release_m = max(cfg.release_count, 1)
+        for r, x in cur_sample.items():
+            over = x > cfg.cur_limit[r]
+            if not self.hold[r]:
+                if over and self.over_count[r] + 1 >= trip_n:
+                    cur_trip[r] = 1
+                    self.cur_trips += 1
+                    self.hold[r] = 1
+                    self.over_count[r] = 0
+                    self.under_count[r] = 0
+                elif over:
+                    self.over_count[r] += 1
+                else:
+                    self.over_count[r] = 0
+            else:
+                if not over and self.under_count[r] + 1 >= release_m:
+                    self.hold[r] = 0
+                    self.under_count[r] = 0
+                elif not over:
+                    self.under_count[r] += 1
+                else:
+                    self.under_count[r] = 0
+
+        # Sequencer on the front-end outputs of two cycles ago
+        fe = self.fe_pipe[0]
+        if fe is None:
+            fe = ([0] * NCLUSTER, [0] * NCLUSTER, [0] * NCLUSTER, 0)
+        f_cross, f_tripped, f_sev, f_scope = fe
+        dwell = max(cfg.dwell, 1)
+        new_level = list(self.level)
+        for g in range(NGROUP):
+            level = self.level[g]
+            trip = bool(cur_trip[g])
+            escalate = False
+            hold = bool(cur_hold[g])
+            target = level
+            if cur_trip[g]:
+                target = max(target, cfg.cur_level)
+            for k in range(NCLUSTER):
+                if f_scope and k // 4 != g:
+                    continue
+                if f_cross[k]:
+                    trip = True
+                if f_tripped[k]:
+                    hold = True
+                    target = max(target, f_sev[k])
+                    if f_sev[k] > level:
+                        escalate = True
+            if trip or escalate:
+                if escalate and not trip and target > level:
+                    self.escalations += 1
+                new_level[g] = target
+                self.dwell_count[g] = 0
+            elif hold or level == 0:
+                self.dwell_count[g] = 0
+            elif self.dwell_count[g] + 1 >= dwell:
+                new_level[g] = level - 1
+                self.dwell_count[g] = 0
+            else:
+                self.dwell_count[g] += 1
+        self.level = new_level
+        self.fe_pipe = [self.fe_pipe[1], fe_now]
+
+        # Tree: ports now show o_level of three cycles ago
+        ports = self.level_out[0]
+        self.level_out = self.level_out[1:] + [list(self.level)]
+        return ports
+
+
+def port_string(group_levels):
+    return "".join(str(group_levels[c // 16]) for c in range(NCORE))
+
+
+def read_log(path):
+    events = []
+    end_tick = None
+    for number, line in enumerate(open(path), 1):
+        fields = line.split()
+        if not fields:
+            continue
+        kind = fields[0]
+        try:
+            if kind == "END":
+                end_tick = int(fields[1])
+            elif kind in ("RST", "DRP", "WR", "CUR", "THR", "PS", "PLL"):
+                events.append((int(fields[1]), kind, fields[2:]))
+            elif kind in ("MARK", "ERROR", "RD", "EP", "VREG", "THM", "TLM", "ABORT"):
+                continue
+            else:
+                raise ValueError(kind)
+        except (ValueError, IndexError):
+            raise SystemExit(f"bench.log:{number}: cannot parse '{line.strip()}'")
+    if end_tick is None:
+        raise SystemExit("bench.log has no END line, the simulation did not finish")
+    events.sort(key=lambda e: e[0])
+    return events, end_tick
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--variant", choices=["rail", "ivr"], required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--case-dir", required=True)
+    parser.add_argument("--test", default="")
+    parser.add_argument("--log", default="bench.log")
+    parser.add_argument("--trace", default=None, help="print the model state in ticks FIRST:LAST")
+    args = parser.parse_args()
+
+    macros, registers = parse_regs_header(variant=args.variant)
+    cfg = Settings(registers, macros)
+    path = Path(args.case_dir) / args.log
+    if not path.exists():
+        raise SystemExit(f"{path} is missing")
+    events, end_tick = read_log(path)
+    trace = [int(x) for x in args.trace.split(":")] if args.trace else None
+    print(f"droop model: {len(events)} events up to tick {end_tick}", flush=True)
+
+    # Group the inputs by tick
+    by_tick = {}
+    observed = {}
+    ps_events = []
+    pll_events = []
+    for tick, kind, fields in events:
+        if kind == "THR":
+            observed[tick] = fields[0]
+        elif kind == "PS":
+            ps_events.append((tick, int(fields[0], 16), fields[1]))
+        elif kind == "PLL":
+            pll_events.append((tick, fields))
+        else:
+            by_tick.setdefault(tick, []).append((kind, fields))
+
+    model = DroopPath()
+    codes = [48] * NCLUSTER
+    in_reset = True
+    pending_writes = []
+    expected = {}
+    last_ports = None
+    input_ticks = sorted(by_tick)
+    next_input = 0
+    tick = input_ticks[0] if input_ticks else 0
+    steps = 0
+    raises = 0
+    last_tick = end_tick - 1
+
+    while tick <= last_tick:
+        # Writes completed in the previous tick are in force from this one
+        for addr, data, strb in pending_writes:
+            cfg.write(addr, data, strb)
+        pending_writes = []
+        cur_sample = {}
+        reset_now = None
+        for kind, fields in by_tick.get(tick, []):
+            if kind == "RST":
+                reset_now = int(fields[0])
+            elif kind == "DRP":
+                for item in fields:
+                    k, value = item.split(":")
+                    codes[int(k)] = int(value)
+            elif kind == "WR":
+                addr, data, strb, _prot, err = fields
+                if int(err) == 0:
+                    pending_writes.append((int(addr, 16), int(data, 16), int(strb, 16)))
+            elif kind == "CUR":
+                cur_sample[int(fields[0])] = int(fields[1])
+        while next_input < len(input_ticks) and input_ticks[next_input] <= tick:
+            next_input += 1
+
+        if reset_now == 0:
+            in_reset = True
+            model.reset()
+            cfg.reset()
+            pending_writes = []
+        elif reset_now == 1:
+            in_reset = False
+            model.reset()
+            cfg.reset()
+            last_ports = None
+        if in_reset:
+            tick = input_ticks[next_input] if next_input < len(input_ticks) else last_tick + 1
+            continue
+
+        ports = model.step(codes, cfg, cur_sample)
+        steps += 1
+        if trace and trace[0] <= tick <= trace[1]:
+            print(f"trace {tick}: codes {codes} dwell {cfg.dwell} level {model.level} n {model.dwell_count} ports {ports}")
+        text = port_string(ports)
+        if last_ports is None or text != last_ports:
+            expected[tick] = text
+            if last_ports is not None and any(a > b for a, b in zip(text, last_ports)):
+                raises += 1
+        last_ports = text
+
+        # Skip cycles in which nothing can change
+        if not pending_writes and text == ZERO_PORTS and model.quiet(codes, cfg):
+            following = input_ticks[next_input] if next_input < len(input_ticks) else last_tick + 1
+            tick = max(tick + 1, following)
+        else:
+            tick += 1
+
+    # Compare the throttle events
+    mismatches = []
+    for t in sorted(set(expected) | set(observed)):
+        if t > last_tick:
+            continue
+        want = expected.get(t)
+        seen = observed.get(t)
+        if want != seen:
+            mismatches.append((t, want, seen))
+    print(
+        f"droop model: {steps} cycles modelled, {model.crossings} crossings, "
+        f"{model.escalations} escalations, {model.cur_trips} current trips, "
+        f"{len(expected)} throttle events expected ({raises} raises), {len(observed)} seen",
+        flush=True,
+    )
+    for t, want, seen in mismatches[:MAX_REPORT]:
+        print(f"MISMATCH tick {t}: expected {want}, seen {seen}")
+    if mismatches:
+        print(f"droop model: {len(mismatches)} mismatching throttle events")
+
+    problems = check_pstates(args.variant, events, registers, last_tick)
+    for text in problems[:MAX_REPORT]:
+        print(text)
+    if mismatches or problems:
+        print("droop model: FAILED")
+        return 1
+    print("droop model: every throttle event and P-state landing matches")
+    return 0
+
+
+def check_pstates(variant, events, registers, last_tick):
+    """Check the address set and code of every P-state landing against the PLL locks."""
+    nf = 16 if variant == "rail" else 64
+    cores_per_f = NCORE // nf
+    vf_reg = registers["DVFS_VF"]
+    vf_bits = vf_reg["bits"]
+
+    def reset_table():
+        return [value & 0xFF for value in vf_reg["reset"]]
+
+    vf_words = list(vf_reg["reset"])
+    have_pll = any(kind == "PLL" for _, kind, _ in events)
+    pending = {}
+    last_code = {}
+    ack_prev = {}
+    problems = []
+    landings = 0
+    for tick, kind, fields in events:
+        if kind == "RST":
+            vf_words = list(vf_reg["reset"])
+            pending.clear()
+            last_code.clear()
+        elif kind == "WR":
+            addr, data, strb, _prot, err = fields
+            addr = int(addr, 16) & ~3
+            offset = addr - vf_reg["addr"]
+            if int(err) == 0 and 0 <= offset < 4 * vf_reg["count"] and offset % 4 == 0:
+                lanes = 0
+                for lane in range(4):
+                    if int(strb, 16) >> lane & 1:
+                        lanes |= 0xFF << (8 * lane)
+                mask = lanes & vf_bits
+                q = offset // 4
+                vf_words[q] = (vf_words[q] & ~mask) | (int(data, 16) & mask)
+        elif kind == "PLL":
+            f, req, code, ack = int(fields[0]), int(fields[1]), int(fields[2], 16), int(fields[3])
+            if ack and not ack_prev.get(f, 0) and req:
+                table = [w & 0xFF for w in vf_words]
+                q = table.index(code) if code in table else None
+                pending[f] = (tick, q, code)
+            ack_prev[f] = ack
+        elif kind == "PS":
+            landings += 1
+            mask, codes = int(fields[0], 16), fields[1]
+            cores = [c for c in range(NCORE) if mask >> c & 1]
+            first = cores[0] if cores else 0
+            domain = first // cores_per_f
+            want = [domain * cores_per_f + i for i in range(cores_per_f)]
+            if cores != want:
+                problems.append(f"PSTATE tick {tick}: update mask {mask:016x} is not one domain")
+                continue
+            values = {int(codes[c], 16) for c in cores}
+            if len(values) != 1:
+                problems.append(f"PSTATE tick {tick}: cores of domain {domain} got different codes")
+                continue
+            value = values.pop()
+            if not have_pll:
+                continue
+            if domain in pending:
+                ack_tick, q, code = pending.pop(domain)
+                if q is None:
+                    problems.append(f"PSTATE tick {tick}: PLL {domain} locked at code {code:02x}, which is not in the VF table")
+                elif value != q:
+                    problems.append(f"PSTATE tick {tick}: domain {domain} got P{value}, its PLL locked at P{q}")
+                if tick < ack_tick + 6:
+                    problems.append(f"PSTATE tick {tick}: landed {tick - ack_tick} cycles after the lock at the port, at least 6 expected")
+                last_code[domain] = value
+            elif last_code.get(domain) != value:
+                problems.append(f"PSTATE tick {tick}: domain {domain} got P{value} with no PLL lock before it")
+    if have_pll:
+        for domain, (ack_tick, q, _code) in pending.items():
+            if ack_tick + 6 + nf + 4 <= last_tick:
+                problems.append(f"PSTATE: PLL {domain} locked at tick {ack_tick} and no P-state landed")
+    print(f"droop model: {landings} P-state landings checked" + ("" if have_pll else " for addressing only (no PLL log)"))
+    return problems
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,733 @@
+#!/usr/bin/env python3
+"""Latina-PMC test runner."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+DV = ROOT / "dv"
+RTL = ROOT / "rtl"
+HEADER = ROOT / "sw" / "lat_pmc_regs.h"
+PACKAGES = ["rtl/lat_cfg_pkg.sv", "rtl/lat_pkg.sv"]
+IVR_DEFINE = "+define+LAT_VARIANT_IVR"
+
+VERILATOR_COMMON = [
+    "verilator",
+    "--binary",
+    "--timing",
+    "--assert",
+    "-j",
+    "2",
+    "-x-assign",
+    "unique",
+    "-x-initial",
+    "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "--timescale",
+    "1ps/1ps",
+    "--error-limit",
+    "50",
+]
+
+DEFAULT_TIMEOUT = 600
+BUILD_TIMEOUT = 1800
+
+
+# Register header parsing
+
+
+def _c_expr_to_python(text):
+    """Turn a plain C integer expression into a Python expression."""
+    text = re.sub(r"/\*.*?\*/", " ", text)
+    text = re.sub(r"(0[xX][0-9a-fA-F]+|\d+)[uUlL]+\b", r"\1", text)
+    text = re.sub(r"\(\s*(?:unsigned|uint32_t|uint64_t|int|long)\s*\)", " ", text)
+    text = text.replace("&&", " and ").replace("||", " or ")
+    text = re.sub(r"!(?!=)", " not ", text)
+    text = text.replace("/", "//")
+    return text
+
+
+def parse_regs_header(path=HEADER, variant="rail"):
+    """Return (macros, registers) parsed from the register header.
+
+    macros maps every object-like macro to an int or a string, and every
+    function-like macro to a callable. registers maps a register name to a
+    dict with addr, count, stride, reset and access.
+    """
+    if not Path(path).exists():
+        raise FileNotFoundError(f"register header {path} is missing")
+    raw = Path(path).read_text()
+    raw = re.sub(r"/\*.*?\*/", " ", raw, flags=re.S)
+    raw = re.sub(r"\\\n", " ", raw)
+    defines = []
+    active = [True]
+    predefined = {"LAT_VARIANT_IVR"} if variant == "ivr" else set()
+    for line in raw.splitlines():
+        line = re.sub(r"//.*", "", line).strip()
+        cond = re.match(r"#\s*(ifdef|ifndef|else|endif|if|elif)\b\s*(\w*)", line)
+        if cond:
+            kind, symbol = cond.group(1), cond.group(2)
+            known = symbol in predefined or any(d[0] == symbol for d in defines)
+            if kind == "ifdef":
+                active.append(active[-1] and known)
+            elif kind == "ifndef":
+                active.append(active[-1] and not known)
+            elif kind == "else":
+                parent = active[-2] if len(active) > 1 else True
+                active[-1] = parent and not active[-1]
+            elif kind == "endif":
+                if len(active) > 1:
+                    active.pop()
+            else:
+                raise ValueError(f"unsupported preprocessor line '{line}'")
+            continue
+        if not active[-1]:
+            continue
+        match = re.match(r"#\s*define\s+([A-Za-z_]\w*)(\(([^)]*)\))?\s*(.*)$", line)
+        if match:
+            defines.append((match.group(1), match.group(3), match.group(4).strip()))
+
+    macros = {}
+
+    def resolve(expr, extra):
+        names = dict(macros)
+        names.update(extra)
+        py = _c_expr_to_python(expr)
+        return eval(py, {"__builtins__": {}}, names)  # noqa: S307
+
+    pending = list(defines)
+    for _ in range(8):
+        left = []
+        for name, params, body in pending:
+            if body == "":
+                macros[name] = 1
+                continue
+            if params is not None:
+                args = [p.strip() for p in params.split(",") if p.strip()]
+                py = _c_expr_to_python(body)
+
+                def make(py=py, args=args):
+                    def fn(*vals):
+                        scope = dict(macros)
+                        scope.update(dict(zip(args, vals)))
+                        return eval(py, {"__builtins__": {}}, scope)  # noqa: S307
+
+                    return fn
+
+                macros[name] = make()
+                continue
+            string = re.match(r'^"(.*)"$', body)
+            if string:
+                macros[name] = string.group(1)
+                continue
+            try:
+                macros[name] = resolve(body, {})
+            except Exception:  # noqa: BLE001
+                if re.match(r"^[A-Za-z_]\w*$", body) and body not in macros:
+                    macros[name] = body
+                else:
+                    left.append((name, params, body))
+        if not left:
+            break
+        pending = left
+    for name, _, body in pending:
+        if name not in macros:
+            raise ValueError(f"cannot evaluate macro {name} = {body}")
+
+    registers = {}
+    for name, value in macros.items():
+        match = re.match(r"^LAT_(\w+)_ADDR$", name)
+        if not match:
+            continue
+        reg = match.group(1)
+        count = macros.get(f"LAT_{reg}_COUNT", 1)
+        if callable(value):
+            base = int(value(0))
+            stride = int(value(1)) - base if count > 1 else 4
+        else:
+            base = int(value)
+            stride = 4
+        access = macros.get(f"LAT_{reg}_ACCESS", "RW")
+        if isinstance(access, int):
+            access = {v: k for k, v in _access_codes(macros).items()}.get(access, str(access))
+        access = str(access).upper()
+        access = re.sub(r"^LAT_ACCESS_|^ACCESS_|^LAT_", "", access)
+        reset = macros.get(f"LAT_{reg}_RESET", 0)
+        if callable(reset):
+            resets = [int(reset(i)) & 0xFFFFFFFF for i in range(count)]
+        else:
+            resets = [int(reset) & 0xFFFFFFFF] * count
+        klass = macros.get(f"LAT_{reg}_CLASS", "NONE")
+        if isinstance(klass, int):
+            names = {v: k for k, v in macros.items() if k.startswith("LAT_CLASS_") and isinstance(v, int)}
+            klass = names.get(klass, str(klass))
+        klass = re.sub(r"^LAT_CLASS_", "", str(klass)).upper()
+        registers[reg] = {
+            "addr": base,
+            "count": int(count),
+            "stride": stride,
+            "reset": resets,
+            "access": access,
+            "class": klass,
+            "bits": int(macros.get(f"LAT_{reg}_BITS", 0xFFFFFFFF)) & 0xFFFFFFFF,
+            "volatile": int(macros.get(f"LAT_{reg}_VOLATILE", 0)),
+        }
+    if not registers:
+        raise ValueError(f"no LAT_<NAME>_ADDR macro in {path}")
+    return macros, registers
+
+
+def _access_codes(macros):
+    return {k: v for k, v in macros.items() if re.match(r"^LAT_ACCESS_\w+$", k) and isinstance(v, int)}
+
+
+def write_regs_package(path, macros, registers):
+    """Write the SV package lat_regs_pkg for the bench."""
+    lines = ["// Generated from the register header", "package lat_regs_pkg;", ""]
+    for name, value in sorted(macros.items()):
+        if callable(value) or isinstance(value, str):
+            continue
+        if not re.match(r"^LAT_\w+$", name):
+            continue
+        lines.append(f"  localparam longint unsigned {name} = 64'h{int(value) & (2**64 - 1):x};")
+    lines.append("")
+    names = sorted(registers, key=lambda r: registers[r]["addr"])
+    lines.append(f"  localparam int NREGS = {len(names)};")
+    lines.append("")
+    lines.append("  typedef struct {")
+    lines.append("    string name;")
+    lines.append("    int unsigned addr;")
+    lines.append("    int unsigned count;")
+    lines.append("    int unsigned stride;")
+    lines.append("    string access;")
+    lines.append("    string klass;")
+    lines.append("    logic [31:0] bits;")
+    lines.append("    bit volatile_value;")
+    lines.append("  } reg_info_t;")
+    lines.append("")
+    lines.append("  // Look up one register by its index in address order")
+    lines.append("  function automatic reg_info_t reg_info(int index);")
+    lines.append("    reg_info_t info;")
+    lines.append("    case (index)")
+    for i, name in enumerate(names):
+        reg = registers[name]
+        lines.append(
+            f"      {i}: info = '{{\"{name}\", 32'h{reg['addr']:x}, {reg['count']}, {reg['stride']}, "
+            f"\"{reg['access']}\", \"{reg['class']}\", 32'h{reg['bits']:x}, 1'b{1 if reg['volatile'] else 0}}};"
+        )
+    lines.append("      default: info = '{\"\", 0, 0, 0, \"\", \"\", 32'h0, 1'b0};")
+    lines.append("    endcase")
+    lines.append("    return info;")
+    lines.append("  endfunction")
+    lines.append("")
+    lines.append("  // Reset value of one register element")
+    lines.append("  function automatic logic [31:0] reg_reset(int index, int element);")
+    lines.append("    case (index)")
+    for i, name in enumerate(names):
+        resets = registers[name]["reset"]
+        if all(r == resets[0] for r in resets):
+            lines.append(f"      {i}: return 32'h{resets[0]:x};")
+        else:
+            lines.append(f"      {i}: case (element)")
+            for e, r in enumerate(resets):
+                lines.append(f"          {e}: return 32'h{r:x};")
+            lines.append("          default: return 32'h0;")
+            lines.append("        endcase")
+    lines.append("      default: return 32'h0;")
+    lines.append("    endcase")
+    lines.append("  endfunction")
+    lines.append("")
+    lines.append("  // Find a register by name, -1 when absent")
+    lines.append("  function automatic int reg_index(string name);")
+    for i, name in enumerate(names):
+        lines.append(f"    if (name == \"{name}\") return {i};")
+    lines.append("    return -1;")
+    lines.append("  endfunction")
+    lines.append("")
+    lines.append("  // Address of element i of a register")
+    lines.append("  function automatic int unsigned reg_addr(string name, int element = 0);")
+    lines.append("    reg_info_t info;")
+    lines.append("    int index;")
+    lines.append("    index = reg_index(name);")
+    lines.append("    if (index < 0) begin")
+    lines.append("      $display(\"%%Error: register %s is not in the header\", name);")
+    lines.append("      $display(\"TEST FAILED\");")
+    lines.append("      $finish;")
+    lines.append("    end")
+    lines.append("    info = reg_info(index);")
+    lines.append("    return info.addr + info.stride * element;")
+    lines.append("  endfunction")
+    lines.append("")
+    lines.append("endpackage")
+    Path(path).write_text("\n".join(lines) + "\n")
+
+
+# Manifests
+
+
+class Test:
+    def __init__(self, kind, name, variant, seed, plusargs, bench, pre=None, post=None, timeout=None, klass=None):
+        self.kind = kind
+        self.name = name
+        self.variant = variant
+        self.seed = seed
+        self.plusargs = plusargs
+        self.bench = bench
+        self.pre = pre
+        self.post = post
+        self.timeout = timeout or DEFAULT_TIMEOUT
+        self.klass = klass or name
+
+    @property
+    def display(self):
+        return self.name if self.kind == "top" else f"{self.bench}:{self.name}"
+
+
+def parse_top_manifests(variant, errors):
+    tests = []
+    seen = set()
+    for manifest in sorted((DV / "tests" / "top").glob("*.tests")):
+        for number, line in enumerate(manifest.read_text().splitlines(), 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            name = fields[0]
+            where = f"{manifest.relative_to(ROOT)}:{number}"
+            options = {"variants": "rail,ivr", "seed": "1"}
+            plusargs = []
+            for field in fields[1:]:
+                if field.startswith("+"):
+                    plusargs.append(field)
+                    continue
+                key, eq, value = field.partition("=")
+                if not eq or key not in ("variants", "seed", "pre", "post", "timeout", "class"):
+                    errors.append(f"{where}: cannot parse '{field}'")
+                    continue
+                options[key] = value
+            variants = options["variants"].split(",")
+            for v in variants:
+                if v not in ("rail", "ivr"):
+                    errors.append(f"{where}: unknown variant '{v}'")
+            if name in seen:
+                errors.append(f"{where}: test {name} is listed twice")
+            seen.add(name)
+            if variant not in variants:
+                continue
+            try:
+                seed = int(options["seed"], 0)
+                timeout = int(options["timeout"]) if "timeout" in options else None
+            except ValueError:
+                errors.append(f"{where}: bad seed or timeout")
+                continue
+            tests.append(
+                Test(
+                    "top",
+                    name,
+                    variant,
+                    seed,
+                    plusargs,
+                    "top",
+                    pre=options.get("pre"),
+                    post=options.get("post"),
+                    timeout=timeout,
+                    klass=options.get("class"),
+                )
+            )
+    return tests
+
+
+def parse_unit_manifests(variant, errors):
+    tests = []
+    for unit_dir in sorted((DV / "unit").glob("*")):
+        if not unit_dir.is_dir():
+            continue
+        unit = unit_dir.name
+        manifest = unit_dir / "tests.txt"
+        if not (unit_dir / f"tb_{unit}.sv").exists():
+            errors.append(f"dv/unit/{unit}: tb_{unit}.sv is missing")
+            continue
+        if not manifest.exists():
+            errors.append(f"dv/unit/{unit}: tests.txt is missing")
+            continue
+        for number, line in enumerate(manifest.read_text().splitlines(), 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            name = fields[0]
+            only = None
+            seed = 1
+            timeout = None
+            plusargs = []
+            for field in fields[1:]:
+                if field.startswith("variant="):
+                    only = field.split("=", 1)[1]
+                elif field.startswith("seed="):
+                    seed = int(field.split("=", 1)[1], 0)
+                elif field.startswith("timeout="):
+                    timeout = int(field.split("=", 1)[1])
+                else:
+                    plusargs.append(field)
+            if only is not None and only not in ("rail", "ivr"):
+                errors.append(f"dv/unit/{unit}/tests.txt:{number}: unknown variant '{only}'")
+                continue
+            if only is not None and only != variant:
+                continue
+            tests.append(Test("unit", name, variant, seed, plusargs, unit, timeout=timeout))
+    return tests
+
+
+def read_known_issues(errors):
+    known = {}
+    path = DV / "known_issues.txt"
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        fields = text.split(None, 2)
+        if len(fields) < 3 or fields[1] not in ("rail", "ivr", "any"):
+            errors.append(f"dv/known_issues.txt:{number}: cannot parse '{text}'")
+            continue
+        known[(fields[0], fields[1])] = fields[2]
+    return known
+
+
+def known_reason(known, test):
+    return known.get((test.display, test.variant)) or known.get((test.display, "any"))
+
+
+# Builds
+
+
+def run_logged(command, log, timeout, cwd=ROOT, env=None):
+    start = time.time()
+    with open(log, "w") as handle:
+        handle.write("$ " + " ".join(str(c) for c in command) + "\n")
+        handle.flush()
+        try:
+            proc = subprocess.run(
+                [str(c) for c in command],
+                cwd=cwd,
+                stdout=handle,
+                stderr=subprocess.STDOUT,
+                timeout=timeout,
+                env=env,
+            )
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            handle.write(f"\nRUNNER: timed out after {timeout} s\n")
+            code = "timeout"
+        except OSError as err:
+            handle.write(f"\nRUNNER: cannot run: {err}\n")
+            code = "oserror"
+    return code, time.time() - start
+
+
+def read_filelist(path):
+    defines, files = [], []
+    for line in Path(path).read_text().splitlines():
+        line = line.split("//", 1)[0].split("#", 1)[0].strip()
+        if not line:
+            continue
+        if line.startswith("+define+") or line.startswith("+incdir+"):
+            defines.append(line)
+        else:
+            files.append(line)
+    return defines, files
+
+
+def generate_top_sources(gen_dir, variant):
+    gen_dir.mkdir(parents=True, exist_ok=True)
+    macros, registers = parse_regs_header(variant=variant)
+    write_regs_package(gen_dir / "lat_regs_pkg.sv", macros, registers)
+    files = sorted((DV / "tests" / "top").glob("test_*.svh"), key=lambda p: (not p.stem.endswith("_base"), p.name))
+    include = ["// Generated list of top-level tests"]
+    classes = []
+    for path in files:
+        include.append(f'`include "{path.name}"')
+        text = re.sub(r"//.*", "", path.read_text())
+        for match in re.finditer(r"^\s*(virtual\s+)?class\s+test_(\w+)\s+extends", text, re.M):
+            if not match.group(1):
+                classes.append(match.group(2))
+    include.append("")
+    include.append("// Create the test named by +TEST")
+    include.append("function automatic lat_test_base lat_create_test(string name);")
+    include.append("  case (name)")
+    for name in classes:
+        include.append(f'    "{name}": begin')
+        include.append(f"      test_{name} test;")
+        include.append("      test = new();")
+        include.append("      return test;")
+        include.append("    end")
+    include.append("    default: return null;")
+    include.append("  endcase")
+    include.append("endfunction")
+    (gen_dir / "lat_tests_inc.svh").write_text("\n".join(include) + "\n")
+    return classes
+
+
+def build_top(build_dir, variant, filelist=None):
+    out = build_dir / "top"
+    gen = out / "gen"
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "build.log"
+    try:
+        generate_top_sources(gen, variant)
+    except Exception as err:  # noqa: BLE001
+        log.write_text(f"RUNNER: cannot generate bench sources: {err}\n")
+        return False, log
+    filelist = Path(filelist).resolve() if filelist else RTL / f"lat_pmc_{variant}.f"
+    if not filelist.exists():
+        log.write_text(f"RUNNER: {filelist} is missing\n")
+        return False, log
+    tb_files = [
+        str(gen.relative_to(ROOT) / "lat_regs_pkg.sv"),
+        "dv/tb/lat_tb_if.sv",
+        "dv/tb/lat_tb_pkg.sv",
+        "dv/tb/lat_tb_top.sv",
+    ]
+    command = VERILATOR_COMMON + [
+        "--top-module",
+        "lat_tb_top",
+        "-Mdir",
+        str(out / "obj"),
+        "-o",
+        "../lat_tb",
+        "-y",
+        "rtl",
+        f"+incdir+{gen.relative_to(ROOT)}",
+        "+incdir+dv/tb",
+        "+incdir+dv/tests/top",
+        "rtl/lint_waivers.vlt",
+        "-f",
+        str(filelist),
+    ] + tb_files
+    code, _ = run_logged(command, log, BUILD_TIMEOUT)
+    return code == 0 and (out / "lat_tb").exists(), log
+
+
+def build_unit(build_dir, variant, unit):
+    out = build_dir / "unit" / unit
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "build.log"
+    unit_dir = DV / "unit" / unit
+    defines = [IVR_DEFINE] if variant == "ivr" else []
+    files = []
+    listing = unit_dir / f"files_{variant}.f"
+    if not listing.exists():
+        listing = unit_dir / "files.f"
+    if listing.exists():
+        extra_defines, extra_files = read_filelist(listing)
+        for define in extra_defines:
+            if define not in defines:
+                defines.append(define)
+        for name in extra_files:
+            if not (ROOT / name).exists():
+                log.write_text(f"RUNNER: {listing.relative_to(ROOT)} names missing file {name}\n")
+                return False, log
+            if name not in PACKAGES:
+                files.append(name)
+    command = VERILATOR_COMMON + [
+        "--top-module",
+        f"tb_{unit}",
+        "-Mdir",
+        str(out / "obj"),
+        "-o",
+        f"../tb_{unit}",
+        "-y",
+        "rtl",
+        f"+incdir+dv/unit/{unit}",
+        "rtl/lint_waivers.vlt",
+    ] + defines + PACKAGES + files + [f"dv/unit/{unit}/tb_{unit}.sv"]
+    code, _ = run_logged(command, log, BUILD_TIMEOUT)
+    return code == 0 and (out / f"tb_{unit}").exists(), log
+
+
+# Runs
+
+
+FAIL_PATTERNS = [
+    re.compile(r"TEST FAILED"),
+    re.compile(r"%Error"),
+    re.compile(r"Assertion failed", re.I),
+    re.compile(r"%Fatal"),
+]
+
+
+def check_log(text):
+    if "TEST PASSED" not in text:
+        return "no TEST PASSED line"
+    for pattern in FAIL_PATTERNS:
+        match = pattern.search(text)
+        if match:
+            line = text[text.rfind("\n", 0, match.start()) + 1 : text.find("\n", match.start())]
+            return f"log has '{line.strip()[:120]}'"
+    return None
+
+
+def run_script(script, test, case_dir, log_name):
+    path = ROOT / script
+    if not path.exists():
+        return f"{script} is missing"
+    command = [
+        sys.executable,
+        str(path),
+        "--variant",
+        test.variant,
+        "--seed",
+        str(test.seed),
+        "--case-dir",
+        str(case_dir),
+        "--test",
+        test.name,
+    ]
+    code, _ = run_logged(command, case_dir / log_name, test.timeout)
+    if code != 0:
+        return f"{script} exited {code} (see {(case_dir / log_name).relative_to(ROOT)})"
+    return None
+
+
+def run_test(test, build_dir, built):
+    start = time.time()
+    if test.kind == "top":
+        binary = build_dir / "top" / "lat_tb"
+        case_dir = build_dir / "cases" / test.name
+    else:
+        binary = build_dir / "unit" / test.bench / f"tb_{test.bench}"
+        case_dir = build_dir / "unit" / test.bench / "cases" / test.name
+    if case_dir.exists():
+        shutil.rmtree(case_dir)
+    case_dir.mkdir(parents=True)
+    ok, build_log = built
+    if not ok:
+        return test, False, f"build failed (see {build_log.relative_to(ROOT)})", time.time() - start
+    if test.pre:
+        problem = run_script(test.pre, test, case_dir, "pre.log")
+        if problem:
+            return test, False, "pre: " + problem, time.time() - start
+    command = [
+        binary,
+        "+verilator+rand+reset+2",
+        f"+verilator+seed+{test.seed}",
+        f"+SEED={test.seed}",
+        f"+CASE_DIR={case_dir}",
+    ]
+    if test.kind == "top":
+        command.append(f"+TEST={test.klass}")
+    command += test.plusargs
+    sim_log = case_dir / "sim.log"
+    code, _ = run_logged(command, sim_log, test.timeout, cwd=case_dir)
+    text = sim_log.read_text(errors="replace")
+    if code == "timeout":
+        return test, False, f"wall-clock limit of {test.timeout} s", time.time() - start
+    if code != 0:
+        return test, False, f"exit code {code} (see {sim_log.relative_to(ROOT)})", time.time() - start
+    problem = check_log(text)
+    if problem:
+        return test, False, f"{problem} (see {sim_log.relative_to(ROOT)})", time.time() - start
+    if test.post:
+        problem = run_script(test.post, test, case_dir, "post.log")
+        if problem:
+            return test, False, "post: " + problem, time.time() - start
+    return test, True, "", time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Build and run the Latina-PMC tests")
+    parser.add_argument("--variant", choices=["rail", "ivr"], required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--filter", default=None, help="regular expression on test names")
+    parser.add_argument("--build-dir", default=None, help="build folder (default build/<variant>)")
+    parser.add_argument("--list", action="store_true", help="list the selected tests and stop")
+    parser.add_argument("--no-build", action="store_true", help="reuse the binaries already built")
+    parser.add_argument("--build-jobs", type=int, default=2, help="Verilator build threads per bench (default 2)")
+    parser.add_argument("--rtl-filelist", default=None, help="file list of the design instead of rtl/lat_pmc_<variant>.f")
+    args = parser.parse_args()
+
+    build_dir = Path(args.build_dir).resolve() if args.build_dir else ROOT / "build" / args.variant
+    build_dir.mkdir(parents=True, exist_ok=True)
+    errors = []
+    tests = parse_top_manifests(args.variant, errors) + parse_unit_manifests(args.variant, errors)
+    known = read_known_issues(errors)
+    for klass in {t.klass for t in tests if t.kind == "top"}:
+        if not (DV / "tests" / "top" / f"test_{klass}.svh").exists():
+            errors.append(f"dv/tests/top/test_{klass}.svh is missing")
+    if args.filter:
+        pattern = re.compile(args.filter)
+        tests = [t for t in tests if pattern.search(t.display)]
+    if args.list:
+        for test in tests:
+            print(f"{test.display} {test.variant} seed={test.seed} {' '.join(test.plusargs)}")
+        return 0
+    jobs = max(1, args.jobs)
+    VERILATOR_COMMON[VERILATOR_COMMON.index("-j") + 1] = str(max(1, args.build_jobs))
+
+    # Build every bench that a selected test needs
+    benches = sorted({t.bench for t in tests})
+    built = {}
+    print(f"building {len(benches)} bench(es) for {args.variant} in {build_dir.relative_to(ROOT) if build_dir.is_relative_to(ROOT) else build_dir}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
+        futures = {}
+        for bench in benches:
+            if args.no_build:
+                binary = build_dir / "top" / "lat_tb" if bench == "top" else build_dir / "unit" / bench / f"tb_{bench}"
+                log = binary.parent / "build.log"
+                built[bench] = (binary.exists(), log)
+                continue
+            if bench == "top":
+                futures[pool.submit(build_top, build_dir, args.variant, args.rtl_filelist)] = bench
+            else:
+                futures[pool.submit(build_unit, build_dir, args.variant, bench)] = bench
+        for future in concurrent.futures.as_completed(futures):
+            bench = futures[future]
+            built[bench] = future.result()
+            state = "built" if built[bench][0] else "BUILD FAILED"
+            print(f"  {bench}: {state} ({built[bench][1].relative_to(ROOT) if built[bench][1].is_relative_to(ROOT) else built[bench][1]})", flush=True)
+
+    # Run the tests
+    passed = failed = known_failed = 0
+    for problem in errors:
+        print(f"FAIL  manifest  {problem}", flush=True)
+        failed += 1
+    # Start the tests with the longest wall-clock limit first, so the long run overlaps the rest
+    ordered = sorted(tests, key=lambda t: -t.timeout)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_test, t, build_dir, built[t.bench]) for t in ordered]
+        for future in concurrent.futures.as_completed(futures):
+            test, ok, reason, seconds = future.result()
+            reason_known = known_reason(known, test)
+            if ok:
+                passed += 1
+                verdict = "PASS"
+                note = " (listed as a known issue, now passing)" if reason_known else ""
+            elif reason_known:
+                known_failed += 1
+                verdict = "KNOWN"
+                note = f" {reason} [known: {reason_known}]"
+            else:
+                failed += 1
+                verdict = "FAIL"
+                note = f" {reason}"
+            print(f"{verdict:5} {test.display} {test.variant} seed={test.seed} {seconds:.1f}s{note}", flush=True)
+
+    print(f"{known_failed} known issue(s) failed")
+    print(f"{passed} passed, {failed} failed")
+    if failed > 0 or passed + known_failed == 0:
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,288 @@
+# Latina-PMC verification
+
+The testbench runs under Verilator. `make test VARIANT=rail` (or `ivr`) calls
+`dv/run_tests.py`, which builds the top-level bench and every unit bench of
+that build, runs their tests in parallel and prints one line per test.
+
+## Running tests
+
+```
+python3 dv/run_tests.py --variant rail|ivr [--jobs N] [--filter REGEX]
+                        [--build-dir DIR] [--build-jobs N] [--list] [--no-build]
+```
+
+| Option | Meaning |
+|---|---|
+| `--variant` | Build to test. The ivr build compiles with `+define+LAT_VARIANT_IVR` |
+| `--jobs` | Parallel simulations (default `nproc`). Builds run `jobs / 2` at a time |
+| `--build-jobs` | Verilator build threads per bench (default 2) |
+| `--filter` | Regular expression on the test name (unit tests are named `<unit>:<test>`) |
+| `--build-dir` | Build folder, `build/<variant>` by default |
+| `--list` | Print the selected tests and stop |
+| `--no-build` | Reuse the binaries already in the build folder |
+| `--rtl-filelist` | Design file list instead of `rtl/lat_pmc_<variant>.f` |
+
+Each test prints `PASS`, `FAIL` or `KNOWN` with its name, build, seed and
+run time. The line before the last gives the number of known issues that
+failed, and the last line is exactly `N passed, M failed`. The exit status
+is non-zero when M is above zero or no test ran.
+
+A test passes only when the simulation exits 0, prints `TEST PASSED`,
+prints no `TEST FAILED`, `%Error`, `%Fatal` or assertion failure, ends
+within its wall-clock limit (600 s unless the manifest sets `timeout=`),
+and its pre and post scripts exit 0. A build error, a missing file, an
+unparsed manifest line, a crash or a time-out is a failure.
+
+Logs are kept in the build folder:
+
+| Path | Contents |
+|---|---|
+| `top/build.log`, `unit/<unit>/build.log` | Verilator build output |
+| `top/gen/` | Register package and test dispatch generated from the sources |
+| `cases/<test>/sim.log` | Simulation output of a top-level test |
+| `cases/<test>/bench.log` | Event log of the bench (see below) |
+| `cases/<test>/pre.log`, `post.log` | Output of the test's scripts |
+| `unit/<unit>/cases/<test>/sim.log` | Simulation output of a unit test |
+
+## Known issues
+
+`dv/known_issues.txt` has one line per known failure:
+`<test-name> <rail|ivr|any> <reason>`. A listed test still runs. When it
+fails it is printed as `KNOWN` and kept out of the failure count, and when
+it passes it is printed as a pass with a note.
+
+## Top-level tests
+
+Every `dv/tests/top/*.tests` file is a manifest with one test a line:
+
+```
+<name> variants=rail,ivr seed=<n> [+plusarg ...] [pre=<script>] [post=<script>] [timeout=<s>] [class=<class>]
+```
+
+The runner starts the bench with `+TEST=<class>` (the name unless `class=`
+gives another), `+SEED=<n>`, `+CASE_DIR=<dir>`, `+verilator+rand+reset+2`
+and `+verilator+seed+<n>`, so every flop starts from a seeded random value.
+A test class lives in `dv/tests/top/test_<class>.svh` and is declared as
+`class test_<class> extends lat_test_base;`. The runner finds the files
+itself and generates the include file and the `+TEST` dispatch in the build
+folder. Files whose name ends in `_base.svh` are included first, so a
+shared helper class can live in one, and a `virtual class` is never
+dispatched.
+
+A `pre` or `post` script is a Python file, run from the repository root as
+
+```
+python3 <script> --variant <v> --seed <n> --case-dir <dir> --test <name>
+```
+
+The pre script runs before the simulation and can write stimulus and
+expected traces into the case folder, which the test reads through
+`env.case_dir`. The post script runs after the simulation and checks
+`bench.log`. A non-zero exit of either fails the test.
+
+The register header is parsed by the runner. Python scripts can import the
+same parser:
+
+```python
+sys.path.insert(0, "dv")
+from run_tests import parse_regs_header
+macros, registers = parse_regs_header(variant="rail")
+registers["DRP_THRESH"]  # addr, count, stride, reset (list), access, class, bits
+```
+
+## Writing a test
+
+```systemverilog
+class test_example extends lat_test_base;
+  virtual function void configure();   // before the clock starts
+    env.adc.enable = 0;
+  endfunction
+
+  virtual task run();                   // after reset has been released
+    logic [31:0] value;
+    write("DRP_RELEASE_DWELL", 96);
+    read("DRP_THRESH", value, 5);
+    env.wait_cycles(100);
+    check_eq("threshold", value, reset_value("DRP_THRESH", 5));
+  endtask
+endclass
+```
+
+The bench top creates the environment, calls `configure()`, starts the
+clock with reset held for 8 cycles, waits for the first cycle after reset,
+calls `run()` and prints the verdict. A test fails when it has logged an
+error through `error()` or a check, or when a monitor has.
+
+### lat_test_base
+
+| Member | Use |
+|---|---|
+| `env` | The environment below |
+| `configure()`, `run()` | Overridden by the test |
+| `error(text)`, `note(text)` | Log an error or a progress line with the current tick |
+| `check_eq(what, seen, expected)` | Error when the two differ |
+| `write(name, data, element = 0, expect_error = 0)` | APB write by register name, checks `PSLVERR` against `expect_error` |
+| `read(name, data, element = 0)` | APB read by register name, error on `PSLVERR` |
+| `reset_value(name, element = 0)` | Reset value from the header |
+
+### lat_env
+
+| Member | Use |
+|---|---|
+| `tick` | Bench cycle, counted from the start of the simulation, never reset |
+| `cycle` | Timebase cycle, 0 in the first cycle with `i_rst_n` high |
+| `in_reset` | `i_rst_n` is low in this tick |
+| `wait_cycles(n)`, `wait_tick(t)`, `wait_epoch_cycle(e)` | Waits, returning at a falling edge after the cycle has been processed |
+| `reset(n)` | Hold reset for n cycles from the next tick and wait for cycle 0 |
+| `reset_at(t, n)` | Schedule reset in ticks t to t+n-1 without waiting |
+| `apb` | APB agent |
+| `detector` | Detector models |
+| `cores` | Core models (telemetry, power, thermal, gating) |
+| `vreg`, `pll` | Regulator and PLL models |
+| `adc` | Rail-current sampler |
+| `ports` | Port monitor counters |
+| `safety` | DVFS safety monitor (VF table copy and counts) |
+| `log` | Event log, `log.line(text)` adds a line |
+| `max_ticks` | Cycle watchdog, 2,000,000 unless `+MAX_TICKS=` sets it |
+| `log_codes`, `log_ports`, `log_plant`, `log_current`, `log_therm` | Event log switches |
+| `therm_enable`, `therm_period` | Thermal sensor traffic |
+| `check_epoch` | Check `o_core_epoch` at epoch cycle 3 on all cores |
+| `expect_thr(t, g, level, must_change = 1)` | Check every core of group g at a level in tick t, and with `must_change` that its update bit is high there |
+| `hooks` | Queue of `lat_hook` objects whose `cycle(env)` runs every tick after the port monitor |
+| `handshake_checks`, `vchanges` | Counts of the regulator and PLL port checks |
+
+Every cycle the environment samples the ports at the falling edge, then
+advances every model and drives the inputs of the same cycle. Inputs driven
+in tick t are sampled by the design at the rising edge that ends tick t,
+and an output seen in tick t is its value in that cycle. Reset changes only
+at these points, so a reset scheduled for tick t holds `i_rst_n` low for the
+whole of cycle t.
+
+### APB agent
+
+`env.apb.write(addr, data, slverr, strb = 4'hf, prot = -1)` and
+`env.apb.read(addr, data, slverr, prot = -1)` run one transfer. The setup
+phase is the next tick after the call, the access phase the tick after
+that, and an idle tick follows. `prot = -1` uses `default_prot` (3'b001,
+privileged). The agent samples `o_pready`, `o_prdata` and `o_pslverr` just
+before the rising edge. Transfers from parallel threads are serialized. The
+completion tick of a transfer is its access-phase tick (`last_tick`), so a
+direct setting written in tick t applies from tick t+1. Both tasks take an
+optional `setup_tick` that places the setup phase in an exact tick, and
+`burst_read(addr, count, setup_tick, values, setups)` reads back to back,
+one setup phase every other tick. When reset falls in the access phase the
+agent drops the transfer, logs `ABORT` and sets `last_aborted`. The agent
+fails the test when `o_pready` stays low for 64 cycles, is high in a reset
+cycle, or the response has X.
+
+### Models
+
+| Model | Knobs |
+|---|---|
+| `detector` | `nominal[k]` (48), `noise_amp` (1), `noise_hold` (16), `noise_common`, `force_at(tick, k, code)` (code -1 releases), `add_droop(droop_t)`, `random_droop(start, clusters, max_depth)` |
+| `cores` | `activity[c]` (permille, 500, counted every cycle), `gated[c]`, `skip_beat[c][b]` (one-shot missing beat), `env.schedule_oos_beat(c, tick)`, `emit_enable`, `log_beats`, thermal constants |
+| `vreg` | `slew_cycles` (4 per code), `ack_latency` (8), `drop_latency` (3), `fault[d]`, `fault_extra[d]`, `volt_code[d]` (plant voltage, kept through reset) |
+| `pll` | `lock_cycles` (20), `drop_latency` (2), `fault[f]`, `fault_extra[f]`, `freq_code[f]` |
+| `adc` | `period` (400), `phase[r]`, `forced[r]`, `forced_value[r]`, `enable` (periodic samples), `sample_at(tick, r, value)`, `amps_per_lsb` |
+
+A droop (`droop_t`) falls by one code every `slope` cycles to `depth`
+below nominal, holds for `hold` cycles, recovers over `recover` cycles and
+then rings `ring_count` times with `ring_amp` halving each period of
+`ring_period` cycles.
+
+Faults of a regulator or PLL (`fault_e`): `FAULT_LATE` adds `fault_extra`
+cycles to the acknowledge, `FAULT_MISSING` never acknowledges,
+`FAULT_STUCK_HIGH` never drops the acknowledge, `FAULT_HELD_THROUGH_RESET`
+holds the acknowledge high through every reset and `fault_extra` cycles
+after it, and `FAULT_ACK_AFTER_WITHDRAW` completes a withdrawn request and
+raises the acknowledge `fault_extra` cycles after each withdrawal. A
+withdrawn move otherwise stops where it is, as the DVFS device rules allow.
+
+A core counts event e of an epoch as the sum over the cycles since the
+previous strobe of activity times its PLL frequency code, times (e + 1),
+over 65,536, plus a seeded 0 to 7, saturated at 16 bits.
+
+The plant maps codes to physical values for the power model: 0.3 V plus
+4 mV per voltage code and 20 MHz per frequency code. Core power follows
+activity, V squared and frequency plus a temperature-dependent leakage
+(refreshed every 64 cycles in `power_mw`), each
+cluster has a first-order thermal model, rail current is the rail's power
+over its voltage at 50 mA per current code, and thermal codes are 0.25
+degrees per step, sent every `therm_period` cycles.
+
+### Monitors
+
+The regulator and PLL port checks fail a test when a request rises while
+the acknowledge at the port was high three cycles before (so the sequencer
+cannot have seen it low), when a code changes while requested, and when a
+regulator completes two voltage changes that take effect in one epoch.
+
+The port monitor checks that `o_core_thr_update` is high exactly when a
+core's level changes, that every level is 0 in the first cycle after reset,
+and that `o_core_epoch` is high on all 64 cores at epoch cycle 3 and never
+elsewhere. The DVFS safety monitor checks in every cycle that no PLL model
+may run above the highest VF-table frequency whose voltage is at or below
+the lowest voltage its regulator model may be at. It tracks VF-table writes
+that complete without `PSLVERR`.
+
+## Event log
+
+`bench.log` has one event a line, with the tick as the second field.
+
+| Line | Meaning |
+|---|---|
+| `RST <tick> <0/1>` | Reset low from this tick, or the first tick with reset high (cycle 0) |
+| `DRP <tick> <k>:<code> ...` | Detector codes that changed in this tick |
+| `THR <tick> <64 digits>` | Throttle level of cores 0 to 63 when any changed, and at cycle 0 |
+| `PS <tick> <mask> <64 hex digits>` | P-state update mask (hex, core 0 in bit 0) and codes of cores 0 to 63 |
+| `EP <tick> <mask>` | Epoch strobe mask |
+| `WR <tick> <addr> <data> <strb> <prot> <err>` | Completed APB write (hex address and data) |
+| `RD <tick> <addr> <data> <prot> <err>` | Completed APB read |
+| `CUR <tick> <rail> <sample>` | Rail-current sample driven in this tick |
+| `THM <tick> <cluster> <code>` | Thermal code driven in this tick (when `log_therm`) |
+| `TLM <tick> <core> <beat> <data>` | Telemetry beat driven in this tick (when `cores.log_beats`, beat 9 is out of slot) |
+| `VREG <tick> <d> <req> <code> <ack> <volt>` | Regulator port change, with the plant voltage code |
+| `PLL <tick> <f> <req> <code> <ack> <freq>` | PLL port change, with the highest frequency code it may run at |
+| `ABORT <tick> <addr>` | APB transfer dropped because reset rose in its access phase |
+| `MARK <tick> <text>` | Test progress |
+| `END <tick>` | Last tick of the test |
+| `ERROR <tick> <text>` | A failed check |
+
+## Register, droop and DVFS tests
+
+These tests are listed in `dv/tests/top/base.tests`.
+
+| Test | Checks |
+|---|---|
+| `reg_reset` | Every register element against its reset value in the header |
+| `reg_access` | Random writes with byte strobes, every refused transfer with no state change, shadow writes while pending, zero window lengths, VF-table writes while enabled or busy |
+| `commit_window` | `LIM_LONG_MW = 250000` with `LIM_COMMIT` switching exactly at the long boundary, short and epoch groups, a commit completing on the boundary cycle, a committed length moving the next boundary |
+| `reset_traffic` | Reset in the access phase of a write, with handshakes in flight and mid-epoch, a refused transfer whose setup phase is in reset, a transfer in cycle 0, telemetry and the request gap after reset |
+| `droop_directed` | Latency 6 on every cluster in both scopes, the `DRP_THRESH[5] = 0x2A` and `DRP_RELEASE_DWELL = 96` case, re-arm at the trip code plus one, escalation, trips during the release ramp, the filter, threshold writes on a crossing |
+| `droop_rand_*` | Seeded droop waveforms with threshold writes around crossings, current trips and DVFS traffic, filter and scope fixed or changing |
+| `cur_limit` | Throttle 4 cycles after the Nth over-limit sample, release through the ramp, a droop on a held rail |
+| `dvfs_*` | Normal operation with a droop during a voltage ramp, both timeouts then error, interrupt, clear and recovery, acknowledges after each withdrawal, held through reset, stuck high, PLL lock timeout, a late acknowledge after reset, a VF-table write while busy |
+| `long_run` | 10,000 seeded droops in 10^7 cycles with traffic, every window boundary on its computed cycle (rail only, about 25 minutes) |
+
+Every test with `post=dv/model/droop_model.py` has each throttle event at
+the ports checked by the droop model, and every test runs the DVFS safety
+monitor and the handshake checks.
+
+## Droop model
+
+`dv/model/droop_model.py` replays a `bench.log` through a cycle model of the
+droop front end, the sequencer, the current limiter and the throttle tree,
+written from the interface specification, and compares every `THR` line
+with its prediction. Use it as a post script. It skips cycles in which
+nothing can change, so long runs replay quickly.
+
+## Unit benches
+
+A unit bench lives in `dv/unit/<unit>/` with top module `tb_<unit>` in
+`tb_<unit>.sv`, an optional `files.f` (RTL paths from the repository root)
+or `files_<variant>.f` (used instead for that build, and may begin with
+`+define+LAT_VARIANT_IVR`), and `tests.txt` with one test a line:
+`<name> [variant=rail|ivr] [seed=<n>] [timeout=<s>] <plusargs...>`. A line
+with `variant=` runs only in that build. The runner compiles the packages
+first, with the ivr define in the ivr build, and adds `-y rtl`. Each test
+runs with `+SEED=<n>` and `+CASE_DIR=<dir>`.
