@@ -397,6 +397,9 @@ def read_known_issues(errors):
         if not text or text.startswith("#"):
             continue
         fields = text.split(None, 2)
+        # Features not built, missed targets and weaknesses share the list but name no test
+        if fields[0].split(":", 1)[0] in ("feature", "target", "weakness") and len(fields) == 3:
+            continue
         if len(fields) < 3 or fields[1] not in ("rail", "ivr", "any"):
             errors.append(f"dv/known_issues.txt:{number}: cannot parse '{text}'")
             continue

@@ -1,0 +1,170 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had no
+part in it and who worked concrete cases through it. A second review of the
+plan added five cases. Each row below is a case that held for the plan,
+its severity, the change that fixed it, and the test or run that covers it
+now. Test names are those of ``make test`` (top-level tests without a
+prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
+``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The DVFS checks used believed values. A lowering whose acknowledges
+       arrive just after each withdrawal leaves the rail near V(P3) while
+       V(P10) is recorded, and a later raise runs F(P10) on it. A PLL raise
+       outstanding while the rail is lowered, a reset with the rail left high
+       and a VF-table rewrite during a handshake do the same.
+     - Critical
+     - Each voltage domain keeps a low bound and each frequency domain a high
+       bound, tightened only by a completed handshake. Every PLL goes to the
+       boot frequency after reset. A fresh handshake completes after an error
+       clear before any raise. The VF table is writable only while DVFS is
+       disabled and idle.
+     - ``dvfs_reg_ack_after_withdraw``, ``dvfs_reg_held_through_reset``,
+       ``dvfs_vf_write_busy``, ``unit/dvfs/rail_faults``,
+       ``unit/dvfs/ivr_faults``, proof ``dvfs_freq``
+   * - 2
+     - An acknowledge still high after reset, or a spurious one, completes
+       the next request at once. An acknowledge that never falls hangs the
+       domain with no error.
+     - Critical
+     - A request rises only after the acknowledge is seen low. Both phases
+       are timed and feed the retry-then-error rule. After reset each port
+       first waits for a low acknowledge.
+     - ``dvfs_reg_held_through_reset``, ``dvfs_reg_stuck_high``,
+       ``dvfs_pll_stuck_high``, ``dvfs_reg_timeout_twice``, proof
+       ``dvfs_vreq``
+   * - 3
+     - Epoch n's power is acted on from cycle 700 of epoch n+1, so after a
+       50 to 100 percent activity step at least 1.7 epochs run at the old
+       operating point. A long-window shift of 4 or more settles in over 40
+       epochs.
+     - Critical
+     - The allocator quantizes against full-activity prices and the grant is
+       clamped to the fast limit (feed-forward bound). The long-window shift
+       resets to 3.
+     - ``ep_closed_loop``, ``pi_check.py``
+   * - 4
+     - Equal weights put every domain on the same P-state, so total power
+       moves in 5 to 15 percent steps and the loop cycles around the 2 percent
+       band.
+     - Critical
+     - Remainder promotion by one P-state from a pointer that rotates every
+       epoch, by parallel prefix sum.
+     - ``ep_alloc``, ``unit/alloc/equal``, ``ep_closed_loop``
+   * - 5
+     - A package-wide droop trips 16 clusters in one cycle and ringing
+       re-trips them a few cycles later. A log that takes one write a cycle
+       loses most of them without counting.
+     - High
+     - A flop log that takes every trip of a cycle in cluster order, with the
+       excess dropped and counted in the same cycle.
+     - Not covered. The event log is not built yet, so the front end carries
+       each crossing's cluster, code and timestamp to the top level and
+       stops there.
+   * - 6
+     - Severity was taken only at the crossing, which on a real slope is
+       shallow, so the upper throttle levels were never used.
+     - High
+     - Severity is computed every cycle while a cluster is tripped. A rise
+       escalates the level on the same 6-cycle path and restarts the dwell.
+     - ``droop_directed``, ``droop_rand_*``, ``unit/droop/latency``
+   * - 7
+     - The floor-limit flag held the integrator in both directions and
+       arrived an epoch late, so after a load drop the loop stayed at the
+       floors.
+     - High
+     - The floor sum is the lower clamp of the grant and the integrator, and
+       integration away from a saturated side always proceeds.
+     - ``ep_cap``, ``unit/cap_ctrl/floor_then_drop``
+   * - 8
+     - Releasing a current-limit throttle dropped 16 cores from level 6 to 0
+       in one cycle.
+     - High
+     - Current-limit trips feed the group's sequencer channel and release
+       through its dwell ramp.
+     - ``cur_limit``, ``unit/droop/current``, proof ``droop_ramp``
+   * - 9
+     - A re-arm code at or below the trip code (as in the write of 0x2A to
+       ``DRP_THRESH[5]``) makes the cluster trip every other cycle.
+     - High
+     - The effective re-arm code is the larger of the programmed one and the
+       trip code plus one.
+     - ``droop_directed``, ``unit/droop/rearm``
+   * - 10
+     - A threshold write applied one cycle early to a code already in the
+       pipeline, giving a 5-cycle latency or a missed crossing.
+     - High
+     - The settings in force at cycle t apply to the code sampled at t and
+       travel with it.
+     - ``droop_rand_*`` (threshold writes around crossings),
+       ``unit/droop/latency``
+   * - 11
+     - The estimator weighted a whole epoch with the boundary snapshot, so
+       the epoch of a DVFS change was misread by 15 to 58 percent, and rail
+       clusters held at a sibling's higher voltage were under-read.
+     - High
+     - The weight row follows the acknowledged voltage index and is blended
+       across a change by its cycle.
+     - ``ep_estimator``, ``ep_rail_mixed``, ``unit/estimator/vchange``
+   * - 12
+     - With a small Ki the integrator wrapped after about 21,000 epochs and
+       the grant jumped to the minimum.
+     - Medium
+     - The integrator is clamped to the grant range every epoch.
+     - ``ep_cap``, ``unit/cap_ctrl/windup_ki0``, ``unit/cap_ctrl/windup_ki1``
+   * - 13
+     - A late acknowledge of an abandoned PLL or regulator request (after a
+       reset or a timeout) completes the next request, so a PLL lock at P12
+       is taken as the boot lock.
+     - Critical
+     - A device must drop its acknowledge within 256 cycles of its request
+       falling. The request stays low for ``req_gap`` (reset 300, at least
+       259) after every withdrawal and after reset before the acknowledge is
+       checked low.
+     - ``dvfs_late_ack_after_reset``, ``dvfs_reg_ack_after_withdraw``,
+       ``unit/dvfs/rail_faults``
+   * - 14
+     - The rail allocator priced each cluster at its own voltage, so one
+       P12 cluster and three P4 clusters per rail draw about 239 W against a
+       176 W table total, and an activity step overshoots the fast limit by
+       about 36 percent.
+     - Critical
+     - In the rail build every cluster is priced at its rail's voltage, the
+       highest that any present cluster of the rail needs, and the highest
+       P-states are lowered in bounded rounds until the total fits.
+     - ``ep_rail_mixed``, ``unit/alloc/mixed_rail``
+   * - 15
+     - A committed window length of zero sets the next boundary to the
+       boundary just passed, so the window never has another boundary and its
+       limit is frozen until reset.
+     - High
+     - A zero window length is refused with ``PSLVERR`` and no state change.
+     - ``reg_access``, ``commit_window``, ``unit/regs/errors``
+   * - 16
+     - A raise acknowledged early in an epoch and a return later in the same
+       epoch are reported as no change, so the estimator reads the epoch
+       about 15 percent low.
+     - High
+     - After an acknowledged voltage change a regulator starts no request
+       until the next epoch boundary, so each epoch has at most one change.
+       Frequency reductions still proceed.
+     - ``ep_vrep_return``, ``unit/dvfs/rail_random``
+   * - 17
+     - A shadow write made after ``LIM_COMMIT`` and before the boundary could
+       be loaded without being committed, or apply half of a new set.
+     - Medium
+     - While a commit group is pending, a write to any of its shadow
+       registers is refused with ``PSLVERR``, so exactly the committed set is
+       loaded at the boundary.
+     - ``commit_window``, ``unit/regs/commit``

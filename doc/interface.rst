@@ -1,0 +1,3000 @@
+Latina-PMC interface specification
+==================================
+
+Latina-PMC is a droop-response and power-capping controller for a 64-core
+processor. It runs on one controller clock (``i_clk``, 400 MHz) with one
+synchronous active-low reset (``i_rst_n``). This document specifies what you
+see at its ports and registers. You can verify the block from it without
+reading the RTL.
+
+Clock, reset and numbering
+--------------------------
+
+Every port is synchronous to ``i_clk`` except ``i_vreg_ack`` and
+``i_pll_ack``, which are asynchronous levels and pass a two-flop synchronizer
+(two cycles of latency) before any logic reads them. There is one clock
+domain, so a reset always resets the whole block. While ``i_rst_n`` is low
+every output holds its reset value, ``o_pready`` is low and every input valid
+is ignored. The first rising edge with ``i_rst_n`` high is cycle 0 of the
+timebase, and an APB access that starts in that cycle is served normally.
+
+Cores are numbered 0 to 63. Cluster ``k`` holds cores ``4k`` to ``4k+3``.
+Throttle group ``g`` holds clusters ``4g`` to ``4g+3`` (cores ``16g`` to
+``16g+15``). In the rail build group ``g`` is also voltage rail ``g``. In the
+ivr build the groups are used only for throttling and rail-current limits.
+
+The two builds differ only in the allocator, the DVFS sequencer and the
+width of the regulator and PLL ports.
+
+.. list-table:: Build constants
+   :header-rows: 1
+
+   * - Constant
+     - rail
+     - ivr
+   * - Frequency domains, PLLs (``NF``)
+     - 16, one per cluster
+     - 64, one per core
+   * - Voltage domains, regulators (``NV``)
+     - 4, one per rail
+     - 64, one per core
+   * - Allocation domains (``NA``)
+     - 16 clusters
+     - 64 cores
+   * - P-state command address mode
+     - cluster
+     - core
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1
+     - Controller clock, synchronous active-low reset
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``, ``i_paddr``, ``i_pwdata``, ``i_pstrb``, ``i_pprot``
+     - in
+     - 1, 1, 1, 12, 32, 4, 3
+     - APB4 request
+   * - ``o_prdata``, ``o_pready``, ``o_pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 response
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled status bit is set
+   * - ``i_drp_code``
+     - in
+     - 16 x 6
+     - Detector code per cluster, sampled every cycle
+   * - ``o_core_thr_level``, ``o_core_thr_update``
+     - out
+     - 64 x 3, 64
+     - Held throttle level per core, and a one-cycle strobe in the cycle it changes
+   * - ``o_core_pstate``, ``o_core_pstate_update``
+     - out
+     - 64 x 4, 64
+     - Held P-state code per core, and a one-cycle strobe in the cycle a command lands
+   * - ``o_core_epoch``
+     - out
+     - 64
+     - Epoch strobe per core, high at epoch cycle 3
+   * - ``i_tlm_valid``, ``i_tlm_data``, ``i_core_pg``
+     - in
+     - 64, 64 x 32, 64
+     - Telemetry beat per core, core power-gated
+   * - ``o_vreg_req``, ``o_vreg_code``, ``i_vreg_ack``
+     - out, out, in
+     - NV, NV x 8, NV
+     - Regulator four-phase request, voltage code and acknowledge
+   * - ``o_pll_req``, ``o_pll_code``, ``i_pll_ack``
+     - out, out, in
+     - NF, NF x 8, NF
+     - PLL four-phase request, frequency code and lock acknowledge
+   * - ``i_cur_valid``, ``i_cur_sample``
+     - in
+     - 4, 4 x 12
+     - Rail-current sample per rail
+   * - ``i_therm_valid``, ``i_therm_code``
+     - in
+     - 16, 16 x 10
+     - Thermal code per cluster
+
+Packed arrays are indexed by core, cluster, rail or domain, element 0 in the
+least significant bits.
+
+Timebase and epochs
+-------------------
+
+A 64-bit timebase counts cycles from reset, starting at 0. An epoch is 1,024
+cycles and starts where ``timebase[9:0]`` is zero. The epoch cycle is
+``timebase[9:0]``. Every per-epoch result below is produced at a fixed epoch
+cycle or earlier.
+
+.. list-table:: Epoch schedule
+   :header-rows: 1
+
+   * - Epoch cycle
+     - Event
+   * - 0
+     - Boundary. Epoch-boundary commits apply. Operating-point snapshot. Epoch strobe enters the throttle tree
+   * - 3
+     - ``o_core_epoch`` high at every core
+   * - 16 to 271
+     - Telemetry beats at the core ports (core ``c``, beat ``b`` at ``16 + 4c + b``)
+   * - 22 to 277
+     - Beats leave the telemetry tree into the estimator
+   * - by 300
+     - Epoch power of the previous epoch ready
+   * - by 330
+     - Window averages updated
+   * - by 400
+     - Capping controller done, grant ready
+   * - by 700
+     - Allocator done, DVFS targets updated
+   * - 1023
+     - The epoch chain is idle
+
+Windows and commits
+-------------------
+
+The fast window is the epoch itself. The short and long windows each have a
+length in epochs. Their boundaries are 64-bit cycle numbers. The first
+boundary of a window is its reset length times 1,024. At each boundary ``T``
+the next one is set to ``T`` plus 1,024 times the length in force after
+``T`` (including a length that a commit brings into force at ``T``), and a
+boundary is the cycle in which the timebase equals it. A boundary therefore
+never drifts.
+
+Settings fall into four classes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Takes effect
+   * - Direct (droop, current and thermal limiter, DVFS control, interrupt enable)
+     - From the cycle after the write completes
+   * - Epoch group (fast limit, capping gains and clamps, estimator and allocator tables)
+     - At the first epoch boundary strictly after the completing ``LIM_COMMIT`` write
+   * - Short group (short limit, shift, length)
+     - At the first short-window boundary strictly after the completing ``LIM_COMMIT`` write
+   * - Long group (long limit, shift, length)
+     - At the first long-window boundary strictly after the completing ``LIM_COMMIT`` write
+
+A write to a shadowed register changes only its shadow copy. Writing 1 to
+``LIM_COMMIT`` bit 0 marks all three groups pending. At each group's next
+boundary its shadow copies are loaded into the active copies and its pending
+bit clears. While a group is pending, a write to any of its shadow registers
+is refused with ``PSLVERR`` and changes nothing, so the set that applies is
+exactly the set committed. A commit whose write completes in a boundary
+cycle applies at the following boundary of that window. A commit while a
+group is already pending keeps it pending and has no other effect. A window
+length of zero is refused with ``PSLVERR``.
+
+Timebase and window boundaries
+------------------------------
+
+The timebase unit (``lat_timebase``) counts controller cycles and marks the
+epoch and window boundaries that every other unit and the commit logic
+follow. All of its outputs come from flops or from an equality compare of
+flops, and none depends on an APB access.
+
+.. list-table:: Timebase outputs
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``o_timebase``
+     - 64
+     - Cycle count, 0 in every reset cycle after the first reset edge and in
+       cycle 0, then one higher every cycle
+   * - ``o_epoch_cycle``
+     - 10
+     - ``o_timebase[9:0]``
+   * - ``o_epoch_start``
+     - 1
+     - ``o_epoch_cycle == 0``
+   * - ``o_short_boundary``, ``o_long_boundary``
+     - 1
+     - ``o_timebase == o_short_next`` (and likewise for the long window)
+   * - ``o_short_last``, ``o_long_last``
+     - 64
+     - Cycle of the last boundary of the window, 0 before the first
+   * - ``o_short_next``, ``o_long_next``
+     - 64
+     - Cycle of the next boundary of the window
+
+The timebase never wraps in practice (2^64 cycles). Note that
+``o_epoch_start`` is high during reset, because the timebase reads 0 there.
+Every other unit is held in reset at the same time, so this has no effect.
+
+Window boundaries
+~~~~~~~~~~~~~~~~~
+
+Each window keeps the cycle numbers of its last and next boundary. After
+reset the last boundary is 0 and the next is the reset length times 1,024
+(4,096 for the short window and 16,384 for the long window). A boundary is
+the cycle ``T`` in which the timebase equals the next boundary. The steps
+that follow a short-window boundary at ``T`` are below, and the long window
+works the same way.
+
+.. list-table:: Boundary update
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - ``T``
+     - ``o_short_boundary`` high. The register block loads a committed short
+       group at the end of this cycle
+   * - ``T + 1``
+     - ``o_short_last`` reads ``T``. The length in force (``win_cfg.short_len``
+       as the register block drives it in this cycle) is read
+   * - ``T + 3``
+     - ``o_short_next`` reads ``T + 1024 * length``
+
+In cycles ``T + 1`` and ``T + 2`` ``o_short_next`` still reads ``T``. The
+length is at least 1, so the next boundary is at least 1,024 cycles away and
+the update is always done before it. The arithmetic is exact 64-bit, so the
+boundaries never drift. A length committed at ``T`` is the one read at
+``T + 1``, so the window that starts at ``T`` already has the new length.
+
+The ``WIN_*`` registers read these values live, so a read whose setup phase
+is ``T + 1`` or ``T + 2`` returns ``T`` for both the last and the next
+boundary.
+
+Synchronizer
+~~~~~~~~~~~~
+
+``i_vreg_ack`` and ``i_pll_ack`` pass a two-flop synchronizer
+(``lat_sync``) that resets to 0. A level on the port at cycle ``t`` is seen
+by the DVFS sequencer from cycle ``t + 2``.
+
+Droop front end and response sequencer
+--------------------------------------
+
+The droop path turns the 16 detector codes on ``i_drp_code`` into one
+throttle level per throttle group. It is a fixed pipeline with no stall and
+no arbitration. The front end (``lat_droop_fe``) samples every code in every
+cycle, keeps the armed or tripped state of each cluster and grades the depth
+of each droop. The sequencer (``lat_droop_seq``) keeps one level per group,
+raises it on droop and rail-current trips, holds it while a source holds and
+ramps it down one level per dwell afterwards. Its level feeds the throttle
+distribution tree, three stages from the core ports.
+
+In this section cycle ``t`` is the cycle in which the timebase reads ``t``,
+and the sample of cycle ``t`` is the code on ``i_drp_code`` in that cycle. A
+sample is taken at the end of every cycle in which ``i_rst_n`` is high. The
+first sample after reset is the code of cycle 0.
+
+.. list-table:: Droop pipeline
+   :header-rows: 1
+
+   * - Register
+     - Cycle visible
+     - Contents
+   * - R1
+     - ``t+1``
+     - Code of sample ``t`` and its compare results against the settings in force at ``t``
+   * - R2
+     - ``t+2``
+     - Front-end outputs for sample ``t`` (``o_cross``, ``o_tripped``, ``o_severity``, ``o_evt_code``, ``o_evt_time``)
+   * - R3
+     - ``t+3``
+     - Sequencer output ``o_level``
+   * - Tree stages 1 to 3
+     - ``t+4`` to ``t+6``
+     - Throttle distribution tree, ``o_core_thr_level`` at ``t+6``
+
+A crossing in sample ``t`` that raises the level of a group therefore
+changes ``o_core_thr_level`` of every core of that group in cycle ``t+6``,
+and ``o_core_thr_update`` of those cores is high in that cycle. A
+rail-current trip in cycle ``s`` changes them in cycle ``s+4``.
+
+Settings
+~~~~~~~~
+
+Every droop setting (``drp_cfg_t``) in force in cycle ``t`` applies to the
+sample of cycle ``t``. A register write takes effect from the cycle after it
+completes, so a write that completes in cycle ``t-1`` applies to sample
+``t`` and later samples, and never to a sample already in the pipeline. A
+write therefore never changes the latency or hides a crossing. The
+front-end compares are made on the sample in its own cycle, and the scope
+that applies to the front-end outputs of sample ``t`` is delayed inside the
+sequencer by two cycles to stay with them. The release dwell and the
+current-trip level are the exceptions, and apply in the cycle the sequencer
+uses them (see below).
+
+.. list-table:: Droop settings
+   :header-rows: 1
+
+   * - Field
+     - Register
+     - Width
+     - Use
+   * - ``trip[k]``
+     - ``DRP_THRESH(k)`` [5:0]
+     - 6
+     - Trip code of cluster ``k``
+   * - ``rearm[k]``
+     - ``DRP_THRESH(k)`` [13:8]
+     - 6
+     - Programmed re-arm code of cluster ``k``
+   * - ``filter_en``
+     - ``DRP_FILTER`` [0]
+     - 1
+     - Two-of-three sample filter on the crossing
+   * - ``sev_depth[j]``, ``j`` = 2 to 7
+     - ``DRP_SEV_DEPTH(j-2)`` [5:0]
+     - 6
+     - Depth below the trip code at which severity ``j`` starts
+   * - ``scope_group``
+     - ``DRP_SCOPE`` [0]
+     - 1
+     - 0: every cluster affects every group. 1: cluster ``k`` affects group ``k/4`` only
+   * - ``release_dwell``
+     - ``DRP_RELEASE_DWELL`` [15:0]
+     - 16
+     - Cycles held at each level on the release ramp, 0 is taken as 1
+
+Front end
+~~~~~~~~~
+
+.. list-table:: Front-end ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_drp_code``
+     - in
+     - 16 x 6
+     - Detector code per cluster, sampled every cycle
+   * - ``i_cfg``
+     - in
+     - ``drp_cfg_t``
+     - Droop settings in force in this cycle
+   * - ``i_timebase``
+     - in
+     - 64
+     - Timebase of this cycle
+   * - ``o_cross``
+     - out
+     - 16
+     - Crossing of sample ``t``, high for one cycle in cycle ``t+2``
+   * - ``o_tripped``
+     - out
+     - 16
+     - Tripped state after sample ``t``, in cycle ``t+2``
+   * - ``o_severity``
+     - out
+     - 16 x 3
+     - Severity of sample ``t`` while tripped, 0 when not tripped, in cycle ``t+2``
+   * - ``o_evt_code``
+     - out
+     - 16 x 6
+     - Code of sample ``t`` in cycle ``t+2``, the detector code of a crossing when ``o_cross`` is high
+   * - ``o_evt_time``
+     - out
+     - 64
+     - Timebase of cycle ``t`` in cycle ``t+2``, the crossing cycle of every cluster whose ``o_cross`` is high
+
+For cluster ``k`` and sample ``t`` with code ``c``, trip code ``T`` and
+re-arm code ``A`` in force at ``t``, the front end computes the following.
+
+``below(t)``
+   ``c <= T``. A code at or below the trip code is below.
+
+``rearm(t)``
+   ``c > T`` and ``c >= A``. This is the code reaching the effective re-arm
+   code, the larger of ``A`` and ``T+1``. A re-arm code at or below the trip
+   code therefore acts as ``T+1``, so a cluster can never trip and re-arm on
+   the same code. With ``T`` = 63 no code re-arms, and a tripped cluster stays
+   tripped until you lower its trip code.
+
+``depth(t)``
+   ``T - c`` when ``below(t)``, else 0 (6 bits, never negative).
+
+``level(t)``
+   The largest ``j`` in 2 to 7 with ``depth(t) >= sev_depth[j]``, or 1 when
+   there is none. The table need not be monotonic. Note that a
+   ``sev_depth[j]`` of 0 matches every depth.
+
+``cross(t)``
+   ``armed(t)`` and ``below(t)``, and when ``filter_en`` is set in cycle ``t``
+   also ``below(t-1)`` or ``below(t-2)``. ``armed(t)`` is ``tripped(t-1)``
+   being 0. With the filter on, the crossing is the sample that completes two
+   of the last three below samples. Each ``below`` bit in the history was
+   computed with the trip code in force at its own sample.
+
+``tripped(t)``
+   1 when ``cross(t)``. 0 when ``tripped(t-1)`` and ``rearm(t)``. Otherwise
+   ``tripped(t-1)``.
+
+The re-arm takes a single sample and is never filtered, also with
+``filter_en`` set. The below history runs in every sample whatever the
+state, so it is not cleared by a trip or a re-arm. At reset ``tripped`` is 0
+(armed) and the history holds two samples that are not below, so with the
+filter on the first crossing after reset needs two below samples.
+
+The outputs in cycle ``t+2`` are ``o_cross = cross(t)``,
+``o_tripped = tripped(t)``, ``o_severity = tripped(t) ? level(t) : 0``,
+``o_evt_code = c`` and ``o_evt_time`` = timebase of cycle ``t``. The
+severity is recomputed in every sample while the cluster is tripped, not
+only at the crossing, so it follows a droop that deepens or recovers. Every
+output is 0 in the first two cycles after reset.
+
+Sequencer
+~~~~~~~~~
+
+.. list-table:: Sequencer ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_drp_cfg``
+     - in
+     - ``drp_cfg_t``
+     - Droop settings in force in this cycle (``scope_group`` and ``release_dwell`` are used)
+   * - ``i_ct_cfg``
+     - in
+     - ``ct_cfg_t``
+     - Limiter settings in force in this cycle (``cur_level`` is used)
+   * - ``i_cross``, ``i_tripped``, ``i_severity``
+     - in
+     - 16, 16, 16 x 3
+     - Front-end outputs
+   * - ``i_cur_trip``
+     - in
+     - 4
+     - Rail-current trip of rail ``g``, a pulse in the sample cycle
+   * - ``i_cur_hold``
+     - in
+     - 4
+     - Rail ``g`` holds its throttle
+   * - ``o_level``
+     - out
+     - 4 x 3
+     - Throttle level of group ``g``, registered, reset 0
+
+Each group ``g`` has its own channel with a 3-bit level ``L`` (0 to 7) and a
+16-bit dwell counter ``n``, both reset to 0. In cycle ``u`` the channel sees
+the front-end outputs of sample ``u-2`` and the current trip and hold of
+rail ``g`` in cycle ``u``. Cluster ``k`` is in scope for group ``g`` when the
+``scope_group`` in force at sample ``u-2`` is 0, or when it is 1 and
+``k/4 = g``. The delayed scope resets to 0. The channel then forms:
+
+* trip: an in-scope ``i_cross[k]``, or ``i_cur_trip[g]``.
+* escalation: an in-scope tripped cluster whose ``i_severity[k]`` is greater
+  than ``L``.
+* hold: an in-scope ``i_tripped[k]``, or ``i_cur_hold[g]``.
+* target: the maximum of ``L``, ``i_severity[k]`` of every in-scope tripped
+  cluster, and ``cur_level`` when ``i_cur_trip[g]`` is high.
+
+and updates in the first matching row of the following table. ``o_level``
+in cycle ``u+1`` is the new ``L``.
+
+.. list-table:: Channel update in cycle ``u``
+   :header-rows: 1
+
+   * - Condition
+     - New ``L``
+     - New ``n``
+   * - trip or escalation
+     - target
+     - 0
+   * - hold, or ``L`` = 0
+     - ``L``
+     - 0
+   * - ``n + 1 >= D``
+     - ``L - 1``
+     - 0
+   * - otherwise
+     - ``L``
+     - ``n + 1``
+
+Here ``D`` is ``release_dwell`` in force in cycle ``u``, with 0 taken as 1.
+
+A cycle with no trip, no escalation and no hold while ``L`` is above 0 is a
+release cycle, and the first such cycle after a hold is the first dwell
+cycle. With ``D`` constant and nothing holding, the first step down is seen
+at ``o_level`` in cycle ``r+D`` when ``r`` is the first dwell cycle, and
+every later step ``D`` cycles after the one before, so each level of the
+ramp is held for exactly ``D`` cycles. The level never falls by more than
+one in a cycle, and never falls in a cycle that holds.
+
+A trip during the ramp takes the level to the target at once, restarts the
+dwell and, since a crossing leaves its cluster tripped and a current trip
+sets the rail's hold, returns the channel to hold. A trip or escalation whose
+target equals ``L`` still restarts the dwell but changes no port. A hold
+that appears during the ramp without a trip (for example after a write of
+``scope_group`` that brings an already tripped cluster into scope) stops the
+ramp and restarts the dwell without changing the level.
+
+The dwell counter is compared with ``D`` in every cycle. A write of
+``release_dwell`` during the ramp therefore applies from the cycle after the
+write completes. If the new ``D`` is at most ``n + 1`` the level steps down
+in that cycle, and otherwise the current level is held until ``n + 1``
+reaches the new ``D``. In every case a step down happens only after the
+level has been held at ``o_level`` for at least the ``D`` in force in the
+cycle of the step.
+
+A reset clears every level and dwell counter at once, without a ramp, and
+``o_level`` is 0 from the first cycle after reset. Because the front-end
+outputs are 0 in the first two cycles after reset, the earliest sample that
+can raise a level is the sample of cycle 0, which reaches ``o_level`` in
+cycle 3.
+
+A current trip uses ``cur_level`` in force in its sample cycle, since the
+trip is formed combinationally from the sample port. A current trip with
+``cur_level`` 0 raises nothing. A crossing always raises the level to at
+least 1, because a tripped cluster has a severity of at least 1.
+
+Release ramp proof
+~~~~~~~~~~~~~~~~~~
+
+The formal proof of the sequencer runs on ``lat_droop_seq`` alone with every
+input free, except that ``release_dwell`` is limited to 0 to 4 to keep the
+state space small. The dwell may change in any cycle. The proof covers every
+group and every cycle whose preceding clock edge was out of reset:
+
+* ``o_level`` falls by at most one in a cycle.
+* ``o_level`` falls only after it has held its value for at least ``D``
+  cycles, with ``D`` in force in the cycle before the fall.
+* ``o_level`` rises only in the cycle after a cycle with an in-scope
+  crossing, a current trip of its rail, or an in-scope tripped cluster whose
+  severity is above the level.
+
+It is a full (unbounded) proof by property-directed reachability (``abc
+pdr``). A bounded cover run of depth 40 under the same assumptions reaches a
+step from level 1 to 0 at a dwell of 4, which shows that the assumptions do
+not block the ramp. The same properties, and a bound on how far the level
+rises, are written as concurrent assertions in the RTL and are checked in
+every simulation.
+
+Throttle distribution tree
+--------------------------
+
+The throttle distribution tree (``lat_thr_tree``) carries one word a cycle
+from a single input to the 64 core ports. It is the 4-ary 3-stage butterfly
+seen from one input, with destination-tag routing as described in
+*Principles and Practices of Interconnection Networks* (Dally and Towles),
+chapter 2, section 2.3. Each stage has one register per node and consumes
+two bits of the 6-bit core address, most significant first.
+
+.. list-table:: Tree stages
+   :header-rows: 1
+
+   * - Stage
+     - Registers
+     - Node ``n`` serves
+     - Address bits consumed
+   * - 1
+     - 4
+     - throttle group ``n`` (cores ``16n`` to ``16n+15``)
+     - ``dest[5:4]``
+   * - 2
+     - 16
+     - cluster ``n`` (cores ``4n`` to ``4n+3``)
+     - ``dest[3:2]``
+   * - 3
+     - 64
+     - core ``n`` (the core port registers)
+     - ``dest[1:0]``
+
+A word that enters the tree in cycle ``t`` is registered by stage 1 at the
+end of ``t`` and is visible at the core ports in cycle ``t+3``. The word has
+three lanes that move side by side. No lane waits for another, and nothing
+in the tree stalls.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_thr_level``
+     - in
+     - 4 x 3
+     - Throttle level per group, sampled every cycle
+   * - ``i_epoch``
+     - in
+     - 1
+     - Epoch strobe, high at epoch cycle 0
+   * - ``i_ps_req``
+     - in
+     - ``NREQ``
+     - P-state request per requester, held until granted
+   * - ``i_ps_cmd``
+     - in
+     - ``NREQ`` x ``ps_cmd_t``
+     - P-state command per requester, held with its request
+   * - ``o_ps_gnt``
+     - out
+     - ``NREQ``
+     - Grant, combinational, at most one bit high
+   * - ``o_core_thr_level``
+     - out
+     - 64 x 3
+     - Held throttle level per core
+   * - ``o_core_thr_update``
+     - out
+     - 64
+     - High in the cycle the core's throttle level changes
+   * - ``o_core_pstate``
+     - out
+     - 64 x 4
+     - Held P-state code per core
+   * - ``o_core_pstate_update``
+     - out
+     - 64
+     - High in the cycle a P-state command lands at the core
+   * - ``o_core_epoch``
+     - out
+     - 64
+     - Epoch strobe per core
+
+``NREQ`` is the number of frequency domains ``NF`` (16 in the rail build, 64
+in the ivr build). Every core output is a register of stage 3. Reset clears
+every tree register, so all core outputs are 0 in the first cycle after
+reset and the pipeline holds no word from before the reset.
+
+Throttle lane
+~~~~~~~~~~~~~
+
+Stage 1 node ``g`` registers ``i_thr_level[g]`` every cycle. Stage 2 node
+``k`` copies the level of stage 1 node ``k >> 2``, and core port ``c`` copies
+the level of stage 2 node ``c >> 2``. The core level is
+
+``o_core_thr_level[c](t) = i_thr_level[c >> 4](t - 3)``
+
+when ``i_rst_n`` was high in each of the cycles ``t-3`` to ``t-1``, and 0
+otherwise. The same rule, with 0 for a cycle touched by reset, holds for the
+other two lanes.
+
+``o_core_thr_update[c]`` is high in exactly the cycles where
+``o_core_thr_level[c]`` differs from its value in the previous cycle. It is
+0 in the first cycle after reset. Because the lower stages broadcast, every
+core of a group changes level in the same cycle.
+
+P-state lane
+~~~~~~~~~~~~
+
+A round-robin arbiter in front of stage 1 serves the ``NREQ`` requesters.
+A requester raises ``i_ps_req[r]`` with its command on ``i_ps_cmd[r]`` and
+must hold both unchanged until the cycle in which ``o_ps_gnt[r]`` is high.
+It may drop the request in the grant cycle or present a new command in the
+next cycle. The ``valid`` field of ``i_ps_cmd`` is ignored, because the
+request bit is what counts.
+
+The arbiter keeps a pointer ``ptr`` (reset 0). In each cycle it grants the
+first requester at or after the pointer in the cyclic order ``ptr``,
+``ptr+1``, ..., ``NREQ-1``, 0, ..., ``ptr-1``. In a cycle with a grant to
+``r`` the pointer becomes ``(r + 1) mod NREQ``. In a cycle without a request
+the pointer holds. ``o_ps_gnt`` is a function of ``i_ps_req``, the pointer
+and ``i_rst_n`` only, so it is combinational from the requests. It is 0
+while ``i_rst_n`` is low. A requester that holds its request is therefore
+granted at the latest in the ``NREQ``-th cycle of its request, after at most
+``NREQ-1`` grants to others. A command lost to a reset in the cycles after
+its grant is not sent again by the tree.
+
+The granted command enters stage 1 in its grant cycle ``t`` and lands at
+every addressed core in cycle ``t+3``. At most one command enters a cycle,
+so at most one command lands a cycle and two commands never meet at a
+core. A command addresses these cores:
+
+.. list-table:: P-state addressing
+   :header-rows: 1
+
+   * - ``mode``
+     - Cores addressed
+   * - ``PS_MODE_CORE`` (0)
+     - Core ``dest``
+   * - ``PS_MODE_CLUSTER`` (1)
+     - Cores ``4*dest[5:2]`` to ``4*dest[5:2]+3``, ``dest[1:0]`` ignored
+   * - ``PS_MODE_GROUP`` (2)
+     - Every core of each group ``g`` with ``group_mask[g]`` set, ``dest`` ignored
+   * - ``PS_MODE_BCAST`` (3)
+     - All 64 cores, ``dest`` and ``group_mask`` ignored
+
+``group_mask`` is ignored in every mode but ``PS_MODE_GROUP``. A group
+command with an empty mask addresses no core.
+
+In cycle ``t+3`` every addressed core has ``o_core_pstate_update[c]`` high
+and ``o_core_pstate[c]`` equal to the command's ``pstate``. Every other core
+keeps its code, and its update bit stays low. A command that repeats the
+code a core already holds still raises its update bit. Only the valid bit of
+an addressed node moves down the tree, so an unaddressed port never pulses.
+
+Epoch lane
+~~~~~~~~~~
+
+``i_epoch`` passes through the three stages unchanged, so
+``o_core_epoch[c](t) = i_epoch(t - 3)`` for every core. With ``i_epoch`` driven by the epoch start,
+``o_core_epoch`` is high at epoch cycle 3 at all 64 cores.
+
+Assertions and proof
+~~~~~~~~~~~~~~~~~~~~
+
+The module asserts that the grant is one-hot or zero and only goes to a
+requester, that a request held without a grant keeps its command, that each
+port's update bits follow its stage 3 registers, and that every port lands
+a command exactly three cycles after its grant.
+
+The formal proof runs the tree with its arbiter at the size of each build
+(``NREQ`` 16 for rail, 64 for ivr). It proves that a command granted in
+cycle ``t`` reaches every addressed port with its code at ``t+3`` and no
+other port, that the throttle level and epoch strobe reach every port three
+cycles after they enter, that the grant is exactly the round-robin choice
+described above, and that a held request waits fewer than ``NREQ`` cycles.
+It is an unbounded proof by k-induction of depth 6 (``smtbmc`` with
+``yices``), helped by two invariants that tie the arbiter's pointer to the
+wait count.
+
+Current and thermal limiter
+---------------------------
+
+The limiter (``lat_cur_therm``) watches the four rail-current samples and the
+sixteen thermal codes. A rail whose current stays above its limit for a
+programmed number of consecutive samples trips the throttle channel of its
+group in the sample cycle and holds it until the current has stayed at or
+below the limit for another programmed number of samples. Rail ``r`` feeds
+group ``r``. The latest current and thermal readings go to the registers,
+the estimator and the capping controller.
+
+.. list-table:: Limiter ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``ct_cfg_t``
+     - Limiter settings in force in this cycle
+   * - ``i_cur_valid``, ``i_cur_sample``
+     - in
+     - 4, 4 x 12
+     - Rail-current sample per rail, taken in a cycle with its valid high
+   * - ``i_therm_valid``, ``i_therm_code``
+     - in
+     - 16, 16 x 10
+     - Thermal code per cluster, taken in a cycle with its valid high
+   * - ``o_cur_trip``
+     - out
+     - 4
+     - Trip of rail ``r``, combinational, high only in the cycle of the tripping sample
+   * - ``o_cur_hold``
+     - out
+     - 4
+     - Rail ``r`` holds its throttle, registered, reset 0
+   * - ``o_cur_latest``
+     - out
+     - 4 x 12
+     - Latest valid current sample, registered, reset 0
+   * - ``o_therm_latest``
+     - out
+     - 16 x 10
+     - Latest valid thermal code, registered, reset 0
+   * - ``o_therm_over``
+     - out
+     - 16
+     - ``o_therm_latest[k] > therm_limit[k]``, combinational, a level
+
+.. list-table:: Limiter settings (``ct_cfg_t``)
+   :header-rows: 1
+
+   * - Field
+     - Register
+     - Width
+     - Use
+   * - ``cur_limit[r]``
+     - ``CT_CUR_LIMIT(r)`` [11:0]
+     - 12
+     - Current limit of rail ``r``. A sample above it is over
+   * - ``trip_count``
+     - ``CT_TRIP_COUNT`` [3:0]
+     - 4
+     - Consecutive over samples that trip, 0 is taken as 1
+   * - ``release_count``
+     - ``CT_RELEASE_COUNT`` [3:0]
+     - 4
+     - Consecutive samples at or below the limit that release the hold, 0 is taken as 1
+   * - ``cur_level``
+     - ``CT_CUR_LEVEL`` [2:0]
+     - 3
+     - Throttle level of a current trip, used by the droop sequencer
+   * - ``therm_limit[k]``
+     - ``CT_THERM_LIMIT(k)`` [9:0]
+     - 10
+     - Thermal limit of cluster ``k``
+
+Rail current
+~~~~~~~~~~~~
+
+Each rail has a hold flag ``H`` and two 4-bit counters, the over count ``a``
+and the under count ``b``, all reset to 0. Only a cycle in which
+``i_cur_valid[r]`` is high is a sample, and nothing changes in any other
+cycle. For a sample ``x`` in cycle ``s``, with the settings in force in
+cycle ``s``, ``over`` is ``x > cur_limit[r]`` and ``N`` and ``M`` are
+``trip_count`` and ``release_count`` with 0 taken as 1. The rail updates as
+follows.
+
+.. list-table:: Rail update on a sample
+   :header-rows: 1
+
+   * - State
+     - Sample
+     - Result
+   * - ``H`` = 0
+     - over, ``a + 1 >= N``
+     - ``o_cur_trip[r]`` high in cycle ``s``, ``H`` set, ``a`` and ``b`` cleared
+   * - ``H`` = 0
+     - over, ``a + 1 < N``
+     - ``a`` incremented
+   * - ``H`` = 0
+     - not over
+     - ``a`` cleared
+   * - ``H`` = 1
+     - not over, ``b + 1 >= M``
+     - ``H`` cleared, ``b`` cleared
+   * - ``H`` = 1
+     - not over, ``b + 1 < M``
+     - ``b`` incremented
+   * - ``H`` = 1
+     - over
+     - ``b`` cleared, no trip
+
+``o_cur_hold[r]`` shows ``H``, so it rises in cycle ``s+1`` after the
+tripping sample and falls in the cycle after the releasing sample. An over
+sample during a hold neither trips again nor extends the hold by itself,
+but it restarts the count of under samples. After a release the over count
+starts from 0, so a new trip needs ``N`` new consecutive over samples. A
+lower ``trip_count`` or ``release_count`` written while a count is running
+applies to the next sample, which trips or releases at once when the count
+already reaches it.
+
+``o_cur_trip[r]`` is formed from the sample port in the sample cycle, so the
+droop sequencer registers the trip at ``cur_level`` in cycle ``s+1`` and the
+core ports of group ``r`` change in cycle ``s+4``. It is low while
+``i_rst_n`` is low.
+
+``o_cur_latest[r]`` takes every valid sample, so it shows the sample of
+cycle ``s`` from cycle ``s+1``.
+
+Thermal codes
+~~~~~~~~~~~~~
+
+``o_therm_latest[k]`` takes every code with ``i_therm_valid[k]`` high and
+shows it from the next cycle. ``o_therm_over[k]`` compares the latest code
+with the limit in force in the same cycle, so a limit write changes it from
+the cycle after the write completes, and a new code from the cycle after
+its sample. With the reset code of 0 no cluster is over.
+
+Telemetry collection tree
+-------------------------
+
+The telemetry collection tree (``lat_tlm_tree``) gathers the event counts of
+the 64 cores into one beat a cycle for the estimator. It is the reverse of
+the throttle tree, a radix-4 concentrator with three stages and two
+registers per stage. Every core owns four fixed slots in each epoch, and
+every node selects its input from the slot counter, so two beats can never
+meet at a node and no beat is dropped.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_epoch_cycle``
+     - in
+     - 10
+     - Epoch cycle from the timebase, counts up by one every cycle
+   * - ``i_tlm_valid``
+     - in
+     - 64
+     - Beat valid per core
+   * - ``i_tlm_data``
+     - in
+     - 64 x 32
+     - Beat data per core, events ``2b`` in ``[15:0]`` and ``2b+1`` in ``[31:16]``
+   * - ``i_core_pg``
+     - in
+     - 64
+     - Core power-gated
+   * - ``o_beat``
+     - out
+     - ``tlm_beat_t``
+     - Beat at the root: ``valid``, ``slot`` (8), ``absent``, ``data`` (32)
+   * - ``o_missing``
+     - out
+     - 64
+     - One-cycle pulse per missing beat of a core
+   * - ``o_oos``
+     - out
+     - 64
+     - One-cycle pulse per out-of-slot valid of a core
+
+Slots
+~~~~~
+
+A slot cycle is an epoch cycle ``e`` with ``16 <= e <= 271``. Its slot is
+``s = e - 16`` (0 to 255), owned by core ``c = s >> 2`` for its beat
+``b = s & 3``. In the slot cycle the tree samples the owner's inputs and
+forms the beat of slot ``s``:
+
+.. list-table:: Beat formed in slot cycle ``e``
+   :header-rows: 1
+
+   * - ``i_core_pg[c]``
+     - ``i_tlm_valid[c]``
+     - ``absent``
+     - ``data``
+     - Error pulse in cycle ``e+1``
+   * - 1
+     - any
+     - 1
+     - 0
+     - none
+   * - 0
+     - 1
+     - 0
+     - ``i_tlm_data[c]``
+     - none
+   * - 0
+     - 0
+     - 0
+     - 0
+     - ``o_missing[c]``
+
+The beat leaves the root six cycles after its slot cycle. In epoch cycle
+``22 + s`` the root shows ``o_beat.valid = 1``, ``o_beat.slot = s`` and the
+beat's ``absent`` and ``data``. Every slot of every epoch is delivered this
+way, whether the beat is present, absent or missing, so the root carries
+exactly 256 beats in slot order at epoch cycles 22 to 277. In every other
+cycle every field of ``o_beat`` is 0.
+
+This meets the hop-plus-serialization budget of 3 hops of 2 cycles plus 256
+beats at one beat a cycle, 262 cycles from the first slot at a leaf (epoch
+cycle 16) to the last beat at the root (epoch cycle 277).
+
+Errors
+~~~~~~
+
+A valid from core ``c`` in a cycle ``e`` that is not one of its own four
+slot cycles (``16 + 4c`` to ``16 + 4c + 3``) is ignored and raises
+``o_oos[c]`` in cycle ``e+1``. This holds whatever ``i_core_pg[c]`` is and
+outside the slot window too. Data is taken only when the valid is high in
+the core's own slot. A valid from a power-gated core in its own slot is
+ignored and raises no error, because the beat is absent. ``o_missing[c]`` and
+``o_oos[c]`` can each pulse up to four times an epoch, and several cores can
+raise ``o_oos`` in the same cycle.
+
+Reset
+~~~~~
+
+Reset clears every tree register, so every output is 0 in the first cycle
+after reset. Inputs are ignored while ``i_rst_n`` is low. A beat is lost if
+``i_rst_n`` is low in any cycle from its slot cycle ``e`` to ``e+5``. Because
+the timebase restarts with the tree, the first epoch after a reset delivers
+all 256 slots again.
+
+Assertions and proof
+~~~~~~~~~~~~~~~~~~~~
+
+The module asserts that a root beat appears only at epoch cycles 22 to 277,
+with the slot equal to the epoch cycle minus 22, and that every slot cycle
+is followed by a root beat six cycles later. Together these are the
+simulation form of the exactly-once and in-order properties, and they keep
+the epoch chain idle long before the next boundary. The module also asserts
+that the epoch cycle input counts up by one every cycle after reset.
+
+The formal proof drives the tree with a full 1,024-cycle epoch counter that
+is reset with it, and lets reset rise and fall at any time. For an
+arbitrary slot it proves that the slot is delivered exactly once in every
+epoch (counted at epoch cycle 1023) with the absent flag and data formed in
+its slot cycle, that beats leave the root in strictly increasing slot
+order, and that ``o_missing`` and ``o_oos`` of every core follow the rules
+above. It is an unbounded proof by k-induction of depth 4 (``smtbmc`` with
+``yices``), helped by invariants that give the slot tag and the one live
+node at every register level as a function of the epoch cycle.
+
+Power estimator
+---------------
+
+The power estimator (``lat_estimator``) turns the event counts of one epoch
+into milliwatts. During epoch ``n+1`` it reads the 256 telemetry beats that
+carry the counts of epoch ``n`` (the counted epoch), weighs them by the
+voltage that each core ran at, adds the leakage of every present core and
+reports the three results once, at epoch cycle 292. Every step is integer
+arithmetic, so you can reproduce each result bit for bit from the rules
+below.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``est_cfg_t``
+     - Weight table, leakage table and the two scales (epoch group)
+   * - ``i_epoch_start``, ``i_epoch_cycle``
+     - in
+     - 1, 10
+     - Epoch strobe (high exactly when the epoch cycle is 0) and epoch cycle
+   * - ``i_beat``
+     - in
+     - ``tlm_beat_t``
+     - Telemetry beat from the root of the collection tree
+   * - ``i_vrep``
+     - in
+     - ``NV`` x ``vrep_t``
+     - Voltage report per voltage domain for the counted epoch
+   * - ``i_therm_code``
+     - in
+     - 16 x 10
+     - Latest thermal code per cluster
+   * - ``i_core_pg``
+     - in
+     - 64
+     - Core power-gated
+   * - ``o_valid``
+     - out
+     - 1
+     - One-cycle strobe in the cycle the results change
+   * - ``o_total_mw``, ``o_dyn_mw``, ``o_leak_mw``
+     - out
+     - 20, 20, 20
+     - Epoch power, dynamic part and leakage part, unsigned milliwatts
+
+Timing
+~~~~~~
+
+All cycles below are epoch cycles of the epoch in which the estimate is
+computed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Epoch cycle
+     - Action
+   * - 0
+     - ``i_core_pg`` and ``i_therm_code`` are sampled. The dynamic
+       accumulator and the leakage sum are cleared
+   * - 1 to 279
+     - A beat with ``valid`` high is accumulated. Beats in any other cycle
+       are ignored
+   * - 2 to 65
+     - Core ``c`` reads the voltage code of its domain in cycle ``2 + c``
+   * - 292
+     - ``o_valid`` is high for one cycle and the three results change in
+       that cycle. They hold until the next update
+
+``i_vrep`` must be stable from epoch cycle 1 to 280, and ``i_cfg`` from
+epoch cycle 1 to 291. Both hold in the full design, because the voltage
+report is registered at the boundary and the estimator tables commit at the
+boundary.
+
+No result is produced in the epoch that begins at the first ``i_epoch_start``
+after reset (epoch 0 of the timebase), because that epoch has no counted
+epoch before it. Every later epoch produces exactly one ``o_valid``. The
+calculation still runs in epoch 0, but its results are discarded. Reset sets
+``o_valid`` and all three results to 0.
+
+Dynamic power
+~~~~~~~~~~~~~
+
+A beat carries slot ``s`` (``i_beat.slot``), which names core ``c = s >> 2``
+and beat ``b = s & 3``. Its data holds two 16-bit counts: ``k0 =
+data[15:0]`` for event ``2b`` and ``k1 = data[31:16]`` for event ``2b+1``.
+A beat with ``absent`` set counts as zero whatever its data. The estimator
+does not check slot order or duplicates. Every accepted beat is added.
+
+Core ``c`` belongs to voltage domain ``d = c / CORES_PER_V`` (``c >> 4`` in
+the rail build, ``c`` in the ivr build). From ``i_vrep[d]`` it takes
+``old_idx``, ``new_idx`` and ``n = min(n_old, 1024)``. The weight of event
+``e`` is blended from the two rows of the weight table ``W[p][e] =
+i_cfg.weight[p][e]`` (12-bit unsigned):
+
+.. code-block:: text
+
+   w(e) = floor((W[old_idx][e] * n + W[new_idx][e] * (1024 - n)) / 1024)
+
+The result always lies in 0 to 4095. The RTL computes it as ``W[new_idx][e]
++ (((W[old_idx][e] - W[new_idx][e]) * n) >>> 10)``, which is the same
+number. The beat adds ``k0 * w(2b) + k1 * w(2b+1)`` to the dynamic
+accumulator ``dyn_acc``, an unsigned 38-bit register. The largest possible
+sum, 512 counts of 65535 at weight 4095, is below ``2^38``, so it never
+wraps. After the last beat:
+
+.. code-block:: text
+
+   dyn_mw = min((dyn_acc * i_cfg.dyn_scale) >> 24, 0xFFFFF)
+
+``dyn_scale`` is 16-bit unsigned, so ``dyn_scale / 2^24`` is the energy of
+one weight unit in milliwatts.
+
+Leakage
+~~~~~~~
+
+A core is present when its ``i_core_pg`` bit was low in epoch cycle 0. For a
+present core ``c`` the estimator takes the voltage code ``v =
+i_vrep[d].vcode`` of its domain and the thermal code ``t`` that cluster ``c
+>> 2`` had on ``i_therm_code`` in epoch cycle 0. With ``L[i][j] =
+i_cfg.leak[i][j]`` (16-bit unsigned, row ``i`` by voltage, column ``j`` by
+temperature):
+
+.. code-block:: text
+
+   i  = v[7:4]            fv = v[3:0]         i1 = min(i + 1, 15)
+   j  = t[9:7]            ft = t[6:0]         j1 = min(j + 1, 7)
+
+   leak_core = ( L[i ][j ] * (16 - fv) * (128 - ft)
+               + L[i1][j ] * fv        * (128 - ft)
+               + L[i ][j1] * (16 - fv) * ft
+               + L[i1][j1] * fv        * ft ) >> 11
+
+The bracket is at most ``65535 * 2048``, so ``leak_core`` fits 16 bits.
+An absent core adds nothing. The sum over the present cores, ``leak_sum``,
+fits 22 bits, and:
+
+.. code-block:: text
+
+   leak_mw  = min((leak_sum * i_cfg.leak_scale) >> 16, 0xFFFFF)
+   total_mw = min(dyn_mw + leak_mw, 0xFFFFF)
+
+The results appear as ``o_dyn_mw = dyn_mw``, ``o_leak_mw = leak_mw`` and
+``o_total_mw = total_mw``. Every shift above is a floor shift of a
+non-negative value.
+
+Worked example
+~~~~~~~~~~~~~~
+
+One core reports count 1000 for event 0 and nothing else. Its domain went
+from ``old_idx`` 2 to ``new_idx`` 5 with ``n_old`` 256, and ``W[2][0]`` is
+100 and ``W[5][0]`` is 300. Then ``w(0) = floor((100 * 256 + 300 * 768) /
+1024) = 250`` and ``dyn_acc = 250000``. With ``dyn_scale`` 0x8000,
+``dyn_mw = (250000 * 32768) >> 24 = 488``.
+
+A present core with ``v`` 0x38 and ``t`` 0x0C0 uses ``i`` 3, ``fv`` 8,
+``j`` 1, ``ft`` 64. If every entry of the table is 1000, ``leak_core =
+(1000 * 2048) >> 11 = 1000``.
+
+Limit averager
+--------------
+
+The limit averager (``lat_limit_avg``) turns each epoch power from the
+estimator into the three window values compared against the power limits.
+The fast window is the epoch power itself. The short and long windows are
+exponentially weighted moving averages, each updated once an epoch with its
+own shift. The window boundaries and the commit of limits, shifts and
+lengths are handled by the timebase and the register block, so the averager
+only uses the shifts in force.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``avg_cfg_t``
+     - Active ``short_shift`` and ``long_shift`` (4 bits each)
+   * - ``i_est_valid``
+     - in
+     - 1
+     - One-cycle pulse with a new epoch power
+   * - ``i_est_mw``
+     - in
+     - 20
+     - Epoch power in mW
+   * - ``o_valid``
+     - out
+     - 1
+     - One-cycle pulse, outputs updated
+   * - ``o_fast_mw``
+     - out
+     - 20
+     - Fast window, the last epoch power
+   * - ``o_short_mw``
+     - out
+     - 20
+     - Short window average, integer mW
+   * - ``o_long_mw``
+     - out
+     - 20
+     - Long window average, integer mW
+
+Update
+~~~~~~
+
+Each window keeps a 28-bit unsigned state ``S`` with 20 integer and 8
+fractional bits (mW times 256). When ``i_est_valid`` is high in cycle ``t``,
+each window computes, with the power ``P = i_est_mw`` and the shift ``k``
+read from ``i_cfg`` in the same cycle ``t``:
+
+.. code-block:: text
+
+   diff   = (P << 8) - S                 signed 29-bit, exact
+   S_nxt  = S + (diff >>> k)             arithmetic shift, rounds toward minus infinity
+
+In cycle ``t+1`` the new states are in force, ``o_valid`` is high for one
+cycle, and the outputs show
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value from cycle ``t+1`` until the next update
+   * - ``o_fast_mw``
+     - ``P``
+   * - ``o_short_mw``
+     - ``S_short[27:8]``, the integer part (truncated)
+   * - ``o_long_mw``
+     - ``S_long[27:8]``
+
+The short window uses ``short_shift`` and the long window ``long_shift``.
+With ``k = 0`` the state becomes ``P << 8`` exactly. The estimator raises
+``i_est_valid`` once an epoch at no later than epoch cycle 300, so the
+averager is updated by epoch cycle 301, inside the budget of cycle 330.
+Nothing else changes the outputs, and ``o_valid`` is high in no other cycle.
+
+Range
+~~~~~
+
+The state never overflows and never goes negative, so no saturation is
+needed. Let ``M = (2^20 - 1) * 256``, the largest value of ``P << 8``, and
+suppose ``0 <= S <= M``. Then ``diff`` lies in ``[-M, M]``, which fits the
+signed 29-bit range. For ``diff >= 0`` the shifted value lies in
+``[0, diff]``, so ``S <= S_nxt <= P << 8 <= M``. For ``diff < 0`` it lies in
+``[diff, -1]``, so ``0 <= P << 8 <= S_nxt < S``. The state starts at 0 and
+therefore stays in ``[0, M]`` for ever. Note that floor rounding makes a
+falling average always move by at least one fractional step, so it reaches
+``P << 8`` exactly. A rising average stops short of ``P << 8`` by less than
+``2^k`` fractional steps once the difference shifts to zero.
+
+Reset
+~~~~~
+
+Reset clears both states, every output and ``o_valid``. A pulse of
+``i_est_valid`` while ``i_rst_n`` is low is ignored.
+
+Assertions
+~~~~~~~~~~
+
+The module asserts that ``o_valid`` is high exactly in the cycle after each
+``i_est_valid``, and that each state stays within ``[0, M]``.
+
+Capping controller
+------------------
+
+The capping controller (``lat_cap_ctrl``) runs once an epoch, started by the
+averager's ``i_avg_valid`` strobe. It forms a scaled headroom for each of the
+23 limits, takes the smallest one over the enabled limits as the error
+``e``, and runs a position-form PI loop with anti-windup that turns ``e``
+into the granted budget. One multiplier is shared by the whole calculation,
+one limit a cycle, so the grant is ready exactly 32 cycles after the start.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``cap_cfg_t``
+     - Power limits, limit enables, gains, Kp, Ki, minimum and maximum grant
+   * - ``i_ct_cfg``
+     - in
+     - ``ct_cfg_t``
+     - Rail-current limits and thermal limits (other fields unused)
+   * - ``i_avg_valid``
+     - in
+     - 1
+     - Start strobe, one cycle an epoch
+   * - ``i_fast_mw``, ``i_short_mw``, ``i_long_mw``
+     - in
+     - 20, 20, 20
+     - Window averages in milliwatts
+   * - ``i_cur_latest``
+     - in
+     - 4 x 12
+     - Latest current code per rail
+   * - ``i_therm_latest``
+     - in
+     - 16 x 10
+     - Latest thermal code per cluster
+   * - ``i_floor_sum``
+     - in
+     - 20
+     - Sum of the floors of the present allocation domains, in milliwatts
+   * - ``o_valid``
+     - out
+     - 1
+     - One-cycle strobe in the cycle the outputs change
+   * - ``o_grant_mw``
+     - out
+     - 20
+     - Granted budget in milliwatts
+   * - ``o_integ``
+     - out
+     - 34, signed
+     - Integrator ``I``, milliwatts with 12 fractional bits
+   * - ``o_headroom``
+     - out
+     - 24, signed
+     - Error ``e`` of the last run
+   * - ``o_bind``
+     - out
+     - 5
+     - Index of the binding limit, 31 when no limit is enabled
+   * - ``o_sat_hi``, ``o_sat_lo``
+     - out
+     - 1, 1
+     - The unclamped grant was above the top or below the bottom of the range
+
+Timing
+~~~~~~
+
+Call the cycle in which ``i_avg_valid`` is high cycle ``A``. Every input and
+every setting the controller uses is sampled in cycle ``A`` only. In cycle
+``A + 32`` ``o_valid`` is high for one cycle and all six outputs change
+together. They hold until the next run. The controller is busy from ``A + 1``
+to ``A + 31``, and a strobe of ``i_avg_valid`` in that time is ignored. In
+the full design ``A`` is at most epoch cycle 330, so the grant is ready by
+epoch cycle 362 and the controller is idle long before the next boundary.
+
+Reset sets ``I``, ``o_grant_mw``, ``o_headroom``, ``o_sat_hi``,
+``o_sat_lo`` and ``o_valid`` to 0 and ``o_bind`` to 31.
+
+Headroom
+~~~~~~~~
+
+The signed difference of limit ``i`` is formed from the values sampled in
+cycle ``A``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index ``i``
+     - Limit
+     - Difference
+   * - 0
+     - Fast window
+     - ``limit_mw[0] - i_fast_mw``
+   * - 1
+     - Short window
+     - ``limit_mw[1] - i_short_mw``
+   * - 2
+     - Long window
+     - ``limit_mw[2] - i_long_mw``
+   * - 3 to 6
+     - Rail current ``r = i - 3``
+     - ``i_ct_cfg.cur_limit[r] - i_cur_latest[r]``
+   * - 7 to 22
+     - Thermal, cluster ``k = i - 7``
+     - ``i_ct_cfg.therm_limit[k] - i_therm_latest[k]``
+
+Each difference is exact (at most 21 bits signed). It is scaled by the gain
+``gain[i]``, unsigned Q8.8, and saturated:
+
+.. code-block:: text
+
+   h[i] = sat24((diff[i] * gain[i]) >>> 8)
+
+``>>>`` is the arithmetic shift, a floor toward minus infinity, and
+``sat24`` clamps to -8388608 .. 8388607. A limit with ``limit_en[i]`` low
+is skipped. ``e`` is the smallest ``h[i]`` over the enabled limits and
+``o_bind`` is its index, the lowest index on a tie. With no limit enabled,
+``e = 8388607`` and ``o_bind = 31``.
+
+PI loop
+~~~~~~~
+
+Kp and Ki are unsigned Q4.12 (``i_cfg.kp``, ``i_cfg.ki``). The integrator
+``I`` is signed with 12 fractional bits and is held in 34 bits. The range
+of the grant comes from the settings and the floor sum:
+
+.. code-block:: text
+
+   lo = max(min_mw, i_floor_sum)
+   hi = min(max_mw, limit_mw[0])
+   if lo > hi: lo = hi
+
+Then, with ``I`` the integrator before the run:
+
+.. code-block:: text
+
+   u      = I + kp * e                     (42-bit signed, exact)
+   g      = u >>> 12                       (floor)
+   sat_hi = g > hi
+   sat_lo = g < lo
+   grant  = min(max(g, lo), hi)
+   hold   = (sat_hi and e > 0) or (sat_lo and e < 0)
+   s      = I if hold else I + ki * e      (42-bit signed, exact)
+   I_new  = min(max(s, lo * 4096), hi * 4096)
+
+No intermediate can wrap: ``kp * e`` and ``ki * e`` are below ``2^39`` in
+magnitude, ``I`` lies in 0 to ``0xFFFFF * 4096`` after every run, and each
+sum is kept in 42 bits. Because ``I`` is clamped to the grant range every
+run, a large headroom held for any number of epochs leaves ``I`` at ``hi *
+4096``, whatever Ki is. Integration away from a saturated side is never
+held, so the loop leaves a clamp as soon as the error changes sign.
+
+The outputs are ``o_grant_mw = grant``, ``o_integ = I_new``, ``o_headroom
+= e``, ``o_sat_hi = sat_hi`` and ``o_sat_lo = sat_lo``. ``I_new`` is the
+``I`` of the next run.
+
+Worked example
+~~~~~~~~~~~~~~
+
+Only limit 0 is enabled, with gain 0x0100, ``limit_mw[0]`` 200000 and a
+fast average of 190000, so ``e = 10000``. With ``I = 150000 * 4096``,
+``kp`` 0x0800, ``ki`` 0x0400, ``min_mw`` 0, ``max_mw`` 0xFFFFF and a floor
+sum of 20000, the range is 20000 to 200000. Then ``u = 614400000 + 2048 *
+10000``, ``g = 155000``, no flag is set and the grant is 155000. ``I_new =
+614400000 + 1024 * 10000 = 624640000`` (152500 mW).
+
+Budget allocator
+----------------
+
+The budget allocator turns the granted budget of the capping controller into
+one P-state target per allocation domain. The rail build (``lat_alloc_rail``)
+has 16 domains, one per cluster. The ivr build (``lat_alloc_ivr``) has 64
+domains, one per core. The allocator runs once per grant. It fills a water
+level over the present domains by weight, floor and ceiling, quantizes each
+allocation to the highest P-state whose full-activity power fits, and hands
+the remainder out one P-state at a time from a pointer that rotates every
+run. In the rail build a cluster is priced at the voltage of its rail, and
+P-states are lowered until the rail-priced total fits before the remainder
+is handed out.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``alloc_cfg_t``
+     - Active allocator tables, constant while a run is in progress
+   * - ``i_epoch_start``
+     - in
+     - 1
+     - Epoch strobe at epoch cycle 0, used only for the schedule checks
+   * - ``i_grant_valid``
+     - in
+     - 1
+     - One-cycle pulse that starts a run
+   * - ``i_grant_mw``
+     - in
+     - 20
+     - Budget ``B`` in mW, sampled with ``i_grant_valid``
+   * - ``i_core_pg``
+     - in
+     - 64
+     - Core power-gated, sampled with ``i_grant_valid``
+   * - ``o_valid``
+     - out
+     - 1
+     - One-cycle pulse, the three outputs below updated in the same cycle
+   * - ``o_target``
+     - out
+     - ``NA`` x 4
+     - P-state target per domain
+   * - ``o_floor_sum``
+     - out
+     - 20
+     - Sum of the floors of the present domains, saturated to ``0xFFFFF``
+   * - ``o_floor_limit``
+     - out
+     - 1
+     - The floors of the present domains exceed ``B``
+
+The outputs hold their values from the ``o_valid`` cycle until the next
+``o_valid``. Their reset values are 0 (every target P0, floor sum 0, flag
+low).
+
+Timing
+~~~~~~
+
+A run starts in the cycle ``t0`` in which ``i_grant_valid`` is high, and
+``o_valid`` is high in cycle ``t0 + 280`` in both builds, whatever the data.
+The capping controller delivers its grant by epoch cycle 400, so the targets
+are ready by epoch cycle 680. An ``i_grant_valid`` pulse that arrives while a
+run is in progress (from ``t0 + 1`` to ``t0 + 280`` inclusive) is ignored.
+The schedule never produces one, and the checks flag it.
+
+A reset abandons a run in progress. No ``o_valid`` comes for it, the outputs
+return to their reset values and the rotation pointer returns to 0. A grant
+in the first cycle after reset starts a run normally.
+
+Everything that the run reads is sampled or constant. ``B``, the core count
+of every domain and the rotation pointer are captured in cycle ``t0``. The
+``i_cfg`` tables belong to the epoch group, so they change only at an epoch
+boundary and are read during the run without a copy. A commit that changes
+them between ``t0`` and ``t0 + 280`` is outside the schedule and gives
+undefined targets.
+
+Domains and present cores
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The core count ``n_k`` of domain ``k`` is the number of its cores whose
+``i_core_pg`` bit is low in cycle ``t0``. In the rail build domain ``k`` is
+cluster ``k`` (cores ``4k`` to ``4k+3``, ``n_k`` from 0 to 4). In the ivr
+build domain ``k`` is core ``k`` (``n_k`` is 0 or 1). A domain with
+``n_k = 0`` is gated. A gated domain gets allocation 0 and target P0, and it
+is left out of every sum, every maximum and the promotion below.
+
+The per-domain settings are read from ``i_cfg``: ``weight[k]`` (8 bits),
+``floor_mw[k]`` and ``ceil_mw[k]`` (16 bits, mW), ``manual_target[k]``, and
+the two 16-entry P-state tables ``pcoef[q]`` and ``vsq[q]`` (16 bits each).
+
+Floor sum and floor limit
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The floor sum ``F`` is the sum of ``floor_mw[k]`` over the present domains,
+kept exact in 22 bits. ``o_floor_sum`` is ``min(F, 0xFFFFF)``.
+``o_floor_limit`` is ``F > B``. Both are produced in every run, manual mode
+included.
+
+Water level
+~~~~~~~~~~~
+
+The allocation of a present domain at level ``L`` (24 bits, unsigned) is
+
+.. code-block:: text
+
+   x_k(L)     = (L * weight[k]) >> 8                    24 bits, truncated
+   alloc_k(L) = max(floor_mw[k], min(x_k(L), ceil_mw[k]))   16 bits
+
+and ``S(L)`` is the sum of ``alloc_k(L)`` over the present domains (exact, 22
+bits). At the top level ``0xFFFFFF`` every domain with a non-zero weight
+reaches its ceiling, because ``x_k`` is then at least ``0xFFFF``. A domain
+with weight 0 stays at its floor. Where ``ceil_mw[k]`` is below
+``floor_mw[k]`` the floor wins, and the domain gets its floor at every level.
+
+``L`` is found by successive approximation, most significant bit first:
+
+.. code-block:: text
+
+   L = 0
+   for bit in 23 downto 0:
+       if S(L | (1 << bit)) <= B:
+           L = L | (1 << bit)
+   a_k = alloc_k(L)       for every present domain, 0 for a gated one
+
+``alloc_k`` never decreases with ``L``, so ``L`` is the highest level with
+``S(L) <= B``, or 0 when even ``S(0) = F`` exceeds ``B``. In that case every
+present domain gets exactly its floor.
+
+Prices and quantization
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The full-activity power of one core at frequency P-state ``q`` and the
+voltage of P-state ``r`` is
+
+.. code-block:: text
+
+   P(q, r) = (pcoef[q] * vsq[r]) >> 16                  16 bits, truncated
+
+Each present domain is quantized at its own voltage. ``q_k`` is the highest
+``q`` from 0 to 15 with ``n_k * P(q, q) <= a_k``, and 0 when no ``q`` fits.
+The tables need not be monotonic, since every ``q`` is compared. Gated
+domains get ``q_k = 0``.
+
+Effective budget
+~~~~~~~~~~~~~~~~
+
+The budget that the rest of the run must fit is ``E = B`` when the floor
+limit is clear and ``E = F`` when it is set. In the second case the
+allocations are the floors and their total is ``F``, so the lowering below
+still brings the rail-priced power down to the floor sum.
+
+Rail pricing and lowering (rail build)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The four clusters of rail ``g`` (clusters ``4g`` to ``4g+3``) share one
+voltage, the highest that any present cluster of the rail needs, so
+quantizing a cluster at its own voltage under-reads its power when a sibling
+runs faster. In the rail build every price after quantization is taken at
+the rail voltage:
+
+.. code-block:: text
+
+   r_g = max(q_j) over the present clusters j of rail g, 0 if none
+   C_g = sum of n_j * P(q_j, r_g) over the present clusters j of rail g
+   T   = C_0 + C_1 + C_2 + C_3                           22 bits
+
+The P-states are then lowered in up to 15 rounds. Each round is
+
+.. code-block:: text
+
+   M = max(q_k) over the present clusters, 0 if none
+   if T > E and M > 0:
+       q_k = q_k - 1 for every present cluster with q_k == M
+       recompute r_g, C_g and T
+
+Each effective round lowers ``M`` by one, so 15 rounds always reach a state
+with ``T <= E`` or with every present cluster at P0. The lowering stops at
+the first state that fits, and it removes the highest P-states of all rails
+together, which pulls down exactly those rail voltages that the fast
+clusters set. The ivr build has no coupling between domains and no
+lowering. Its total is ``T = sum of n_k * P(q_k, q_k)``.
+
+Remainder promotion
+~~~~~~~~~~~~~~~~~~~
+
+When the floor limit is set, or in manual mode, nothing is promoted.
+Otherwise the remainder is ``R = E - T`` (signed), and when ``R < 0`` (which
+needs a present domain that sits at P0 with a P0 price above its allocation)
+nothing is promoted.
+
+The rotation pointer ``p`` counts runs modulo ``NA``. It is 0 after reset,
+the run that starts in ``t0`` uses the value held in ``t0``, and it advances
+by one after every run, manual runs included. With one grant an epoch it
+therefore advances once an epoch. Domains are ordered by their position
+``pos(k) = (k - p) mod NA``, so domain ``p`` comes first and the order wraps.
+
+The effective ceiling of a domain is ``max(floor_mw[k], ceil_mw[k])``, in
+line with the water level.
+
+In the ivr build a domain is a candidate when it is present, ``q_k < 15`` and
+``n_k * P(q_k+1, q_k+1)`` is at most its effective ceiling. Its increment is
+
+.. code-block:: text
+
+   inc_k = max(0, n_k * P(q_k+1, q_k+1) - n_k * P(q_k, q_k))
+
+In the rail build the increments of the clusters of one rail depend on each
+other through the rail voltage. Because promotion takes a prefix of the
+candidates (below), every candidate ahead of a promoted one is promoted too,
+so each increment is priced with the candidates of its own rail that come
+before it already promoted. Rail ``g`` walks its four clusters in order of
+``pos``, which is ``4g, 4g+1, 4g+2, 4g+3`` rotated to start at ``p`` when
+``p`` lies in rail ``g``, and ascending otherwise:
+
+.. code-block:: text
+
+   s_j = q_j for the four clusters of rail g (after lowering)
+   cost = C_g (after lowering)
+   for k in the four clusters in pos order:
+       if present(k) and s_k < 15:
+           s' = s with s'_k = s_k + 1
+           r' = max(s'_j) over the present clusters j of rail g
+           cost' = sum of n_j * P(s'_j, r') over the present clusters j
+           if n_k * P(s_k + 1, r') <= effective ceiling of k:
+               candidate(k) = 1
+               inc_k = max(0, cost' - cost)
+               s = s', cost = cost'
+               continue
+       candidate(k) = 0, inc_k = 0
+
+A promotion that raises the rail voltage is thereby charged with the whole
+rail's rise, and a later cluster of the same rail is charged at the raised
+voltage. Only the promoted cluster's own price is compared with its ceiling.
+A sibling whose rail-priced power rises with the voltage is not held to its
+ceiling, and neither is the rail pricing after lowering.
+
+In both builds a candidate ``k`` is promoted when the sum of the increments
+of the candidates at positions up to and including ``pos(k)`` is at most
+``R``. The increments are never negative, so this takes the longest prefix
+of candidates that fits and stops at the first that does not. Non-candidates
+neither stop the promotion nor take a share of ``R``. The target is
+
+.. code-block:: text
+
+   target_k = q_k + promoted_k          present domains
+   target_k = 0                         gated domains
+
+The rail-priced total of the targets is then at most ``E``, and the ivr total
+at most ``E``, whenever ``R >= 0``.
+
+Manual mode
+~~~~~~~~~~~
+
+When ``i_cfg.manual`` is set, ``target_k = manual_target[k]`` for present
+domains and 0 for gated ones. The water level, quantization, lowering and
+promotion results are not used. ``o_floor_sum`` and ``o_floor_limit`` are
+produced as above, ``o_valid`` comes at the same cycle and the pointer
+advances.
+
+Checks
+~~~~~~
+
+The allocator carries concurrent assertions that ``o_valid`` comes exactly
+280 cycles after a run starts and by epoch cycle 700, that no run is in
+progress at an epoch boundary, that every gated domain has target P0, and
+that the final total (rail-priced in the rail build) is at most ``E``
+whenever ``R >= 0`` outside manual mode.
+
+DVFS sequencer
+--------------
+
+The DVFS sequencer moves every frequency domain to the P-state target that
+the allocator gives it, and moves the voltage of every regulator so that no
+PLL ever runs faster than the voltage-frequency (VF) table allows for the
+voltage its regulator is known to hold. Each regulator and each PLL has its
+own machine, and all of them run in parallel. ``lat_dvfs_rail`` serves 4
+regulators (one per rail) and 16 PLLs (one per cluster), ``lat_dvfs_ivr`` 64
+regulators and 64 PLLs (one of each per core). Frequency domain ``f`` sits on
+regulator ``f / F_PER_V`` (``F_PER_V`` is 4 in the rail build, 1 in ivr).
+
+Every machine uses the same timed four-phase handshake engine for its port,
+so the handshake rules below apply to regulators and PLLs alike, with
+``vreg_timeout`` for regulators and ``pll_timeout`` for PLLs.
+
+Ports
+~~~~~
+
+The two modules have the same ports. ``NV`` and ``NF`` are the build
+constants.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``dvfs_cfg_t``
+     - Enable, VF table, boot P-state, timeouts and request gap (direct class)
+   * - ``i_epoch_start``, ``i_epoch_cycle``
+     - in
+     - 1, 10
+     - Epoch strobe (epoch cycle 0) and epoch cycle from the timebase
+   * - ``i_vreg_err_clr``, ``i_pll_err_clr``
+     - in
+     - NV, NF
+     - One-cycle clear of a domain's error flag
+   * - ``i_target_valid``, ``i_target``
+     - in
+     - 1, NF x 4
+     - P-state target per frequency domain, loaded when valid is high
+   * - ``o_vreg_req``, ``o_vreg_code``
+     - out
+     - NV, NV x 8
+     - Regulator request and voltage code
+   * - ``i_vreg_ack``
+     - in
+     - NV
+     - Regulator acknowledge after the two-flop synchronizer
+   * - ``o_pll_req``, ``o_pll_code``
+     - out
+     - NF, NF x 8
+     - PLL request and frequency code
+   * - ``i_pll_ack``
+     - in
+     - NF
+     - PLL lock acknowledge after the two-flop synchronizer
+   * - ``o_ps_req``, ``o_ps_cmd``, ``i_ps_gnt``
+     - out, out, in
+     - NF, NF x ``ps_cmd_t``, NF
+     - P-state command per frequency domain into the throttle tree arbiter
+   * - ``o_vrep``
+     - out
+     - NV x ``vrep_t``
+     - Voltage report of the epoch that ended, for the estimator
+   * - ``o_vidx``, ``o_fidx``
+     - out
+     - NV x 4, NF x 4
+     - Acknowledged voltage index per regulator, locked P-state per PLL
+   * - ``o_vreg_err``, ``o_pll_err``
+     - out
+     - NV, NF
+     - Domain error flags
+   * - ``o_busy``
+     - out
+     - 1
+     - High while any handshake engine is active or any P-state command waits
+   * - ``o_ack_unexpected``
+     - out
+     - 1
+     - One-cycle pulse for an acknowledge that no request explains
+
+In this section an acknowledge is the synchronized level that the sequencer
+sees. An acknowledge that is high at the device port in cycle ``p`` (and
+meets the synchronizer's setup time) is seen in cycle ``p+2``. Every output
+is decoded from registers, so no output depends on an input in the same
+cycle.
+
+Device rules
+~~~~~~~~~~~~
+
+A regulator or PLL connected to the sequencer must follow these rules.
+Verification models follow them unless a test injects a fault.
+
+* The code is valid while the request is high and never changes in that
+  time. The device samples it in any cycle in which the request is high.
+* The device raises its acknowledge only while the request is high, and only
+  once it has reached the code: a regulator when its output is at the
+  requested voltage, a PLL when it has locked at the requested frequency. It
+  keeps the acknowledge high until the request falls.
+* While a regulator moves, its output stays between the old and the requested
+  voltage. While a PLL relocks, its output frequency never exceeds the higher
+  of the old and the requested frequency.
+* After the request falls, the device drops its acknowledge within 256 cycles
+  (the abort time) and keeps it low until the request rises again. A request
+  that falls before it was acknowledged is abandoned. The device stops its
+  move within the abort time and may be left anywhere between the old and the
+  requested value.
+* A reset of the controller drives every request low, and the device treats
+  that like any other fall.
+* At reset release a PLL may run at any frequency. A regulator holds at least
+  the voltage ``vf[boot_pstate].vcode``, which for the reset boot P-state 0
+  is the lowest voltage of the table.
+
+``req_gap`` must be at least 259 cycles (the abort time plus the two
+synchronizer cycles plus one), so a late acknowledge of an abandoned request
+has always fallen before the next request rises. Its reset value is 300. Each
+timeout must cover the device's worst move or lock time plus the three
+cycles from the device raising its acknowledge to the sequencer seeing it.
+
+Handshake engine
+~~~~~~~~~~~~~~~~
+
+Each port has one engine. It holds the code that it was started with and
+drives the request. ``T`` is ``max(timeout, 1)`` and ``G`` is
+``max(req_gap, 1)``, both read from ``i_cfg`` in the cycle that uses them.
+
+.. list-table:: Engine states
+   :header-rows: 1
+
+   * - State
+     - Request
+     - Leaves when
+   * - Gap
+     - low
+     - After exactly ``G`` cycles, to Low
+   * - Low
+     - low
+     - In a cycle where the acknowledge is low, to Rise if a request is held
+       for retry or start, otherwise to Idle. After ``T`` cycles with the
+       acknowledge high, timeout
+   * - Idle
+     - low
+     - In a cycle where its domain starts a request, to Rise if the
+       acknowledge is low in that cycle, otherwise to Low with the request
+       held
+   * - Rise
+     - high
+     - In a cycle where the acknowledge is high, to Fall (the code is
+       acknowledged in that cycle). After ``T`` cycles with the acknowledge
+       low, timeout
+   * - Fall
+     - low
+     - In a cycle where the acknowledge is low, to Idle (the handshake is
+       complete). After ``T`` cycles with the acknowledge high, timeout
+   * - Error
+     - low
+     - In a cycle where the domain's error clear is high, to Gap
+
+Every transition takes effect at the end of the cycle named, so the state
+and the request change in the next cycle. The request is therefore high
+exactly in the Rise cycles, rises only in a cycle after an acknowledge was
+seen low, and stays high for at most ``T`` cycles. After reset every engine
+is in Gap, so each port first keeps its request low for ``G`` cycles and then
+waits, under the timeout, for its acknowledge to be low.
+
+A timeout withdraws the request and goes to Gap. The first timeout of a
+handshake holds the code for a retry, so after the gap and a low
+acknowledge the engine raises the same request again. A second timeout goes
+to Error and drops the held request. The count of timeouts returns to zero
+whenever the engine enters Idle and when the error is cleared. A timeout in
+the Low phase that follows reset or a clear counts in the same way, so an
+acknowledge that stays high through two gaps puts the domain in error with
+no request having been raised. A retry after a timeout in Fall raises the
+request again with the same code, and its acknowledge acknowledges the code
+a second time.
+
+The error flag (``o_vreg_err``, ``o_pll_err``) is high exactly in the Error
+cycles. A clear in a cycle in which the engine is not in Error has no
+effect, even when the engine enters Error at the end of that cycle.
+
+An unexpected acknowledge is an acknowledge seen high in Idle. The engine
+flags it once for each high level of the acknowledge (the level is flagged
+again only after the acknowledge has been seen low in any state), and
+``o_ack_unexpected`` is high in the next cycle. ``o_ack_unexpected`` is the
+OR over all engines of both kinds. An acknowledge seen high in Gap, Low, Fall
+or Error is never unexpected. The next request of that engine waits in Low
+for the acknowledge to fall, under the timeout.
+
+Safe bounds
+~~~~~~~~~~~
+
+Each regulator ``d`` keeps a voltage low bound ``vlb[d]``, a P-state index.
+Each PLL ``f`` keeps a frequency high bound ``fhb[f]``, a frequency code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Voltage low bound
+     - Frequency high bound
+   * - Reset
+     - 0
+     - 0xFF
+   * - Request started to index ``q``
+     - ``min(vlb, q)``
+     - ``max(fhb, vf[q].fcode)``
+   * - Code acknowledged (index ``q``)
+     - ``q``
+     - ``vf[q].fcode`` of the request
+   * - Timeout, error, clear
+     - unchanged
+     - unchanged
+
+The code of a request is latched when it starts (``vf[q].vcode`` or
+``vf[q].fcode`` read in that cycle). The ceiling of regulator ``d`` is
+``vf[vlb[d]].fcode``. A bound that was widened by a request is tightened
+only when a code is acknowledged, so a withdrawn or abandoned request keeps
+counting until a later handshake completes. The acknowledged voltage index
+``o_vidx[d]`` becomes ``q`` and the locked P-state ``o_fidx[f]`` becomes
+``q`` in the cycle after the acknowledge. Both reset to 0. ``o_vidx``
+resetting to 0 is only a report value, because the low bound is what the
+checks use.
+
+Domain modes
+~~~~~~~~~~~~
+
+A regulator and a PLL are each in one of three modes.
+
+* Boot, from reset until the first acknowledge or the first error.
+* Fresh, from an error until the first acknowledge after the clear.
+* Normal, otherwise. A regulator in normal mode has a known voltage and a PLL
+  in normal mode a known frequency.
+
+The target ``T[f]`` of PLL ``f`` is ``i_target[f]`` as loaded in the last
+cycle with ``i_target_valid`` high. Until the first such cycle after reset,
+``T[f]`` is ``boot_pstate``. A loaded target is used from the next cycle.
+The voltage target of regulator ``d`` is the highest ``T[f]`` of its PLLs.
+
+Starting a request
+~~~~~~~~~~~~~~~~~~
+
+A request starts in a cycle in which ``i_cfg.enable`` is 1, the domain's
+engine is Idle, and the conditions below hold. All of them are read from
+the registers of that cycle.
+
+.. list-table:: Regulator ``d`` starts a request to index ``q`` when
+   :header-rows: 1
+
+   * - Mode
+     - ``q``
+     - Condition
+   * - Boot
+     - ``boot_pstate``
+     - Every PLL of ``d`` has left boot mode
+   * - Fresh
+     - ``vlb[d]``
+     - None more
+   * - Normal
+     - voltage target
+     - ``q`` differs from ``o_vidx[d]``
+
+and in every mode also when every PLL of ``d`` has ``fhb[f] <= vf[q].fcode``
+(the request fits) and the regulator is not holding after a change. A
+regulator acknowledge seen in cycle ``t`` takes effect in ``t+1`` (see the
+voltage report), and it blocks every start of ``d`` up to and including
+epoch cycle 1023 of the epoch that contains ``t+1``. A start is possible
+again from epoch cycle 0 of the next epoch. An acknowledge seen in epoch
+cycle 1023 therefore blocks the whole of the following epoch. Counted by the
+cycle in which they take effect, each epoch has at most one change of
+``o_vidx[d]``. The retry of a handshake in flight is not a start and is not
+blocked.
+
+.. list-table:: PLL ``f`` on regulator ``d`` starts a request to index ``q`` when
+   :header-rows: 1
+
+   * - Mode
+     - ``q``
+     - Condition
+   * - Boot
+     - ``boot_pstate``
+     - None more (the ceiling does not apply)
+   * - Fresh
+     - ``min(T[f], o_fidx[f])``
+     - ``vf[q].fcode`` is at most the ceiling of ``d``
+   * - Normal
+     - ``T[f]``
+     - ``q`` differs from ``o_fidx[f]``, ``vf[q].fcode`` is at most the
+       ceiling of ``d``, and if ``q > o_fidx[f]`` the regulator is in normal
+       mode
+
+and in every mode also when no P-state command of ``f`` is waiting and
+regulator ``d`` does not start a request in the same cycle. When both want
+to start in one cycle, the regulator starts and the PLL waits.
+
+These rules give the ordering. A raise waits until the voltage low bound
+allows the new frequency, so the voltage is requested and acknowledged first.
+A lowering of frequency starts at once, and the voltage follows only when
+every PLL on the regulator fits the lower voltage, one epoch boundary at a
+time. After reset each PLL first goes to ``vf[boot_pstate].fcode`` and then
+its regulator to ``vf[boot_pstate].vcode``. The boot PLL request is the only
+one that the ceiling does not limit, and it relies on the regulator rule
+for reset release. After a clear the fresh handshake never raises a value:
+the regulator requests its low bound and the PLL the lower of its target and
+its last locked P-state.
+
+The checks assume a VF table whose codes do not decrease with the P-state.
+With any other table the rules above still apply as written, so a PLL code
+never exceeds the ceiling of its regulator, but the ceiling is then no
+longer tied to the lowest voltage the regulator may hold.
+
+Cycle timing
+~~~~~~~~~~~~
+
+A decision in cycle ``t`` uses the registers of cycle ``t`` and shows at the
+ports in ``t+1``. The common paths are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event in cycle ``t``
+     - Result
+   * - ``i_target_valid`` high
+     - New target used from ``t+1``, so a request can rise in ``t+2``
+   * - A request starts with the acknowledge low
+     - Request high and code valid from ``t+1``
+   * - Regulator acknowledge seen
+     - ``o_vidx`` and the ceiling change in ``t+1``, request low in ``t+1``, a
+       PLL raise that this allows starts in ``t+1`` and rises in ``t+2``
+   * - PLL acknowledge seen
+     - ``o_fidx`` changes and ``o_ps_req`` rises in ``t+1``, request low in
+       ``t+1``
+   * - Acknowledge seen low in Fall
+     - Engine Idle in ``t+1``, so its next request can rise in ``t+2``
+   * - ``i_ps_gnt`` high
+     - ``o_ps_req`` low in ``t+1``, and the next PLL request can start in
+       ``t+1``
+   * - Second timeout
+     - Request low and error flag high in ``t+1``
+   * - Error clear with the flag high
+     - Flag low in ``t+1``, Gap from ``t+1``
+
+P-state commands
+~~~~~~~~~~~~~~~~
+
+When a PLL acknowledges index ``q`` in cycle ``t``, ``o_ps_req[f]`` is high
+from ``t+1`` and holds until the cycle after ``i_ps_gnt[f]`` is high. The
+command is ``{valid 1, PS_MODE_CLUSTER, dest {f, 2'b00}, group_mask 0,
+pstate q}`` in the rail build and ``{valid 1, PS_MODE_CORE, dest f,
+group_mask 0, pstate q}`` in the ivr build. ``o_ps_cmd[f]`` is all zero while
+``o_ps_req[f]`` is low. A second acknowledge (a retry) in the grant cycle
+keeps the request high with its index.
+
+Voltage report
+~~~~~~~~~~~~~~
+
+``o_vrep[d]`` is loaded at the end of every cycle with epoch cycle 0 and
+holds until the next one. It describes the epoch that has just ended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``old_idx``
+     - ``o_vidx[d]`` in epoch cycle 0 of the ended epoch
+   * - ``new_idx``
+     - ``o_vidx[d]`` in epoch cycle 1023 of the ended epoch
+   * - ``n_old``
+     - The first epoch cycle ``k`` from 1 to 1023 of the ended epoch in which
+       ``o_vidx[d]`` differs from its value in cycle ``k-1``, or 1024 if
+       there is none. It is the number of cycles at ``old_idx``
+   * - ``vcode``
+     - The last acknowledged voltage code of ``d`` in epoch cycle 1023 of
+       the ended epoch, or ``vf[0].vcode`` of that cycle if none was
+       acknowledged since reset
+
+An acknowledge seen in cycle ``t`` takes effect in ``t+1``, three cycles
+after the acknowledge was first high at the device port. A change that takes
+effect in epoch cycle 0 belongs to the epoch that it starts. The report
+loaded in the first cycle after reset is ``{0, 0, 1024, 0}`` (the ended
+"epoch" is the reset), and it is also the reset value.
+
+Enable, busy and errors
+~~~~~~~~~~~~~~~~~~~~~~~
+
+When ``i_cfg.enable`` is 0 no request starts. Handshakes in flight,
+including their retries, complete, and waiting P-state commands are sent.
+``o_busy`` is high while any engine is in Gap, Low, Rise or Fall, or any
+``o_ps_req`` is high. It is therefore high for the first ``G + 1`` cycles
+after reset when the acknowledges are low. The register block refuses VF
+table writes while the sequencer is enabled or busy, so a table change never
+meets a handshake in flight. Bounds are indices and codes and survive a
+table change, so rewrite the table only while every domain holds values that
+are safe under both tables.
+
+A domain in error keeps its bounds, so a regulator in error still limits the
+PLLs on it, and a PLL in error still blocks a lowering of its regulator.
+A PLL that fails in boot mode leaves its high bound at 0xFF, so its
+regulator stays in boot mode until that PLL has been cleared and has locked.
+
+Assertions and proofs
+~~~~~~~~~~~~~~~~~~~~~
+
+The modules assert, in simulation: a request stays high until it is
+acknowledged or times out, it is withdrawn by its timeout, the code is
+stable while requested, a request rises only after a low acknowledge, every
+timed phase and the gap end on time, a start happens only in Idle, every PLL
+code outside the boot request is at most its ceiling, a locked frequency
+fits a regulator in normal mode, the voltage low bound never exceeds the
+acknowledged or requested index, ``o_vidx`` changes at most once an epoch,
+and every P-state request holds its command until granted.
+
+Two SymbiYosys proofs run on small configurations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Configuration
+     - Properties
+     - Kind
+   * - Frequency ceiling
+     - One regulator with two PLLs, any constant table whose frequency codes
+       do not decrease, boot P-state 0, timeouts 3 and 2, gap 2. Every other
+       input and reset are free
+     - Every PLL code requested, and the code of every lock, is at most
+       ``vf[vlb].fcode``
+     - Unbounded, k-induction depth 4, with inductive invariants of the
+       domain modules (code at most the high bound, high bound at most the
+       ceiling once locked, low bound at most the requested index)
+   * - Request bound
+     - One handshake engine, timeout and gap any constant from 0 to 5, every
+       input and reset free
+     - A request is acknowledged or withdrawn within ``T`` cycles, a started
+       handshake is back in Idle or Error within ``6T + G`` cycles, no busy
+       stretch lasts more than ``6T + 2G`` cycles, a request never rises
+       after a high acknowledge
+     - Unbounded, property-directed reachability
+
+Each proof has a cover run that reaches a raise above the table's lowest
+frequency, an acknowledged handshake, and an error at exactly the
+``6T + G`` bound, so the assumptions leave the behaviour alive.
+
+Registers
+---------
+
+Firmware sees Latina-PMC as an APB4 slave with a 12-bit byte address and
+32-bit data. Every register is one 32-bit word at a word-aligned address, and
+``i_paddr[1:0]`` is ignored. The register header (``lat_pmc_regs.h``) gives
+every address, reset value, access type, commit class and field of this map in
+machine-readable form, and it is the reference when you script against the
+block.
+
+APB transfers
+~~~~~~~~~~~~~
+
+The slave has no wait states. A transfer is a setup phase (``i_psel`` high,
+``i_penable`` low) followed by an access phase (``i_psel`` and ``i_penable``
+high), each one cycle long.
+
+* ``o_pready`` is ``i_psel & i_penable & i_rst_n``. It is high in every access
+  phase outside reset and low in every reset cycle, so no transfer completes
+  while the block is in reset.
+* A read returns the register contents as they stand in the setup-phase cycle
+  (the values loaded at the rising edge that starts that cycle). The data is
+  held on ``o_prdata`` for the whole access phase. ``o_prdata`` is zero
+  outside a read access phase and in an access phase that answers
+  ``PSLVERR``.
+* A write completes at the rising edge that ends its access phase. A read
+  whose setup phase is the next cycle returns the new value, and a direct
+  setting (see below) reaches its unit in that cycle.
+* ``PSTRB`` is honoured on writes. A byte lane whose strobe is low keeps its
+  value. For a shadowed register the lanes merge into the shadow copy, not the
+  active copy. ``PSTRB`` is ignored on reads.
+* Bits that a register does not implement read as zero and ignore writes.
+* A transfer whose setup phase fell in a reset cycle answers ``PSLVERR`` in its
+  access phase and changes nothing. A transfer whose setup phase is cycle 0
+  (the first cycle after reset) is served normally.
+
+``o_pslverr`` is driven in the access phase only, and only for the
+conditions below. An access that answers ``PSLVERR`` changes no state at
+all (no shadow, active copy, pending flag, status bit, holding register or
+clear strobe).
+
+.. list-table:: Refused transfers
+   :header-rows: 1
+
+   * - Condition
+     - Read
+     - Write
+   * - Address unmapped or reserved (including per-domain entries beyond the
+       build's domain count)
+     - ``PSLVERR``
+     - ``PSLVERR``
+   * - ``i_pprot[0]`` low (unprivileged)
+     - served
+     - ``PSLVERR``
+   * - Register is read-only (access RO)
+     - served
+     - ``PSLVERR``
+   * - ``DVFS_VF`` while ``DVFS_CTRL.ENABLE`` is 1 or ``i_dvfs_busy`` is high in
+       the access phase
+     - served
+     - ``PSLVERR``
+   * - Shadow register of a commit group whose pending flag is set in the
+       access phase
+     - served
+     - ``PSLVERR``
+   * - ``WIN_SHORT_LEN`` or ``WIN_LONG_LEN`` whose value after the strobe merge
+       would be zero
+     - served
+     - ``PSLVERR``
+   * - Setup phase in reset
+     - ``PSLVERR``
+     - ``PSLVERR``
+
+Access types
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Read
+     - Write
+   * - RW
+     - Returns the register. For a shadowed register, returns the active copy
+     - Loads the register (or its shadow copy)
+   * - RO
+     - Returns the value
+     - ``PSLVERR``
+   * - W1C
+     - Returns the sticky bits
+     - A 1 in a strobed byte lane clears that bit, a 0 leaves it
+   * - WO
+     - Returns zero with no error
+     - Performs the action
+
+Where a unit event sets a W1C bit in the same cycle as a write clears it, the
+set wins and the bit reads 1 afterwards.
+
+Commit classes
+~~~~~~~~~~~~~~
+
+Every writable setting belongs to one class, shown in the register tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Registers
+     - Takes effect
+   * - Direct
+     - Droop, current and thermal limiter, DVFS control and VF table,
+       interrupt enable, W1C registers
+     - At the rising edge that ends the access phase
+   * - Epoch
+     - ``LIM_FAST_MW``, ``LIM_ENABLE``, ``CAP_*``, ``EST_*``, ``ALLOC_*``
+       settings and tables
+     - Epoch boundary after a commit
+   * - Short
+     - ``LIM_SHORT_MW``, ``AVG_SHORT_SHIFT``, ``WIN_SHORT_LEN``
+     - Short-window boundary after a commit
+   * - Long
+     - ``LIM_LONG_MW``, ``AVG_LONG_SHIFT``, ``WIN_LONG_LEN``
+     - Long-window boundary after a commit
+
+A setting of the epoch, short or long class has a shadow copy and an active
+copy, both reset to the value in the tables. A write loads the shadow copy
+only. A read returns the active copy, which is the value the units use.
+
+Writing ``LIM_COMMIT`` with bit 0 set (and ``i_pstrb[0]`` high) sets the
+pending flags of all three groups (``LIM_PENDING`` bits 0 to 2) at the rising
+edge that ends its access phase. A group applies when its boundary strobe
+from the timebase (``o_epoch_start``, ``o_short_boundary`` or
+``o_long_boundary``) is high in a cycle in which its pending flag is already
+set. At the rising edge that ends that boundary cycle every shadow copy of the
+group is loaded into its active copy and the pending flag clears. Units and
+reads see the new active values from the cycle after the boundary.
+
+These rules follow, and the bench checks them:
+
+* A ``LIM_COMMIT`` write whose access phase is a boundary cycle of a group
+  that is not pending sets the flag at the end of that cycle, so the group
+  applies at its following boundary, never at this one.
+* If a group is already pending, a ``LIM_COMMIT`` write leaves it pending and
+  has no other effect. When that write falls in the group's boundary cycle,
+  the group applies and its flag clears, and the write does not set it again.
+* While a group is pending, a write to any of its shadow registers answers
+  ``PSLVERR`` and changes nothing, so what applies is exactly the set that was
+  committed. Writes to the other groups are not affected.
+* A shadow write with no ``LIM_COMMIT`` never reaches the active copy.
+* The short and long lengths that apply at a boundary set the distance to the
+  next boundary of that window (see the timebase section).
+
+Interrupts
+~~~~~~~~~~
+
+``IRQ_STATUS`` holds one sticky bit per source. A source sets its bit at the
+rising edge that ends the cycle in which the event is seen. ``IRQ_ENABLE``
+selects the bits that drive ``o_irq``. ``o_irq`` comes from a flop and equals
+the OR of ``IRQ_STATUS & IRQ_ENABLE`` as both read in the same cycle, so it
+rises in the cycle after the event and falls in the cycle after the
+clearing write or the disabling write completes.
+
+.. list-table:: IRQ_STATUS and IRQ_ENABLE bits
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``TLM_MISSING``
+     - Any bit of the telemetry tree's missing-beat pulse is high
+   * - 1
+     - ``TLM_OOS``
+     - Any bit of the telemetry tree's out-of-slot pulse is high
+   * - 2
+     - ``CAP_SAT_HI``
+     - The capping controller's valid pulse is high with its high saturation
+       flag high
+   * - 3
+     - ``CAP_SAT_LO``
+     - The capping controller's valid pulse is high with its low saturation
+       flag high
+   * - 4
+     - ``FLOOR_LIMIT``
+     - The allocator's valid pulse is high with its floor-limit flag high
+   * - 5
+     - ``DVFS_ERR``
+     - Any regulator or PLL domain error flag rises (high now, low in the
+       previous cycle, low before cycle 0)
+   * - 6
+     - ``ACK_UNEXPECTED``
+     - The DVFS sequencer's unexpected-acknowledge pulse is high
+   * - 7
+     - ``THERM_OVER``
+     - Any cluster's thermal over-limit level rises (low in the previous cycle,
+       low before cycle 0)
+   * - 8
+     - ``CUR_TRIP``
+     - Any rail-current trip pulse is high
+   * - 9
+     - ``DRP_CROSS``
+     - Any droop crossing pulse is high
+   * - 10
+     - ``EVT_OVERFLOW``
+     - Reserved for droop event-log overflow. Never set in this release, but
+       its enable bit is writable
+
+``TLM_MISSING_LO``/``_HI`` and ``TLM_OOS_LO``/``_HI`` keep a sticky W1C bit
+per core (core ``c`` in bit ``c`` of the low word for ``c < 32`` and bit
+``c - 32`` of the high word), set by that core's pulse from the telemetry
+tree.
+
+64-bit values
+~~~~~~~~~~~~~
+
+``TIMEBASE``, ``WIN_SHORT_LAST``, ``WIN_SHORT_NEXT``, ``WIN_LONG_LAST``,
+``WIN_LONG_NEXT`` and ``CAP_INTEG`` are read as a low and a high word. A
+read of the low word returns bits 31 to 0 and, in the same setup-phase cycle,
+copies bits 63 to 32 into that value's own holding register, which is what a
+read of the high word returns. Read the low word first. The holding registers
+reset to zero. ``CAP_INTEG`` is the 34-bit integrator sign-extended to 64
+bits.
+
+Domain errors
+~~~~~~~~~~~~~
+
+``DVFS_VREG_ERR_LO``/``_HI`` and ``DVFS_PLL_ERR_LO``/``_HI`` show the DVFS
+sequencer's error flag of each voltage and frequency domain (domain ``d`` at
+bit ``d`` of the low word for ``d < 32``, else bit ``d - 32`` of the high
+word, bits at and above the build's domain count read zero). Writing 1 to a
+bit asserts ``o_vreg_err_clr[d]`` or ``o_pll_err_clr[d]`` for exactly one
+cycle, the access-phase cycle of the write, and the sequencer clears its flag
+at the end of that cycle. A read whose setup phase is the next cycle sees the
+bit clear unless the sequencer set it again. What happens when a clear and a
+new error meet in one cycle is the DVFS sequencer's rule.
+
+Register map
+~~~~~~~~~~~~
+
+Addresses are byte addresses. An array register ``NAME(i)`` has entry ``i``
+at ``base + 4i``. A per-domain array has ``NA``, ``NV`` or ``NF`` entries as
+the build gives (16, 4 or 16 in the rail build and 64 in the ivr build), and
+the addresses above the last entry up to the end of the region are unmapped.
+Every address not listed is unmapped. A table value is in the low bits of
+its word.
+
+.. list-table:: Control and status
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Class
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - --
+     - 0x4C415401
+     - Block identifier
+   * - 0x004
+     - ``LIM_COMMIT``
+     - WO
+     - --
+     - 0
+     - [0] commit all three groups
+   * - 0x008
+     - ``LIM_PENDING``
+     - RO
+     - --
+     - 0
+     - [0] epoch, [1] short, [2] long group pending
+   * - 0x00C
+     - ``LOCK``
+     - reserved
+     - --
+     - --
+     - Reserved for lock bits, answers as unmapped in this release
+   * - 0x010, 0x014
+     - ``TIMEBASE_LO``, ``TIMEBASE_HI``
+     - RO
+     - --
+     - 0
+     - 64-bit timebase, the high word from the holding register
+   * - 0x018, 0x01C
+     - ``WIN_SHORT_LAST_LO``, ``_HI``
+     - RO
+     - --
+     - 0
+     - Cycle of the last short-window boundary
+   * - 0x020, 0x024
+     - ``WIN_SHORT_NEXT_LO``, ``_HI``
+     - RO
+     - --
+     - 0x1000, 0
+     - Cycle of the next short-window boundary
+   * - 0x028, 0x02C
+     - ``WIN_LONG_LAST_LO``, ``_HI``
+     - RO
+     - --
+     - 0
+     - Cycle of the last long-window boundary
+   * - 0x030, 0x034
+     - ``WIN_LONG_NEXT_LO``, ``_HI``
+     - RO
+     - --
+     - 0x4000, 0
+     - Cycle of the next long-window boundary
+   * - 0x040
+     - ``IRQ_STATUS``
+     - W1C
+     - --
+     - 0
+     - [10:0] interrupt sources
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - RW
+     - Direct
+     - 0
+     - [10:0] interrupt enables
+   * - 0x050, 0x054
+     - ``TLM_MISSING_LO``, ``_HI``
+     - W1C
+     - --
+     - 0
+     - Missing-beat bit per core
+   * - 0x058, 0x05C
+     - ``TLM_OOS_LO``, ``_HI``
+     - W1C
+     - --
+     - 0
+     - Out-of-slot bit per core
+   * - 0x060
+     - ``RESULT_STATUS``
+     - RO
+     - --
+     - 0
+     - Set once the first result arrives: [0] estimator, [1] averager,
+       [2] capping controller, [3] allocator
+
+.. list-table:: Epoch results (live outputs of the units, held by them between updates)
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x080
+     - ``EST_TOTAL_MW``
+     - RO
+     - 0
+     - [19:0] epoch power
+   * - 0x084
+     - ``EST_DYN_MW``
+     - RO
+     - 0
+     - [19:0] dynamic part
+   * - 0x088
+     - ``EST_LEAK_MW``
+     - RO
+     - 0
+     - [19:0] leakage part
+   * - 0x08C
+     - ``AVG_FAST_MW``
+     - RO
+     - 0
+     - [19:0] fast-window average
+   * - 0x090
+     - ``AVG_SHORT_MW``
+     - RO
+     - 0
+     - [19:0] short-window average
+   * - 0x094
+     - ``AVG_LONG_MW``
+     - RO
+     - 0
+     - [19:0] long-window average
+   * - 0x098
+     - ``CAP_GRANT_MW``
+     - RO
+     - 0
+     - [19:0] granted budget
+   * - 0x09C, 0x0A0
+     - ``CAP_INTEG_LO``, ``_HI``
+     - RO
+     - 0
+     - Integrator, sign-extended to 64 bits
+   * - 0x0A4
+     - ``CAP_HEADROOM``
+     - RO
+     - 0
+     - Minimum scaled headroom, 24-bit signed, sign-extended to 32 bits
+   * - 0x0A8
+     - ``CAP_STATUS``
+     - RO
+     - 0x1F
+     - [4:0] binding limit index, [8] high saturation, [9] low saturation
+   * - 0x0AC
+     - ``ALLOC_FLOOR_SUM_MW``
+     - RO
+     - 0
+     - [19:0] sum of the floors of present domains
+   * - 0x0B0
+     - ``ALLOC_STATUS``
+     - RO
+     - 0
+     - [0] floor limit
+
+.. list-table:: Limits, windows and capping
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Class
+     - Reset
+     - Contents
+   * - 0x100
+     - ``LIM_FAST_MW``
+     - RW
+     - Epoch
+     - 200000 (0x30D40)
+     - [19:0] fast limit (``limit_mw[0]``)
+   * - 0x104
+     - ``LIM_SHORT_MW``
+     - RW
+     - Short
+     - 180000 (0x2BF20)
+     - [19:0] short limit (``limit_mw[1]``)
+   * - 0x108
+     - ``LIM_LONG_MW``
+     - RW
+     - Long
+     - 160000 (0x27100)
+     - [19:0] long limit (``limit_mw[2]``)
+   * - 0x10C
+     - ``LIM_ENABLE``
+     - RW
+     - Epoch
+     - 0x7
+     - [22:0] enable per limit slot (0 to 2 power, 3 to 6 rail current,
+       7 to 22 thermal)
+   * - 0x110
+     - ``WIN_SHORT_LEN``
+     - RW
+     - Short
+     - 4
+     - [7:0] short window in epochs, zero refused
+   * - 0x114
+     - ``WIN_LONG_LEN``
+     - RW
+     - Long
+     - 16
+     - [7:0] long window in epochs, zero refused
+   * - 0x118
+     - ``AVG_SHORT_SHIFT``
+     - RW
+     - Short
+     - 1
+     - [3:0] short EWMA shift
+   * - 0x11C
+     - ``AVG_LONG_SHIFT``
+     - RW
+     - Long
+     - 3
+     - [3:0] long EWMA shift
+   * - 0x120
+     - ``CAP_KP``
+     - RW
+     - Epoch
+     - 0x0800
+     - [15:0] proportional gain, Q4.12
+   * - 0x124
+     - ``CAP_KI``
+     - RW
+     - Epoch
+     - 0x0400
+     - [15:0] integral gain, Q4.12
+   * - 0x128
+     - ``CAP_MIN_MW``
+     - RW
+     - Epoch
+     - 0
+     - [19:0] lower grant clamp
+   * - 0x12C
+     - ``CAP_MAX_MW``
+     - RW
+     - Epoch
+     - 0xFFFFF
+     - [19:0] upper grant clamp
+   * - 0x130
+     - ``EST_DYN_SCALE``
+     - RW
+     - Epoch
+     - 0
+     - [15:0] dynamic scale
+   * - 0x134
+     - ``EST_LEAK_SCALE``
+     - RW
+     - Epoch
+     - 0
+     - [15:0] leakage scale
+   * - 0x138
+     - ``ALLOC_MANUAL``
+     - RW
+     - Epoch
+     - 0
+     - [0] manual P-state targets
+   * - 0x180 + 4i
+     - ``CAP_GAIN(i)``, i = 0 to 22
+     - RW
+     - Epoch
+     - 0x0100
+     - [15:0] headroom gain of limit slot i, Q8.8
+
+.. list-table:: Estimator and allocator tables
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Class
+     - Reset
+     - Contents
+   * - 0x200 + 4i
+     - ``EST_WEIGHT(i)``, i = 8q + e, 0 to 127
+     - RW
+     - Epoch
+     - 0
+     - [11:0] weight of event e at voltage index q
+   * - 0x400 + 4i
+     - ``EST_LEAK(i)``, i = 8r + c, 0 to 127
+     - RW
+     - Epoch
+     - 0
+     - [15:0] leakage entry of row r (voltage) and column c (thermal)
+   * - 0x600 + 4k
+     - ``ALLOC_WEIGHT(k)``, k < NA
+     - RW
+     - Epoch
+     - 128
+     - [7:0] weight of allocation domain k
+   * - 0x700 + 4k
+     - ``ALLOC_FLOOR_MW(k)``, k < NA
+     - RW
+     - Epoch
+     - 0
+     - [15:0] floor of domain k
+   * - 0x800 + 4k
+     - ``ALLOC_CEIL_MW(k)``, k < NA
+     - RW
+     - Epoch
+     - 0xFFFF
+     - [15:0] ceiling of domain k
+   * - 0x900 + 4k
+     - ``ALLOC_MANUAL_TARGET(k)``, k < NA
+     - RW
+     - Epoch
+     - 0
+     - [3:0] manual P-state target of domain k
+   * - 0xA00 + 4k
+     - ``ALLOC_TARGET(k)``, k < NA
+     - RO
+     - --
+     - 0
+     - [3:0] allocator target of domain k
+   * - 0xB00 + 4q
+     - ``ALLOC_PCOEF(q)``, q = 0 to 15
+     - RW
+     - Epoch
+     - 0
+     - [15:0] dynamic power coefficient of P-state q
+   * - 0xB40 + 4q
+     - ``ALLOC_VSQ(q)``, q = 0 to 15
+     - RW
+     - Epoch
+     - 0
+     - [15:0] squared voltage of P-state q
+
+.. list-table:: DVFS
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Class
+     - Reset
+     - Contents
+   * - 0xB80 + 4q
+     - ``DVFS_VF(q)``, q = 0 to 15
+     - RW
+     - Direct
+     - vcode 0x50 + 8q, fcode 0x40 + 12q
+     - [15:8] voltage code, [7:0] frequency code. Refused while enabled or busy
+   * - 0xBC0
+     - ``DVFS_CTRL``
+     - RW
+     - Direct
+     - 0
+     - [0] enable
+   * - 0xBC4
+     - ``DVFS_BOOT_PSTATE``
+     - RW
+     - Direct
+     - 0
+     - [3:0] boot P-state
+   * - 0xBC8
+     - ``DVFS_VREG_TIMEOUT``
+     - RW
+     - Direct
+     - 2000
+     - [15:0] regulator phase timeout in cycles
+   * - 0xBCC
+     - ``DVFS_PLL_TIMEOUT``
+     - RW
+     - Direct
+     - 2000
+     - [15:0] PLL phase timeout in cycles
+   * - 0xBD0
+     - ``DVFS_REQ_GAP``
+     - RW
+     - Direct
+     - 300
+     - [15:0] cycles a request stays low after a withdrawal or reset
+   * - 0xBD4
+     - ``DVFS_STATUS``
+     - RO
+     - --
+     - 1
+     - [0] busy
+   * - 0xBD8, 0xBDC
+     - ``DVFS_VREG_ERR_LO``, ``_HI``
+     - W1C
+     - --
+     - 0
+     - Regulator domain error flags
+   * - 0xBE0, 0xBE4
+     - ``DVFS_PLL_ERR_LO``, ``_HI``
+     - W1C
+     - --
+     - 0
+     - PLL domain error flags
+   * - 0xC00 + 4d
+     - ``DVFS_VIDX(d)``, d < NV
+     - RO
+     - --
+     - 0
+     - [3:0] acknowledged voltage index of voltage domain d
+   * - 0xD00 + 4f
+     - ``DVFS_FIDX(f)``, f < NF
+     - RO
+     - --
+     - 0
+     - [3:0] locked P-state of frequency domain f
+
+The DVFS sequencer is busy for its start-up gap after reset, so
+``DVFS_STATUS`` reads 1 from cycle 0 until the gap ends, and a ``DVFS_VF``
+write in that time is refused.
+
+The VF table resets to a table whose voltage and frequency codes both rise
+strictly with the P-state, from 0x50 and 0x40 at P-state 0 to 0xC8 and 0xF4
+at P-state 15.
+
+.. list-table:: Droop
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Class
+     - Reset
+     - Contents
+   * - 0xE00 + 4k
+     - ``DRP_THRESH(k)``, k = 0 to 15
+     - RW
+     - Direct
+     - 0x2420
+     - [5:0] trip code, [13:8] re-arm code of cluster k
+   * - 0xE40
+     - ``DRP_FILTER``
+     - RW
+     - Direct
+     - 0
+     - [0] two-of-three filter on
+   * - 0xE44
+     - ``DRP_SCOPE``
+     - RW
+     - Direct
+     - 0
+     - [0] a trip throttles only its own group
+   * - 0xE48
+     - ``DRP_RELEASE_DWELL``
+     - RW
+     - Direct
+     - 16
+     - [15:0] cycles held on each release step
+   * - 0xE50 + 4i
+     - ``DRP_SEV_DEPTH(i)``, i = 0 to 5
+     - RW
+     - Direct
+     - 4 (i + 1)
+     - [5:0] depth below the trip code for severity level i + 2
+   * - 0xE80
+     - ``DRP_TRIPPED``
+     - RO
+     - --
+     - 0
+     - [15:0] cluster tripped
+   * - 0xE84
+     - ``DRP_GROUP_LEVEL``
+     - RO
+     - --
+     - 0
+     - Throttle level of group g in bits [4g+2:4g]
+   * - 0xEC0 to 0xECC
+     - ``DRP_EVENT_LOG``, ``DRP_EVENT_TS_LO``, ``DRP_EVENT_TS_HI``,
+       ``DRP_EVENT_DROPPED``
+     - reserved
+     - --
+     - --
+     - Reserved for the droop event log, answer as unmapped in this release
+
+With the reset thresholds every cluster trips at code 0x20 and re-arms at
+0x24. A write of ``0x2A`` to ``DRP_THRESH(5)`` sets trip 0x2A and re-arm 0,
+so cluster 5 re-arms at 0x2B, the trip code plus one.
+
+.. list-table:: Current and thermal limiter
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Class
+     - Reset
+     - Contents
+   * - 0xF00 + 4r
+     - ``CT_CUR_LIMIT(r)``, r = 0 to 3
+     - RW
+     - Direct
+     - 0xFFF
+     - [11:0] current limit of rail r
+   * - 0xF10
+     - ``CT_TRIP_COUNT``
+     - RW
+     - Direct
+     - 3
+     - [3:0] consecutive over-limit samples to trip
+   * - 0xF14
+     - ``CT_RELEASE_COUNT``
+     - RW
+     - Direct
+     - 2
+     - [3:0] consecutive under-limit samples to release
+   * - 0xF18
+     - ``CT_CUR_LEVEL``
+     - RW
+     - Direct
+     - 4
+     - [2:0] throttle level of a current trip
+   * - 0xF40 + 4k
+     - ``CT_THERM_LIMIT(k)``, k = 0 to 15
+     - RW
+     - Direct
+     - 0x3FF
+     - [9:0] thermal limit of cluster k
+   * - 0xF80 + 4r
+     - ``CT_CUR_LATEST(r)``, r = 0 to 3
+     - RO
+     - --
+     - 0
+     - [11:0] latest current sample of rail r
+   * - 0xF90
+     - ``CT_THERM_OVER``
+     - RO
+     - --
+     - 0
+     - [15:0] thermal code above its limit, per cluster
+   * - 0xF94
+     - ``CT_CUR_HOLD``
+     - RO
+     - --
+     - 0
+     - [3:0] rail-current hold, per rail
+   * - 0xFC0 + 4k
+     - ``CT_THERM_LATEST(k)``, k = 0 to 15
+     - RO
+     - --
+     - 0
+     - [9:0] latest thermal code of cluster k
+
+Results and status words read the units' outputs live, so their reset value
+is the units' own reset value and they can change without a write. The
+capping controller resets its binding index to 31, so ``CAP_STATUS`` reads
+0x1F after reset. The header marks ``TIMEBASE_LO`` and ``DVFS_STATUS`` as
+volatile, which means they change on their own from cycle 0 and their reset
+value is the one seen in cycle 0. The
+timebase and the window registers are described in the timebase section.

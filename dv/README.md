@@ -46,10 +46,13 @@ Logs are kept in the build folder:
 
 ## Known issues
 
-`dv/known_issues.txt` has one line per known failure:
-`<test-name> <rail|ivr|any> <reason>`. A listed test still runs. When it
-fails it is printed as `KNOWN` and kept out of the failure count, and when
-it passes it is printed as a pass with a note.
+`dv/known_issues.txt` is the block's one list of known issues. A line
+`<test-name> <rail|ivr|any> <reason>` names a test that is known to fail. A
+listed test still runs. When it fails it is printed as `KNOWN` and kept out
+of the failure count, and when it passes it is printed as a pass with a
+note. Lines whose first word starts with `feature:`, `target:` or
+`weakness:` record a feature not yet built, a missed target or a known
+weakness, and the runner passes over them.
 
 ## Top-level tests
 
