@@ -152,23 +152,23 @@ package lat_pkg;
 
   // Allocator tables, committed at the epoch boundary
   typedef struct packed {
-    logic                       manual;
-    pstate_t [NA-1:0]           manual_target;
-    logic [NA-1:0][7:0]         weight;
-    logic [NA-1:0][15:0]        floor_mw;
-    logic [NA-1:0][15:0]        ceil_mw;
-    logic [NPSTATE-1:0][15:0]   pcoef;
-    logic [NPSTATE-1:0][15:0]   vsq;
+    logic                     manual;
+    pstate_t [NA-1:0]         manual_target;
+    logic [NA-1:0][7:0]       weight;
+    logic [NA-1:0][15:0]      floor_mw;
+    logic [NA-1:0][15:0]      ceil_mw;
+    logic [NPSTATE-1:0][15:0] pcoef;
+    logic [NPSTATE-1:0][15:0] vsq;
   } alloc_cfg_t;
 
   // DVFS settings
   typedef struct packed {
-    logic                       enable;
-    vf_entry_t [NPSTATE-1:0]    vf;
-    pstate_t                    boot_pstate;
-    logic [15:0]                vreg_timeout;
-    logic [15:0]                pll_timeout;
-    logic [15:0]                req_gap;
+    logic                    enable;
+    vf_entry_t [NPSTATE-1:0] vf;
+    pstate_t                 boot_pstate;
+    logic [15:0]             vreg_timeout;
+    logic [15:0]             pll_timeout;
+    logic [15:0]             req_gap;
   } dvfs_cfg_t;
 
 endpackage
