@@ -1,0 +1,114 @@
+# Latina-PMC
+
+Latina-PMC is a droop-response and power-capping controller for a 64-core
+server processor. A droop detector that crosses its trip code throttles
+every affected core port on the same cycle, exactly six cycles later. Once
+every 1,024-cycle epoch the block estimates the chip's power from core event
+counts, averages it over three windows, runs a PI loop against three power
+limits, four rail-current limits and sixteen thermal limits, shares the
+granted budget out among the cores and moves their voltage and frequency in
+a safe order. It runs on one 400 MHz clock and is written in SystemVerilog.
+
+```
+  APB4 ---> lat_regs ----------------- settings to every unit ---------------+
+  o_irq <--   (shadows, commits,                                            |
+              interrupts)      lat_timebase (64-bit timebase, epoch and     |
+                                             window boundaries)             |
+                                                                             v
+  i_drp_code --> lat_droop_fe --> lat_droop_seq --> lat_thr_tree --> 64 core ports
+                 (R1, R2)         (R3, 4 groups)    (S1, S2, S3)     throttle level,
+  i_cur_sample -> lat_cur_therm --trip-^               ^             P-state, epoch
+  i_therm_code ->       |                              | P-state commands
+                        v                              |
+  i_tlm_data --> lat_tlm_tree --> lat_estimator --> lat_limit_avg --> lat_cap_ctrl
+                                                                         |
+                 regulators, PLLs <-- lat_dvfs_{rail,ivr} <-- lat_alloc_{rail,ivr}
+```
+
+## Builds
+
+| | rail | ivr |
+|---|---|---|
+| Voltage domains | 4 shared rails | 64 per-core regulators |
+| Frequency and allocation domains | 16 clusters | 64 cores |
+| File list | `rtl/lat_pmc_rail.f` | `rtl/lat_pmc_ivr.f` |
+
+The estimator, limits, droop path and trees are the same in both builds.
+Only the allocator and the DVFS sequencer differ.
+
+## Features
+
+- Droop front end with per-cluster trip and re-arm codes, hysteresis, an
+  optional two-of-three filter and a programmable depth-to-severity table.
+- Droop response sequencer with four group channels, escalation, a release
+  ramp of one level per programmed dwell and immediate re-arm.
+- Throttle distribution tree, a radix-4 three-stage destination-tag
+  pipeline with core, cluster, group-mask and broadcast P-state commands and
+  a round-robin arbiter.
+- Telemetry collection tree with a fixed slot per beat, absent, missing and
+  out-of-slot beats.
+- Power estimator, bit-exact fixed point, with weights blended across a
+  voltage change and bilinear leakage.
+- Limit averager with a fast window and two EWMA windows whose boundaries
+  are counted from the 64-bit timebase.
+- Capping controller, a PI loop over the minimum of 23 limit headrooms with
+  clamps, anti-windup and saturation flags.
+- Budget allocator by weighted water-filling with floors and ceilings,
+  quantization to 16 P-states, remainder promotion and, in the rail build,
+  pricing at the rail voltage.
+- DVFS sequencer with safe voltage and frequency bounds, timed four-phase
+  handshakes, one retry, domain errors and at most one voltage change per
+  epoch.
+- Current and thermal limiter feeding the droop channels.
+- APB4 register block with shadow registers committed at window boundaries,
+  interrupts and a C register header (`sw/lat_pmc_regs.h`).
+
+The droop event log and the lock bits are not built yet. Their registers are
+reserved.
+
+## Running
+
+| Command | What it does |
+|---|---|
+| `make test VARIANT=rail` | Builds and runs every unit and top-level test of the rail build under Verilator |
+| `make test VARIANT=ivr` | The same for the ivr build |
+| `make lint VARIANT=rail` | Verilator `-Wall` and slang `-Weverything` on the whole build |
+| `make elab VARIANT=rail` | Yosys reads the whole build and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make formal VARIANT=ivr` | Runs the SymbiYosys proofs (outside CI) |
+
+`.ci/run` installs SciPy and runs lint, elab, formal and test for both
+builds. The flows expect Verilator 5.052, slang, Yosys 0.69 with
+`read_slang`, SymbiYosys with yices and Python 3.11 with NumPy and SciPy. The
+testbench and the reference model are described in `dv/README.md` and
+`dv/model/README.md`. The ports and registers are specified in
+`doc/interface.rst`, and `doc/design_review.rst` lists the cases found in
+the reviews of the plan and the tests that cover them.
+
+## Measured results
+
+Every figure below was measured by `make test` on the named test, or by
+`make formal`, on the current RTL. None of the flows that would give area,
+timing or power figures (`make synth`, `make pnr`) exists yet.
+
+| Target (specification) | Measured | Where |
+|---|---|---|
+| Droop latency exactly 6 cycles from the crossing to the throttle at every affected port, all ports on the same cycle, over 10,000 droops with traffic | 10,000 droops over 10^7 cycles gave 27,821 crossings and 33,853 throttle changes, every one at its expected cycle at every port, with DVFS, telemetry and settings writes running | `make test VARIANT=rail`, `long_run` |
+| Every window boundary on its computed cycle over 10^7 cycles | 7,465 boundaries, all on their cycles, with window lengths recommitted during the run | `make test VARIANT=rail`, `long_run` |
+| Estimator bit-exact against the reference model on every epoch | 237 epochs (rail) and 215 epochs (ivr) compared, no mismatch | `make test`, `ep_*` tests |
+| Long-window average within 2% of the limit inside 40 epochs after a 50 to 100% activity step | 26 epochs in both builds | `make test`, `ep_closed_loop` |
+| Fast-window overshoot of at most 5% after the same step | Peak 191,933 mW against a 200,000 mW fast limit (-4.0%) in both builds | `make test`, `ep_closed_loop` |
+| Closed-loop stability of the shipped gains (SciPy, floating-point plant with two epochs of dead time, regulator and PLL times and P-state quantization) | Stable, pole radius at most 0.933, settling 24 (rail) and 23 (ivr) epochs, overshoot -1.85% | `make test`, `ep_closed_loop` (runs `dv/model/pi_check.py`) |
+| A command that enters the throttle tree at t is at every addressed port at t+3 and at no other | Proved, k-induction depth 6, both builds | `make formal`, `thr_tree` |
+| The release ramp never skips a level or leaves a level before its dwell | Proved, unbounded (abc pdr), dwell 0 to 4 | `make formal`, `droop_ramp` |
+| Frequency never exceeds the VF-table entry for the acknowledged voltage | Proved against the bounds, k-induction depth 4, one regulator and two PLLs | `make formal`, `dvfs_freq` |
+| Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles | `make formal`, `dvfs_vreq` |
+| Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4 | `make formal`, `tlm_slot` |
+
+`make test` ran 75 tests in the rail build and 71 in the ivr build, all
+passing. The rail run takes about 20 minutes on 4 cores, most of it in
+`long_run`.
+
+## Known issues
+
+Every known issue (failing test, feature not yet built, missed target or
+weakness) has one line in `dv/known_issues.txt`.
