@@ -307,12 +307,53 @@ def classify(text):
     return "data"
 
 
-def random_source(path):
+def random_source(path, seed):
     """Write a fixed byte stream for shuf, made from the seed."""
     blocks = []
     for counter in range(4096):
-        blocks.append(hashlib.sha256(f"{SEED}:{counter}".encode()).digest())
+        blocks.append(hashlib.sha256(f"{seed}:{counter}".encode()).digest())
     path.write_bytes(b"".join(blocks))
+
+
+def make_row(number, key, info):
+    path, line, text, kind = info[key]
+    operator, new_text = mutate(text)
+    stem = path.stem
+    unit = unit_of(stem)
+    variant = variant_of(stem)
+    return [f"M{number:02d}", unit, f"rtl/{path.name}", str(line), kind, operator, text.strip(), new_text.strip(),
+            test_of(stem, unit, variant, text), variant, ""]
+
+
+def add_rows(pool, info, kind, count):
+    """Append rows drawn from lines that no row has used, seeded by the table length."""
+    if kind not in pool or count < 1:
+        raise SystemExit("draw: --add takes control or data and a positive count")
+    if not TABLE.exists():
+        raise SystemExit(f"draw: {TABLE.relative_to(ROOT)} is missing, so there is nothing to add to")
+    lines = TABLE.read_text().splitlines()
+    used = set()
+    numbers = []
+    for line in lines:
+        fields = line.split("\t")
+        if line.startswith("#") or len(fields) < 4 or not re.fullmatch(r"M\d+", fields[0]):
+            continue
+        used.add(f"{Path(fields[2]).name}:{fields[3]}")
+        numbers.append(int(fields[0][1:]))
+
+    # Ids and the seed follow the highest id ever given, so a removed row is never reused
+    last = max(numbers) if numbers else 0
+    left = [key for key in pool[kind] if key not in used]
+    WORK.mkdir(parents=True, exist_ok=True)
+    source = WORK / f"random_source_{last}.bin"
+    random_source(source, f"{SEED}:{last}")
+    added = []
+    for offset, key in enumerate(draw(left, count, source), 1):
+        row = make_row(last + offset, key, info)
+        added.append("\t".join(row))
+        print(f"draw: added {row[0]} {kind} {key} {row[5]}", flush=True)
+    TABLE.write_text("\n".join(lines + added) + "\n")
+    return 0
 
 
 def draw(keys, count, source):
@@ -332,6 +373,7 @@ def draw(keys, count, source):
 def main():
     parser = argparse.ArgumentParser(description="Draw the Latina-PMC mutant table once")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
+    parser.add_argument("--add", nargs=2, metavar=("CLASS", "COUNT"), help="append COUNT new rows of CLASS to the table")
     args = parser.parse_args()
 
     # List the candidate lines
@@ -351,6 +393,8 @@ def main():
             for key in pool[kind]:
                 print(f"{kind:8} {key:28} {info[key][2].strip()}")
         return 0
+    if args.add:
+        return add_rows(pool, info, args.add[0], int(args.add[1]))
     if TABLE.exists():
         print(f"draw: {TABLE.relative_to(ROOT)} exists, and these rows are never drawn again")
         return 1
@@ -358,27 +402,15 @@ def main():
     # Draw each class with a fixed random source
     WORK.mkdir(parents=True, exist_ok=True)
     source = WORK / "random_source.bin"
-    random_source(source)
+    random_source(source, SEED)
     rows = []
     for kind in ("control", "data"):
         for key in draw(pool[kind], PER_CLASS, source):
-            path, number, text, _ = info[key]
-            operator, new_text = mutate(text)
-            stem = path.stem
-            unit = unit_of(stem)
-            variant = variant_of(stem)
-            rows.append([unit, f"rtl/{path.name}", str(number), kind, operator, text.strip(), new_text.strip(),
-                         test_of(stem, unit, variant, text), variant, ""])
-            print(f"draw: {kind:8} {key} {operator}", flush=True)
+            rows.append(make_row(len(rows) + 1, key, info))
+            print(f"draw: {kind:8} {key} {rows[-1][5]}", flush=True)
 
     # Write the table
-    out = HEADER + ["\t".join(COLUMNS)]
-    for index, row in enumerate(rows, 1):
-        fields = [f"M{index:02d}"] + row
-        for field in fields:
-            if "\t" in field:
-                raise SystemExit(f"draw: tab in {key}, cannot write it")
-        out.append("\t".join(fields))
+    out = HEADER + ["\t".join(COLUMNS)] + ["\t".join(row) for row in rows]
     TABLE.write_text("\n".join(out) + "\n")
     print(f"draw: wrote {len(rows)} rows to {TABLE.relative_to(ROOT)}", flush=True)
     return 0

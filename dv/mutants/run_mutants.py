@@ -1,0 +1,366 @@
+#!/usr/bin/env python3
+"""Latina-PMC mutant runner."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+DV = ROOT / "dv"
+TABLE = DV / "mutants" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "variant", "waiver"]
+RESULT_LINE = re.compile(r"^(PASS|FAIL|KNOWN)\s+(\S+)\s+(rail|ivr)\s+seed=\S+\s+\S+s(.*)$")
+
+
+def read_table(path):
+    """Return the rows of the table as dictionaries, or raise on any line that does not parse."""
+    rows = []
+    header_seen = False
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if not header_seen:
+            if fields != COLUMNS:
+                raise ValueError(f"{path.name}:{number}: header is not {' '.join(COLUMNS)}")
+            header_seen = True
+            continue
+        if len(fields) == len(COLUMNS) - 1:
+            fields.append("")
+        if len(fields) != len(COLUMNS):
+            raise ValueError(f"{path.name}:{number}: {len(fields)} fields, expected {len(COLUMNS)}")
+        row = dict(zip(COLUMNS, fields))
+        if not re.fullmatch(r"M\d+", row["id"]) or not row["line"].isdigit():
+            raise ValueError(f"{path.name}:{number}: bad id or line number")
+        if row["variant"] not in ("rail", "ivr") or row["class"] not in ("control", "data"):
+            raise ValueError(f"{path.name}:{number}: bad variant or class")
+        if not row["old"] or row["old"] == row["new"]:
+            raise ValueError(f"{path.name}:{number}: old and new text must differ")
+        rows.append(row)
+    if not header_seen:
+        raise ValueError(f"{path.name}: no header line")
+    ids = [row["id"] for row in rows]
+    if len(set(ids)) != len(ids):
+        raise ValueError(f"{path.name}: repeated id")
+    waived = [row["id"] for row in rows if row["waiver"].strip() not in ("", "equivalent")]
+    if len(waived) > 2:
+        raise ValueError(f"{path.name}: {len(waived)} rows waived, at most 2 are allowed")
+    return rows
+
+
+def make_copy(case, row):
+    """Build a private tree under case with a copy of rtl/, mutated when row is given."""
+    if case.exists():
+        shutil.rmtree(case)
+    case.mkdir(parents=True)
+
+    # Copy the RTL and link everything the runner reads
+    shutil.copytree(ROOT / "rtl", case / "rtl")
+    (case / "dv").mkdir()
+    for entry in sorted(DV.iterdir()):
+        if entry.name in ("mutants", "__pycache__"):
+            continue
+        (case / "dv" / entry.name).symlink_to(entry)
+    (case / "sw").symlink_to(ROOT / "sw")
+    if row is None:
+        return None
+
+    # Apply the one-line change
+    target = case / row["file"]
+    if not target.exists() or target.parent != case / "rtl":
+        return f"{row['file']} is not in rtl/"
+    lines = target.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return f"line {row['line']} of {row['file']} is not the old text"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    target.write_text("\n".join(lines))
+    return None
+
+
+def write_filelist(case, variant):
+    """Write the design file list of the copy, with paths inside the copy."""
+    source = ROOT / "rtl" / f"lat_pmc_{variant}.f"
+    out = []
+    for line in source.read_text().splitlines():
+        text = line.strip()
+        if text.startswith("rtl/"):
+            if not (case / text).exists():
+                raise FileNotFoundError(f"{text} is missing from the copy")
+        out.append(text)
+    path = case / f"files_{variant}.f"
+    path.write_text("\n".join(out) + "\n")
+    return path
+
+
+def run_inner(case, arguments):
+    """Run the project runner on the copy, with its root moved to the copy."""
+    sys.path.insert(0, str(DV))
+    import run_tests  # noqa: PLC0415
+
+    case = Path(case).resolve()
+    run_tests.ROOT = case
+    run_tests.DV = case / "dv"
+    run_tests.RTL = case / "rtl"
+
+    # Move the default working folder too, because it was bound when the runner was imported
+    defaults = list(run_tests.run_logged.__defaults__)
+    defaults[0] = case
+    run_tests.run_logged.__defaults__ = tuple(defaults)
+    sys.argv = ["run_tests.py"] + arguments
+    return run_tests.main()
+
+
+def run_one(key, row, test, variant, jobs_inside, build_jobs, limit, keep):
+    """Run one test against one copy and return (key, verdict, reason, seconds)."""
+    start = time.time()
+    case = WORK / key
+    try:
+        problem = make_copy(case, row)
+    except OSError as err:
+        return key, "ERROR", f"cannot copy: {err}", time.time() - start
+    if problem:
+        return key, "NO-APPLY", problem, time.time() - start
+    filelist = write_filelist(case, variant)
+
+    # Refuse a copy that is not legal SystemVerilog, because Verilator builds some of those with a warning
+    lint_log = case / "slang.log"
+    with open(lint_log, "w") as handle:
+        try:
+            lint = subprocess.run(
+                ["slang", "--top", "lat_pmc", "-q", "-f", filelist.name],
+                cwd=case,
+                stdout=handle,
+                stderr=subprocess.STDOUT,
+                timeout=600,
+            )
+            lint_code = lint.returncode
+        except (OSError, subprocess.TimeoutExpired) as err:
+            handle.write(f"RUNNER: slang did not run: {err}\n")
+            lint_code = "error"
+    if lint_code != 0:
+        first = next((line for line in lint_log.read_text().splitlines() if "error" in line), "no error line")
+        return key, "NO-BUILD", f"slang rejects the copy: {first.strip()[:140]}", time.time() - start
+
+    # Prove a row marked equivalent instead of running its test
+    if row is not None and row["waiver"].strip() == "equivalent":
+        return prove_equivalent(key, row, limit)
+
+    # Run only the test of this row
+    arguments = [
+        "--variant",
+        variant,
+        "--jobs",
+        str(jobs_inside),
+        "--build-jobs",
+        str(build_jobs),
+        "--build-dir",
+        str(case / "build"),
+        "--filter",
+        f"^{re.escape(test)}$",
+    ]
+    if ":" not in test:
+        arguments += ["--rtl-filelist", str(filelist)]
+    log = case / "run.log"
+    with open(log, "w") as handle:
+        proc = subprocess.Popen(
+            [sys.executable, str(Path(__file__).resolve()), "--inner", str(case), "--"] + arguments,
+            cwd=case,
+            stdout=handle,
+            stderr=subprocess.STDOUT,
+            start_new_session=True,
+        )
+        try:
+            proc.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return key, "TIMEOUT", f"no verdict within {limit} s", time.time() - start
+    text = log.read_text(errors="replace")
+    if not keep:
+        for obj in (case / "build").glob("**/obj"):
+            shutil.rmtree(obj, ignore_errors=True)
+    return (key,) + verdict_of(text, test) + (time.time() - start,)
+
+
+def prove_equivalent(key, row, limit):
+    """Prove with eqy that the mutated module matches the shipped one, and return (key, verdict, reason, seconds)."""
+    start = time.time()
+    case = WORK / key
+    module = Path(row["file"]).stem
+    proof = case / "eqy"
+    proof.mkdir()
+
+    # Read each design with every file of its build, from its own tree
+    for side, tree in (("gold", ROOT), ("gate", case)):
+        lines = []
+        for line in (ROOT / "rtl" / f"lat_pmc_{row['variant']}.f").read_text().splitlines():
+            text = line.strip()
+            lines.append(str(tree / text) if text.startswith("rtl/") else text)
+        (proof / f"{side}.f").write_text("\n".join(lines) + "\n")
+    script = []
+    for side in ("gold", "gate"):
+        script += [
+            f"[{side}]",
+            f"read_slang -DSYNTHESIS -f {proof / (side + '.f')} --top {module}",
+            f"prep -top {module}",
+            "memory_map",
+            "opt_clean",
+            "",
+        ]
+    script += ["[strategy sby]", "use sby", "depth 2", "engine smtbmc bitwuzla", ""]
+    (proof / "mutant.eqy").write_text("\n".join(script))
+    log = proof / "eqy.log"
+    env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
+    with open(log, "w") as handle:
+        try:
+            code = subprocess.run(
+                ["eqy", "-f", "mutant.eqy"],
+                cwd=proof,
+                stdout=handle,
+                stderr=subprocess.STDOUT,
+                timeout=limit,
+                env=env,
+                start_new_session=True,
+            ).returncode
+        except subprocess.TimeoutExpired:
+            return key, "TIMEOUT", f"eqy undecided within {limit} s", time.time() - start
+        except OSError as err:
+            return key, "ERROR", f"eqy did not run: {err}", time.time() - start
+    text = log.read_text(errors="replace")
+    if code == 0 and "Successfully proved designs equivalent" in text:
+        return key, "PROVED", f"eqy proves {module} equivalent", time.time() - start
+    return key, "NOT-EQUIVALENT", f"eqy exit {code} (see build/mutants/{key}/eqy/eqy.log)", time.time() - start
+
+
+def verdict_of(text, test):
+    """Turn the runner output for one test into a verdict and a reason."""
+    if "BUILD FAILED" in text:
+        return "NO-BUILD", "the bench did not build"
+    results = [m for m in (RESULT_LINE.match(line) for line in text.splitlines()) if m]
+    results = [m for m in results if m.group(2) == test]
+    if len(results) != 1:
+        tail = text.strip().splitlines()[-1:] or ["no output"]
+        return "ERROR", f"expected one result for {test}, found {len(results)} ({tail[0][:100]})"
+    state, detail = results[0].group(1), results[0].group(4).strip()
+    if state == "PASS":
+        return "PASS", ""
+    if state == "KNOWN":
+        return "ERROR", f"{test} is a known failing test, so it cannot catch a mutant"
+    if "wall-clock limit" in detail:
+        return "TIMEOUT", detail
+    if detail.startswith("build failed"):
+        return "NO-BUILD", detail
+    return "FAIL", detail
+
+
+def main():
+    if len(sys.argv) > 2 and sys.argv[1] == "--inner":
+        return run_inner(sys.argv[2], sys.argv[4:])
+
+    parser = argparse.ArgumentParser(description="Run the Latina-PMC mutants")
+    parser.add_argument("--variant", choices=["rail", "ivr", "all"], default="all", help="rows of this build")
+    parser.add_argument("--jobs", type=int, default=4, help="mutants run at once (default 4)")
+    parser.add_argument("--build-jobs", type=int, default=1, help="Verilator build threads per mutant (default 1)")
+    parser.add_argument("--filter", default=None, help="regular expression on mutant ids")
+    parser.add_argument("--timeout", type=int, default=2400, help="wall-clock limit of one mutant in seconds")
+    parser.add_argument("--keep", action="store_true", help="keep the Verilator object folders")
+    parser.add_argument("--table", default=str(TABLE), help="mutant table (default dv/mutants/mutants.tsv)")
+    args = parser.parse_args()
+    begin = time.time()
+
+    # Read the table
+    try:
+        table = Path(args.table).resolve()
+        rows = read_table(table)
+    except (OSError, ValueError) as err:
+        print(f"mutants: cannot read the table: {err}")
+        print("0 passed, 1 failed")
+        return 1
+    if args.variant != "all":
+        rows = [row for row in rows if row["variant"] == args.variant]
+    if args.filter:
+        pattern = re.compile(args.filter)
+        rows = [row for row in rows if pattern.search(row["id"])]
+    if not rows:
+        print("mutants: no row selected")
+        print("0 passed, 1 failed")
+        return 1
+    where = table.relative_to(ROOT) if table.is_relative_to(ROOT) else table
+    print(f"mutants: {len(rows)} row(s) from {where}, {args.jobs} at a time", flush=True)
+
+    # Run every test once on an unchanged copy, then every mutant
+    WORK.mkdir(parents=True, exist_ok=True)
+    baselines = {}
+    for row in rows:
+        if row["waiver"].strip() == "equivalent":
+            continue
+        key = f"base_{row['variant']}_{row['test'].replace(':', '_')}"
+        baselines.setdefault((row["test"], row["variant"]), key)
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {}
+        for (test, variant), key in baselines.items():
+            futures[pool.submit(run_one, key, None, test, variant, 1, args.build_jobs, args.timeout, args.keep)] = key
+        for row in rows:
+            futures[pool.submit(run_one, row["id"], row, row["test"], row["variant"], 1, args.build_jobs, args.timeout, args.keep)] = row["id"]
+        for future in concurrent.futures.as_completed(futures):
+            try:
+                key, state, reason, seconds = future.result()
+            except Exception as err:  # noqa: BLE001
+                key, state, reason, seconds = futures[future], "ERROR", f"runner error: {err}", 0.0
+            outcomes[key] = (state, reason, seconds)
+            if key.startswith("base_"):
+                word = "BASE-OK" if state == "PASS" else "BASE-BAD"
+                print(f"{word:9} {key} {seconds:.0f}s {reason}".rstrip(), flush=True)
+            else:
+                print(f"  done {key} {state} {seconds:.0f}s", flush=True)
+
+    # Report one line per mutant
+    passed = failed = waived = proved = 0
+    for row in rows:
+        state, reason, seconds = outcomes[row["id"]]
+        base_key = baselines.get((row["test"], row["variant"]))
+        base_state, base_reason, _ = outcomes[base_key] if base_key else ("PASS", "", 0)
+        note = ""
+        if state == "PROVED":
+            verdict, note = "EQUIVALENT", reason
+        elif state == "FAIL" and base_state != "PASS":
+            verdict, note = "ERROR", f"the test fails without the mutant too ({base_state} {base_reason})"
+        elif state == "FAIL":
+            verdict, note = "KILLED", reason
+        elif state == "PASS" and row["waiver"].strip():
+            verdict, note = "WAIVED", row["waiver"].strip()
+        elif state == "PASS":
+            verdict = "SURVIVED"
+        else:
+            verdict, note = state, reason
+        if verdict == "KILLED":
+            passed += 1
+        elif verdict == "EQUIVALENT":
+            proved += 1
+        elif verdict == "WAIVED":
+            waived += 1
+        else:
+            failed += 1
+        print(
+            f"{verdict:9} {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']} "
+            f"{row['test']} {row['variant']} {seconds:.0f}s {note}".rstrip(),
+            flush=True,
+        )
+    print(f"{proved} survivor(s) proved equivalent, {waived} waived, wall time {time.time() - begin:.0f}s")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

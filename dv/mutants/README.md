@@ -1,0 +1,143 @@
+# Latina-PMC mutants
+
+A mutant is a deliberate test bug: one line of the shipped RTL changed in a
+copy under `build/mutants/`, never in `rtl/` itself. Each mutant names the
+test that must catch it, and the test must fail against the changed copy.
+The 30 mutants are listed in `mutants.tsv`, half in control logic and half
+in data paths.
+
+## Running the mutants
+
+```
+make mutants VARIANT=rail
+python3 dv/mutants/run_mutants.py [--variant rail|ivr|all] [--jobs N] [--filter REGEX]
+                                  [--build-jobs N] [--timeout S] [--keep] [--table FILE]
+```
+
+`make mutants` calls `run_mutants.py` with the rows of that build. For every
+row the runner copies `rtl/` to `build/mutants/<id>/rtl`, checks that the
+line still holds the old text, replaces it with the new text and writes a
+design file list of the copy (`files_<variant>.f`). It then runs only the
+row's test through `dv/run_tests.py`, with the runner's root moved to the
+copy, so a unit bench and its `-y rtl` search both read the changed files.
+A top-level test also gets `--rtl-filelist` with the file list of the copy.
+Each mutant runs with `--jobs 1` inside, and four mutants run at once unless
+`--jobs` says otherwise.
+
+Before the test runs, slang reads the whole build of the copy. A mutant that
+is not legal SystemVerilog (a reversed part-select, for example) is reported
+as `NO-BUILD`, because Verilator builds some of those with a warning only.
+
+Every test named in the table is first run once on an unchanged copy. A
+mutant only counts as killed when that baseline passes, so a broken copy or
+a failing test can never pass for a kill.
+
+| Option | Meaning |
+|---|---|
+| `--variant` | Rows of this build only (default all rows) |
+| `--jobs` | Mutants run at once (default 4) |
+| `--build-jobs` | Verilator build threads per mutant (default 1) |
+| `--filter` | Regular expression on the mutant id |
+| `--timeout` | Wall-clock limit of one mutant, build included (default 2400 s) |
+| `--keep` | Keep the Verilator object folders, which are otherwise removed |
+| `--table` | Another table in the same format, for a trial run |
+
+The runner prints one line per mutant and ends with exactly
+`N passed, M failed`, where N counts the killed mutants. The exit status is
+non-zero when M is above zero. The line before it gives the number of
+survivors proved equivalent and waived.
+
+| Verdict | Meaning | Counted as |
+|---|---|---|
+| `KILLED` | The test failed (a check, an assertion or the bench's cycle watchdog) | passed |
+| `EQUIVALENT` | eqy proves the changed module equivalent to the shipped one | neither |
+| `SURVIVED` | The test passed with the mutant | failed |
+| `WAIVED` | The test passed, and the row gives a waiver reason | neither |
+| `NOT-EQUIVALENT` | A row marked `equivalent` that eqy does not prove | failed |
+| `NO-BUILD` | slang rejects the copy, or the bench did not build with the mutant | failed |
+| `TIMEOUT` | The test or the build hit its wall-clock limit | failed |
+| `NO-APPLY` | The line no longer holds the old text | failed |
+| `ERROR` | No verdict could be read, or the test also fails without the mutant | failed |
+
+A build error and a wall-clock time-out are never kills. A `NO-BUILD` or
+`NO-APPLY` row must leave the table. A survivor needs a new test that kills
+it, or a proof with eqy or mcy that it is equivalent to the shipped line. At
+most two rows can be waived, each with its reason in the `waiver` column.
+
+A row whose `waiver` column holds exactly `equivalent` is not simulated.
+The runner writes an eqy script in `build/mutants/<id>/eqy/` that reads the
+shipped build and the changed copy with `read_slang`, takes the module of the
+changed file as the top on both sides, and proves the two equivalent with the
+`sby` strategy. Such a row is not a waiver. Note that eqy matches registers by
+name, so it cannot prove a changed reset value unobservable. That needs a
+miter of the two modules that starts in reset and is proved with SymbiYosys.
+
+Logs are kept in `build/mutants/<id>/`: `run.log` holds the runner output,
+and `build/` holds the build and simulation logs of the test. The baselines
+use folders named `base_<variant>_<unit>_<test>`.
+
+## The table
+
+`mutants.tsv` is a tab-separated file. Lines that begin with `#` are the
+header, and the first other line names the columns.
+
+| Column | Contents |
+|---|---|
+| `id` | Mutant id (`M01` onward) |
+| `unit` | Unit of the file |
+| `file` | RTL file, from the repository root |
+| `line` | Line number in the shipped file |
+| `class` | `control` (state machines, enables, handshakes, counters, compares that steer control) or `data` (arithmetic and data paths) |
+| `operator` | Operator that made the change |
+| `old` | Text of the line without its indentation |
+| `new` | Text of the changed line without its indentation |
+| `test` | Test that must catch it, `<unit>:<test>` for a unit bench or a top-level test name |
+| `variant` | Build the test runs in |
+| `waiver` | `equivalent` for a survivor that eqy proves, the reason for a waived survivor, empty otherwise |
+
+## Drawing
+
+`draw_mutants.py` drew the table once, and it refuses to run again while
+`mutants.tsv` exists. Never delete the table to draw again. A row leaves the
+table only when it does not build or its line is gone, and a later draw may
+only add rows:
+
+```
+python3 dv/mutants/draw_mutants.py --add control 1
+```
+
+This appends rows of the given class with ids after the highest id in the
+table, drawn from lines that no row uses, with a random source seeded by that
+id. Commit the table before the new rows are run.
+
+The candidate lines are the lines of `rtl/*.sv` outside the packages that
+carry logic. Blank lines, comments, declarations, enum members, port lists,
+instance connections, loop headers, generate checks, functions that only
+size the design, assertions and everything between `` `ifndef SYNTHESIS ``
+or `` `ifdef FORMAL `` and its `` `endif `` are left out. A line is control
+when it is a condition or assigns a state, enable, handshake or counter
+signal, and data otherwise. The script lists both classes, and GNU `shuf`
+draws 15 lines of each with a random source made from a fixed seed, so
+`python3 dv/mutants/draw_mutants.py --list` shows the same candidates that
+were drawn from.
+
+Each drawn line gets the first operator of this fixed list that applies to
+its expression (the right-hand side of an assignment, or the whole line):
+
+| Order | Operator | Change |
+|---|---|---|
+| 1 | `eq-to-ne`, `ne-to-eq` | `==` and `!=` swapped |
+| 2 | `ge-to-gt`, `le-to-lt` | `>=` to `>`, `<=` to `<` |
+| 3 | `lt-to-le`, `gt-to-ge` | `<` to `<=`, `>` to `>=` |
+| 4 | `and-to-or`, `or-to-and` | `&&` and `\|\|` swapped |
+| 5 | `bitand-to-bitor`, `bitor-to-bitand`, `xor-to-or` | Binary `&`, `\|` and `^` changed |
+| 6 | `add-to-sub`, `sub-to-add` | Binary `+` and `-` swapped |
+| 7 | `shl-to-shr`, `shr-to-shl` | `<<` and `>>` swapped |
+| 8 | `drop-not`, `drop-invert` | `!` or `~` removed |
+| 9 | `one-to-zero`, `zero-to-one` | `1'b1` and `1'b0` swapped, which flips a reset value in a reset branch |
+| 10 | `fill-zero-to-one`, `fill-one-to-zero` | `'0` and `'1` swapped |
+| 11 | `sized-plus-one`, `const-plus-one` | A constant plus one |
+| 12 | `select-low-plus-one` | The low bound of a part-select plus one |
+| 13 | `index-plus-one` | An index `[k]` made `[k + 1]` |
+
+The first match on the line is changed.
