@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 BUILD_JOBS ?= $(shell expr $(JOBS) / 2 + 1)
 export TMPDIR := /tmp
 
-.PHONY: lint lint-verilator lint-slang elab test formal all clean
+.PHONY: lint lint-verilator lint-slang elab test formal mutants all clean
 
 all: lint test elab
 
@@ -30,6 +30,9 @@ test:
 
 formal:
 	python3 dv/formal/run_formal.py --variant $(VARIANT)
+
+mutants:
+	python3 dv/mutants/run_mutants.py --variant $(VARIANT) --jobs $(JOBS)
 
 clean:
 	rm -rf build

@@ -74,7 +74,8 @@ reserved.
 | `make test VARIANT=ivr` | The same for the ivr build |
 | `make lint VARIANT=rail` | Verilator `-Wall` and slang `-Weverything` on the whole build |
 | `make elab VARIANT=rail` | Yosys reads the whole build and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make formal VARIANT=ivr` | Runs the SymbiYosys proofs (outside CI) |
+| `make formal VARIANT=ivr` | Runs the SymbiYosys proofs |
+| `make mutants VARIANT=rail` | Applies each row of the mutant table (`dv/mutants/mutants.tsv`) to a copy of the RTL and runs its test (outside CI, see the known issues) |
 
 `.ci/run` installs SciPy and runs lint, elab, formal and test for both
 builds. The flows expect Verilator 5.052, slang, Yosys 0.69 with
