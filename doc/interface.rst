@@ -2256,8 +2256,8 @@ clear strobe).
    * - Register is read-only (access RO)
      - served
      - ``PSLVERR``
-   * - ``DVFS_VF`` while ``DVFS_CTRL.ENABLE`` is 1 or ``i_dvfs_busy`` is high in
-       the access phase
+   * - ``DVFS_VF`` while ``DVFS_CTRL.ENABLE`` is 1, ``i_dvfs_busy`` is high or
+       any regulator or PLL domain error flag is set in the access phase
      - served
      - ``PSLVERR``
    * - Shadow register of a commit group whose pending flag is set in the
@@ -2266,6 +2266,10 @@ clear strobe).
      - ``PSLVERR``
    * - ``WIN_SHORT_LEN`` or ``WIN_LONG_LEN`` whose value after the strobe merge
        would be zero
+     - served
+     - ``PSLVERR``
+   * - Register of a group whose ``LOCK`` bit is set in the access phase,
+       including ``LIM_COMMIT`` while ``LOCK.LIM`` is set
      - served
      - ``PSLVERR``
    * - Setup phase in reset
@@ -2403,8 +2407,7 @@ clearing write or the disabling write completes.
      - Any droop crossing pulse is high
    * - 10
      - ``EVT_OVERFLOW``
-     - Reserved for droop event-log overflow. Never set in this release, but
-       its enable bit is writable
+     - At least one droop crossing is dropped from the full event log
 
 ``TLM_MISSING_LO``/``_HI`` and ``TLM_OOS_LO``/``_HI`` keep a sticky W1C bit
 per core (core ``c`` in bit ``c`` of the low word for ``c < 32`` and bit
@@ -2434,6 +2437,109 @@ cycle, the access-phase cycle of the write, and the sequencer clears its flag
 at the end of that cycle. A read whose setup phase is the next cycle sees the
 bit clear unless the sequencer set it again. What happens when a clear and a
 new error meet in one cycle is the DVFS sequencer's rule.
+
+Droop event log
+~~~~~~~~~~~~~~~
+
+The event log keeps the last 32 droop crossings that found room, oldest
+first, in flops. Each entry holds the 64-bit timebase of the crossing cycle
+(the cycle in which the tripping code was on ``i_drp_code``, the same cycle
+that the 6-cycle throttle latency is counted from), the cluster number and the
+detector code sampled in that cycle. Escalations and current or thermal trips
+are not logged.
+
+Every crossing of a cycle is written in that cycle. When several clusters
+cross in one cycle, their entries are placed in ascending cluster order, so
+cluster ``k`` lands at the tail plus the number of lower-numbered clusters
+crossing in the same cycle. All entries of one cycle carry the same timestamp.
+An entry is visible to a pop from the third cycle after its crossing.
+
+The free space of a cycle is 32 minus the entries held at the start of that
+cycle. A pop in the same cycle frees its entry for the next cycle only. When a
+cycle's crossings exceed the free space, the lowest-numbered clusters are
+written, up to the free space, and the rest are dropped. Every dropped
+crossing adds one to ``DRP_EVENT_DROPPED``, which saturates at 0xFFFF, and a
+cycle with at least one drop sets ``IRQ_STATUS.EVT_OVERFLOW``.
+
+Reading the log:
+
+* A served read of ``DRP_EVENT_LOG`` whose setup phase finds the log not empty
+  pops the oldest entry at the rising edge that ends the setup phase, loads it
+  into the event holding register and returns it with bit 31 (``VALID``) set.
+* A read that finds the log empty returns zero (``VALID`` low) and changes
+  nothing, so the holding register keeps the last popped entry.
+* ``DRP_EVENT_TS_LO`` and ``DRP_EVENT_TS_HI`` return the two halves of the
+  holding register's timestamp. They do not pop, so read them after
+  ``DRP_EVENT_LOG`` and before the next pop.
+* ``DRP_EVENT_COUNT`` returns the number of entries held, 0 to 32.
+* A write of any value to ``DRP_EVENT_DROPPED`` clears the drop count at the
+  rising edge that ends its access phase. A drop in that same cycle is counted
+  after the clear, so the register then reads the drops of that cycle.
+
+A firmware drain loop reads ``DRP_EVENT_LOG`` until ``VALID`` is low, reading
+the two timestamp halves after every valid entry.
+
+Reset empties the log and clears the drop count and the holding register. A
+crossing in a reset cycle is not logged.
+
+Lock bits
+~~~~~~~~~
+
+``LOCK`` has one set-only bit per group of settings. Writing 1 to a bit sets
+it at the rising edge that ends the access phase, writing 0 leaves it as it
+is, and only a reset clears it. While a bit is set, every write to a register
+of its group answers ``PSLVERR`` and changes nothing. Reads of a locked group
+are served.
+
+.. list-table:: LOCK bits
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Registers it locks
+   * - 0
+     - ``DRP``
+     - ``DRP_THRESH``, ``DRP_FILTER``, ``DRP_SEV_DEPTH``, ``DRP_SCOPE``,
+       ``DRP_RELEASE_DWELL``
+   * - 1
+     - ``CT``
+     - ``CT_CUR_LIMIT``, ``CT_THERM_LIMIT``, ``CT_TRIP_COUNT``,
+       ``CT_RELEASE_COUNT``, ``CT_CUR_LEVEL``
+   * - 2
+     - ``LIM``
+     - ``LIM_FAST_MW``, ``LIM_SHORT_MW``, ``LIM_LONG_MW``, ``LIM_ENABLE``,
+       ``WIN_SHORT_LEN``, ``WIN_LONG_LEN``, ``AVG_SHORT_SHIFT``,
+       ``AVG_LONG_SHIFT`` and ``LIM_COMMIT``
+   * - 3
+     - ``CAP``
+     - ``CAP_KP``, ``CAP_KI``, ``CAP_MIN_MW``, ``CAP_MAX_MW``, ``CAP_GAIN``
+   * - 4
+     - ``EST``
+     - ``EST_WEIGHT``, ``EST_LEAK``, ``EST_DYN_SCALE``, ``EST_LEAK_SCALE``
+   * - 5
+     - ``ALLOC``
+     - ``ALLOC_WEIGHT``, ``ALLOC_FLOOR_MW``, ``ALLOC_CEIL_MW``,
+       ``ALLOC_PCOEF``, ``ALLOC_VSQ``, ``ALLOC_MANUAL``,
+       ``ALLOC_MANUAL_TARGET``
+   * - 6
+     - ``DVFS``
+     - ``DVFS_CTRL``, ``DVFS_BOOT_PSTATE``, ``DVFS_VREG_TIMEOUT``,
+       ``DVFS_PLL_TIMEOUT``, ``DVFS_REQ_GAP``, ``DVFS_VF``
+
+Status and W1C registers (``IRQ_STATUS``, ``TLM_MISSING``, ``TLM_OOS``,
+``DVFS_VREG_ERR``, ``DVFS_PLL_ERR``), ``IRQ_ENABLE``, ``LOCK`` itself and the
+event log stay writable while any bit is set.
+
+A lock never stops a commit that was already made. A group that is pending
+when its lock is set still applies at its boundary, with the shadow values
+written before the lock. ``LOCK.LIM`` refuses later ``LIM_COMMIT`` writes,
+but a commit that ``LOCK.LIM`` does not refuse also applies the shadow copies
+of a locked ``CAP``, ``EST`` or ``ALLOC`` group as they stood when it was
+locked.
+
+APB transfers are serial, so a lock write and a write to its group never meet
+in one cycle. A write whose access phase follows the lock write's access
+phase sees the lock, and a write that completed before it is kept.
 
 Register map
 ~~~~~~~~~~~~
@@ -2474,10 +2580,10 @@ its word.
      - [0] epoch, [1] short, [2] long group pending
    * - 0x00C
      - ``LOCK``
-     - reserved
-     - --
-     - --
-     - Reserved for lock bits, answers as unmapped in this release
+     - RW
+     - Direct
+     - 0
+     - [6:0] set-only lock bits, see Lock bits
    * - 0x010, 0x014
      - ``TIMEBASE_LO``, ``TIMEBASE_HI``
      - RO
@@ -2915,13 +3021,30 @@ at P-state 15.
      - --
      - 0
      - Throttle level of group g in bits [4g+2:4g]
-   * - 0xEC0 to 0xECC
-     - ``DRP_EVENT_LOG``, ``DRP_EVENT_TS_LO``, ``DRP_EVENT_TS_HI``,
-       ``DRP_EVENT_DROPPED``
-     - reserved
+   * - 0xEC0
+     - ``DRP_EVENT_LOG``
+     - RO
      - --
+     - 0
+     - Read pops. [31] valid, [19:16] cluster, [5:0] detector code
+   * - 0xEC4, 0xEC8
+     - ``DRP_EVENT_TS_LO``, ``_HI``
+     - RO
      - --
-     - Reserved for the droop event log, answer as unmapped in this release
+     - 0
+     - Timestamp of the popped entry in the holding register
+   * - 0xECC
+     - ``DRP_EVENT_DROPPED``
+     - RW
+     - --
+     - 0
+     - [15:0] saturating count of dropped crossings, a write clears it
+   * - 0xED0
+     - ``DRP_EVENT_COUNT``
+     - RO
+     - --
+     - 0
+     - [5:0] entries held
 
 With the reset thresholds every cluster trips at code 0x20 and re-arms at
 0x24. A write of ``0x2A`` to ``DRP_THRESH(5)`` sets trip 0x2A and re-arm 0,

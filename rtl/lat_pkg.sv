@@ -171,4 +171,28 @@ package lat_pkg;
     logic [15:0]             req_gap;
   } dvfs_cfg_t;
 
+  // Droop event log entry
+  localparam int EVT_LOG_DEPTH = 32;
+  localparam int EVT_DROP_W = 16;
+  typedef logic [$clog2(NCLUSTER)-1:0] cluster_t;
+  typedef logic [$clog2(EVT_LOG_DEPTH):0] evt_fill_t;
+
+  typedef struct packed {
+    timebase_t stamp;
+    cluster_t  cluster;
+    drp_code_t code;
+  } drp_evt_t;
+
+  // Lock bits, one per settings group
+  localparam int NLOCK = 7;
+  typedef enum int {
+    LOCK_DRP   = 0,
+    LOCK_CT    = 1,
+    LOCK_LIM   = 2,
+    LOCK_CAP   = 3,
+    LOCK_EST   = 4,
+    LOCK_ALLOC = 5,
+    LOCK_DVFS  = 6
+  } lock_bit_e;
+
 endpackage
