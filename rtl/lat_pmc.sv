@@ -54,94 +54,98 @@ module lat_pmc
 );
 
   // Timebase
-  timebase_t    timebase;
-  epoch_cycle_t epoch_cycle;
-  logic         epoch_start;
-  logic         short_boundary;
-  logic         long_boundary;
-  timebase_t    short_last;
-  timebase_t    long_last;
-  timebase_t    short_next;
-  timebase_t    long_next;
+  timebase_t                     timebase;
+  epoch_cycle_t                  epoch_cycle;
+  logic                          epoch_start;
+  logic                          short_boundary;
+  logic                          long_boundary;
+  timebase_t                     short_last;
+  timebase_t                     long_last;
+  timebase_t                     short_next;
+  timebase_t                     long_next;
 
   // Settings from the register block
-  drp_cfg_t   drp_cfg;
-  ct_cfg_t    ct_cfg;
-  avg_cfg_t   avg_cfg;
-  win_cfg_t   win_cfg;
-  cap_cfg_t   cap_cfg;
-  est_cfg_t   est_cfg;
-  alloc_cfg_t alloc_cfg;
-  dvfs_cfg_t  dvfs_cfg;
-  logic [NV-1:0] vreg_err_clr;
-  logic [NF-1:0] pll_err_clr;
+  drp_cfg_t                      drp_cfg;
+  ct_cfg_t                       ct_cfg;
+  avg_cfg_t                      avg_cfg;
+  win_cfg_t                      win_cfg;
+  cap_cfg_t                      cap_cfg;
+  est_cfg_t                      est_cfg;
+  alloc_cfg_t                    alloc_cfg;
+  dvfs_cfg_t                     dvfs_cfg;
+  logic         [        NV-1:0] vreg_err_clr;
+  logic         [        NF-1:0] pll_err_clr;
 
   // Droop path
-  logic        [NCLUSTER-1:0] drp_cross;
-  logic        [NCLUSTER-1:0] drp_tripped;
-  thr_level_t  [NCLUSTER-1:0] drp_severity;
-  // Keep the crossing fields for the event log, which is not built yet
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
-  drp_code_t   [NCLUSTER-1:0] drp_evt_code;
-  timebase_t                  drp_evt_time;
-`pragma diagnostic pop
-  thr_lane_t                  grp_level;
+  logic         [  NCLUSTER-1:0] drp_cross;
+  logic         [  NCLUSTER-1:0] drp_tripped;
+  thr_level_t   [  NCLUSTER-1:0] drp_severity;
+  drp_code_t    [  NCLUSTER-1:0] drp_evt_code;
+  timebase_t                     drp_evt_time;
+  thr_lane_t                     grp_level;
+
+  // Droop event log
+  logic                          evt_pop;
+  logic                          evt_drop_clear;
+  drp_evt_t                      evt_head;
+  evt_fill_t                     evt_fill;
+  logic         [EVT_DROP_W-1:0] evt_dropped;
+  logic                          evt_overflow;
 
   // Current and thermal limiter
-  logic        [   NRAIL-1:0] cur_trip;
-  logic        [   NRAIL-1:0] cur_hold;
-  cur_code_t   [   NRAIL-1:0] cur_latest;
-  therm_code_t [NCLUSTER-1:0] therm_latest;
-  logic        [NCLUSTER-1:0] therm_over;
+  logic         [     NRAIL-1:0] cur_trip;
+  logic         [     NRAIL-1:0] cur_hold;
+  cur_code_t    [     NRAIL-1:0] cur_latest;
+  therm_code_t  [  NCLUSTER-1:0] therm_latest;
+  logic         [  NCLUSTER-1:0] therm_over;
 
   // Throttle tree P-state lane
-  logic    [NF-1:0] ps_req;
-  ps_cmd_t [NF-1:0] ps_cmd;
-  logic    [NF-1:0] ps_gnt;
+  logic         [        NF-1:0] ps_req;
+  ps_cmd_t      [        NF-1:0] ps_cmd;
+  logic         [        NF-1:0] ps_gnt;
 
   // Telemetry
-  tlm_beat_t        tlm_beat;
-  logic [NCORE-1:0] tlm_missing;
-  logic [NCORE-1:0] tlm_oos;
+  tlm_beat_t                     tlm_beat;
+  logic         [     NCORE-1:0] tlm_missing;
+  logic         [     NCORE-1:0] tlm_oos;
 
   // Estimator
-  logic est_valid;
-  mw_t  est_total_mw;
-  mw_t  est_dyn_mw;
-  mw_t  est_leak_mw;
+  logic                          est_valid;
+  mw_t                           est_total_mw;
+  mw_t                           est_dyn_mw;
+  mw_t                           est_leak_mw;
 
   // Averager
-  logic avg_valid;
-  mw_t  avg_fast_mw;
-  mw_t  avg_short_mw;
-  mw_t  avg_long_mw;
+  logic                          avg_valid;
+  mw_t                           avg_fast_mw;
+  mw_t                           avg_short_mw;
+  mw_t                           avg_long_mw;
 
   // Capping controller
-  logic        cap_valid;
-  mw_t         grant_mw;
-  integ_t      cap_integ;
-  headroom_t   cap_headroom;
-  logic [4:0]  cap_bind;
-  logic        cap_sat_hi;
-  logic        cap_sat_lo;
+  logic                          cap_valid;
+  mw_t                           grant_mw;
+  integ_t                        cap_integ;
+  headroom_t                     cap_headroom;
+  logic         [           4:0] cap_bind;
+  logic                          cap_sat_hi;
+  logic                          cap_sat_lo;
 
   // Allocator
-  logic             alloc_valid;
-  pstate_t [NA-1:0] alloc_target;
-  mw_t              floor_sum;
-  logic             floor_limit;
+  logic                          alloc_valid;
+  pstate_t      [        NA-1:0] alloc_target;
+  mw_t                           floor_sum;
+  logic                          floor_limit;
 
   // DVFS
-  logic    [NV-1:0] vreg_ack_sync;
-  logic    [NF-1:0] pll_ack_sync;
-  vrep_t   [NV-1:0] vrep;
-  pstate_t [NV-1:0] dvfs_vidx;
-  pstate_t [NF-1:0] dvfs_fidx;
-  logic    [NV-1:0] vreg_err;
-  logic    [NF-1:0] pll_err;
-  logic             dvfs_busy;
-  logic             ack_unexpected;
+  logic         [        NV-1:0] vreg_ack_sync;
+  logic         [        NF-1:0] pll_ack_sync;
+  vrep_t        [        NV-1:0] vrep;
+  pstate_t      [        NV-1:0] dvfs_vidx;
+  pstate_t      [        NF-1:0] dvfs_fidx;
+  logic         [        NV-1:0] vreg_err;
+  logic         [        NF-1:0] pll_err;
+  logic                          dvfs_busy;
+  logic                          ack_unexpected;
 
   // Elaboration check of the build
   if (VARIANT != BUILD_VARIANT) begin : g_variant_check
@@ -250,35 +254,56 @@ module lat_pmc
       .i_dvfs_fidx     (dvfs_fidx),
       .i_vreg_err      (vreg_err),
       .i_pll_err       (pll_err),
-      .i_ack_unexpected(ack_unexpected)
+      .i_ack_unexpected(ack_unexpected),
+      .o_evt_pop       (evt_pop),
+      .o_evt_drop_clear(evt_drop_clear),
+      .i_evt_head      (evt_head),
+      .i_evt_fill      (evt_fill),
+      .i_evt_dropped   (evt_dropped),
+      .i_evt_overflow  (evt_overflow)
   );
 
   // Droop front end
   lat_droop_fe u_droop_fe (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_drp_code(i_drp_code),
+      .i_cfg     (drp_cfg),
+      .i_timebase(timebase),
+      .o_cross   (drp_cross),
+      .o_tripped (drp_tripped),
+      .o_severity(drp_severity),
+      .o_evt_code(drp_evt_code),
+      .o_evt_time(drp_evt_time)
+  );
+
+  // Droop event log, one flop stage off the front end outputs
+  lat_evt_log u_evt_log (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_drp_code  (i_drp_code),
-      .i_cfg       (drp_cfg),
-      .i_timebase  (timebase),
-      .o_cross     (drp_cross),
-      .o_tripped   (drp_tripped),
-      .o_severity  (drp_severity),
-      .o_evt_code  (drp_evt_code),
-      .o_evt_time  (drp_evt_time)
+      .i_cross     (drp_cross),
+      .i_code      (drp_evt_code),
+      .i_time      (drp_evt_time),
+      .i_pop       (evt_pop),
+      .i_drop_clear(evt_drop_clear),
+      .o_head      (evt_head),
+      .o_fill      (evt_fill),
+      .o_dropped   (evt_dropped),
+      .o_overflow  (evt_overflow)
   );
 
   // Droop response sequencer
   lat_droop_seq u_droop_seq (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_drp_cfg  (drp_cfg),
-      .i_ct_cfg   (ct_cfg),
-      .i_cross    (drp_cross),
-      .i_tripped  (drp_tripped),
-      .i_severity (drp_severity),
-      .i_cur_trip (cur_trip),
-      .i_cur_hold (cur_hold),
-      .o_level    (grp_level)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_drp_cfg (drp_cfg),
+      .i_ct_cfg  (ct_cfg),
+      .i_cross   (drp_cross),
+      .i_tripped (drp_tripped),
+      .i_severity(drp_severity),
+      .i_cur_trip(cur_trip),
+      .i_cur_hold(cur_hold),
+      .o_level   (grp_level)
   );
 
   // Current and thermal limiter

@@ -18,9 +18,12 @@ rtl/lat_dvfs_hs.sv
 rtl/lat_dvfs_ivr.sv
 rtl/lat_dvfs_vdom.sv
 rtl/lat_estimator.sv
+rtl/lat_evt_log.sv
 rtl/lat_limit_avg.sv
 rtl/lat_regs.sv
 rtl/lat_regs_direct.sv
+rtl/lat_regs_evt.sv
+rtl/lat_regs_limits.sv
 rtl/lat_regs_tables.sv
 rtl/lat_sync.sv
 rtl/lat_thr_tree.sv

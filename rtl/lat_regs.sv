@@ -89,13 +89,20 @@ module lat_regs
     input pstate_t [NF-1:0] i_dvfs_fidx,
     input logic    [NV-1:0] i_vreg_err,
     input logic    [NF-1:0] i_pll_err,
-    input logic             i_ack_unexpected
+    input logic             i_ack_unexpected,
+
+    // Droop event log
+    output logic                       o_evt_pop,
+    output logic                       o_evt_drop_clear,
+    input  drp_evt_t                   i_evt_head,
+    input  evt_fill_t                  i_evt_fill,
+    input  logic      [EVT_DROP_W-1:0] i_evt_dropped,
+    input  logic                       i_evt_overflow
 );
 
   typedef logic [11:0] reg_addr_t;
   typedef logic [9:0] word_t;
   typedef logic [31:0] data_t;
-  typedef logic [4:0] entry_t;
 
   // Control and status
   localparam reg_addr_t ADDR_ID = 12'h000;
@@ -134,31 +141,8 @@ module lat_regs
   localparam reg_addr_t ADDR_ALLOC_FLOOR_SUM_MW = 12'h0AC;
   localparam reg_addr_t ADDR_ALLOC_STATUS = 12'h0B0;
 
-  // Limits, windows and capping
-  localparam reg_addr_t ADDR_LIM_FAST_MW = 12'h100;
-  localparam reg_addr_t ADDR_LIM_SHORT_MW = 12'h104;
-  localparam reg_addr_t ADDR_LIM_LONG_MW = 12'h108;
-  localparam reg_addr_t ADDR_LIM_ENABLE = 12'h10C;
-  localparam reg_addr_t ADDR_WIN_SHORT_LEN = 12'h110;
-  localparam reg_addr_t ADDR_WIN_LONG_LEN = 12'h114;
-  localparam reg_addr_t ADDR_AVG_SHORT_SHIFT = 12'h118;
-  localparam reg_addr_t ADDR_AVG_LONG_SHIFT = 12'h11C;
-  localparam reg_addr_t ADDR_CAP_KP = 12'h120;
-  localparam reg_addr_t ADDR_CAP_KI = 12'h124;
-  localparam reg_addr_t ADDR_CAP_MIN_MW = 12'h128;
-  localparam reg_addr_t ADDR_CAP_MAX_MW = 12'h12C;
-  localparam reg_addr_t ADDR_CAP_GAIN = 12'h180;
-
-  // Reset values
+  // Identifier
   localparam data_t ID_VALUE = 32'h4C41_5401;
-  localparam mw_t FAST_LIMIT_RESET = 20'd200000;
-  localparam mw_t SHORT_LIMIT_RESET = 20'd180000;
-  localparam mw_t LONG_LIMIT_RESET = 20'd160000;
-  localparam win_len_t SHORT_LEN_RESET = 8'd4;
-  localparam win_len_t LONG_LEN_RESET = 8'd16;
-  localparam win_shift_t SHORT_SHIFT_RESET = 4'd1;
-  localparam win_shift_t LONG_SHIFT_RESET = 4'd3;
-  localparam gain_t GAIN_RESET = 16'h0100;
 
   // Widest setting written here (the limit enables)
   localparam int SETTING_W = NLIMIT;
@@ -179,27 +163,19 @@ module lat_regs
     IRQ_EVT_OVERFLOW   = 10
   } irq_bit_e;
 
-  // Commit groups
-  typedef enum logic [1:0] {
-    GROUP_NONE  = 2'd0,
-    GROUP_EPOCH = 2'd1,
-    GROUP_SHORT = 2'd2,
-    GROUP_LONG  = 2'd3
-  } group_e;
-
   localparam int PEND_EPOCH = 0;
-  localparam int PEND_SHORT = 1;
   localparam int PEND_LONG = 2;
 
   // Address decode of one register
   typedef struct packed {
-    logic   mapped;
-    logic   read_only;
-    logic   length;
-    logic   vf_entry;
-    group_e group;
-    data_t  value;
-    data_t  base;
+    logic             mapped;
+    logic             read_only;
+    logic             length;
+    logic             vf_entry;
+    logic [2:0]       group;
+    logic [NLOCK-1:0] lock;
+    data_t            value;
+    data_t            base;
   } decode_t;
 
   // Held 64-bit high halves
@@ -212,31 +188,6 @@ module lat_regs
     data_t integ;
   } hold_t;
 
-  // Match an entry of a table of count words
-  function automatic logic in_table(word_t addr, word_t base, word_t count);
-    return (addr >= base) && ({1'b0, addr} < {1'b0, base} + {1'b0, count});
-  endfunction
-
-  function automatic entry_t table_index(word_t addr, word_t base);
-    return entry_t'(addr - base);
-  endfunction
-
-  function automatic cap_cfg_t cap_reset();
-    cap_cfg_t cfg;
-    cfg = '0;
-    cfg.limit_mw[LIMIT_FAST] = FAST_LIMIT_RESET;
-    cfg.limit_mw[LIMIT_SHORT] = SHORT_LIMIT_RESET;
-    cfg.limit_mw[LIMIT_LONG] = LONG_LIMIT_RESET;
-    cfg.limit_en = NLIMIT'((1 << NLIMIT_PWR) - 1);
-    for (int i = 0; i < NLIMIT; i++) begin
-      cfg.gain[i] = GAIN_RESET;
-    end
-    cfg.kp     = CAP_KP_RESET;
-    cfg.ki     = CAP_KI_RESET;
-    cfg.max_mw = '1;
-    return cfg;
-  endfunction
-
   // Transfer phases
   word_t paddr_word;
   logic setup;
@@ -248,6 +199,9 @@ module lat_regs
   logic [SETTING_W-1:0] write_value;
   data_t clear_mask;
   logic vf_locked;
+  logic domain_error;
+  logic [NLOCK-1:0] lock;
+  logic group_locked;
   logic group_pending;
   logic zero_length;
   logic write_refused;
@@ -258,26 +212,25 @@ module lat_regs
   // Submodule access
   logic tables_hit;
   logic tables_read_only;
+  logic [NLOCK-1:0] tables_lock;
   data_t tables_value;
   data_t tables_base;
   logic direct_hit;
   logic direct_read_only;
   logic direct_vf_entry;
   data_t direct_value;
+  logic [NLOCK-1:0] direct_lock;
+  logic limits_hit;
+  logic [2:0] limits_group;
+  logic [NLOCK-1:0] limits_lock;
+  logic limits_length;
+  data_t limits_value;
+  data_t limits_base;
+  logic evt_hit;
+  logic evt_read_only;
+  data_t evt_value;
 
-  // Limits and windows
-  cap_cfg_t cap_shadow_r;
-  cap_cfg_t cap_shadow_nxt;
-  cap_cfg_t cap_r;
-  cap_cfg_t cap_nxt;
-  avg_cfg_t avg_shadow_r;
-  avg_cfg_t avg_shadow_nxt;
-  avg_cfg_t avg_r;
-  avg_cfg_t avg_nxt;
-  win_cfg_t win_shadow_r;
-  win_cfg_t win_shadow_nxt;
-  win_cfg_t win_r;
-  win_cfg_t win_nxt;
+  // Commit groups and held halves
   logic [2:0] pending_r;
   logic [2:0] pending_nxt;
   logic commit_write;
@@ -314,6 +267,7 @@ module lat_regs
       .i_addr        (paddr_word),
       .o_hit         (tables_hit),
       .o_read_only   (tables_read_only),
+      .o_lock        (tables_lock),
       .o_value       (tables_value),
       .o_base        (tables_base),
       .i_write       (write_ok),
@@ -324,6 +278,47 @@ module lat_regs
       .i_alloc_target(i_alloc_target)
   );
 
+  // Limits, windows and capping settings
+  lat_regs_limits #(
+      .CAP_KP_RESET(CAP_KP_RESET),
+      .CAP_KI_RESET(CAP_KI_RESET)
+  ) u_limits (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_addr       (paddr_word),
+      .o_hit        (limits_hit),
+      .o_group      (limits_group),
+      .o_lock       (limits_lock),
+      .o_length     (limits_length),
+      .o_value      (limits_value),
+      .o_base       (limits_base),
+      .i_write      (write_ok),
+      .i_write_value(write_value),
+      .i_load       (group_boundary & pending_r),
+      .o_cap_cfg    (o_cap_cfg),
+      .o_avg_cfg    (o_avg_cfg),
+      .o_win_cfg    (o_win_cfg)
+  );
+
+  // Lock bits and event log registers
+  lat_regs_evt u_evt (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_addr          (paddr_word),
+      .i_read_setup    (i_rst_n && setup && !i_pwrite),
+      .o_hit           (evt_hit),
+      .o_read_only     (evt_read_only),
+      .o_value         (evt_value),
+      .i_write         (write_ok),
+      .i_set_mask      (clear_mask[NLOCK-1:0]),
+      .o_lock          (lock),
+      .o_evt_pop       (o_evt_pop),
+      .o_evt_drop_clear(o_evt_drop_clear),
+      .i_evt_head      (i_evt_head),
+      .i_evt_fill      (i_evt_fill),
+      .i_evt_dropped   (i_evt_dropped)
+  );
+
   // Droop, limiter and DVFS settings
   lat_regs_direct u_direct (
       .i_clk         (i_clk),
@@ -332,6 +327,7 @@ module lat_regs
       .o_hit         (direct_hit),
       .o_read_only   (direct_read_only),
       .o_vf_entry    (direct_vf_entry),
+      .o_lock        (direct_lock),
       .o_value       (direct_value),
       .i_write       (write_ok),
       .i_write_value (write_value[15:0]),
@@ -356,20 +352,22 @@ module lat_regs
 
   // Decode the address and read in the setup phase
   always_comb begin
-    entry_t index;
     decode = '{
         mapped: 1'b1,
         read_only: 1'b1,
         length: 1'b0,
         vf_entry: 1'b0,
-        group: GROUP_NONE,
+        group: '0,
+        lock: '0,
         value: '0,
         base: '0
     };
-    index = '0;
     case (paddr_word)
       ADDR_ID[11:2]: decode.value = ID_VALUE;
-      ADDR_LIM_COMMIT[11:2]: decode.read_only = 1'b0;
+      ADDR_LIM_COMMIT[11:2]: begin
+        decode.read_only = 1'b0;
+        decode.lock[LOCK_LIM] = 1'b1;
+      end
       ADDR_LIM_PENDING[11:2]: decode.value = 32'(pending_r);
       ADDR_TIMEBASE_LO[11:2]: decode.value = i_timebase[31:0];
       ADDR_TIMEBASE_HI[11:2]: decode.value = hold_r.timebase;
@@ -421,94 +419,36 @@ module lat_regs
       ADDR_CAP_STATUS[11:2]: decode.value = {22'd0, i_cap_sat_lo, i_cap_sat_hi, 3'd0, i_cap_bind};
       ADDR_ALLOC_FLOOR_SUM_MW[11:2]: decode.value = 32'(i_floor_sum);
       ADDR_ALLOC_STATUS[11:2]: decode.value = 32'(i_floor_limit);
-      ADDR_LIM_FAST_MW[11:2]: begin
-        decode.value = 32'(cap_r.limit_mw[LIMIT_FAST]);
-        decode.base  = 32'(cap_shadow_r.limit_mw[LIMIT_FAST]);
-        decode.group = GROUP_EPOCH;
-      end
-      ADDR_LIM_SHORT_MW[11:2]: begin
-        decode.value = 32'(cap_r.limit_mw[LIMIT_SHORT]);
-        decode.base  = 32'(cap_shadow_r.limit_mw[LIMIT_SHORT]);
-        decode.group = GROUP_SHORT;
-      end
-      ADDR_LIM_LONG_MW[11:2]: begin
-        decode.value = 32'(cap_r.limit_mw[LIMIT_LONG]);
-        decode.base  = 32'(cap_shadow_r.limit_mw[LIMIT_LONG]);
-        decode.group = GROUP_LONG;
-      end
-      ADDR_LIM_ENABLE[11:2]: begin
-        decode.value = 32'(cap_r.limit_en);
-        decode.base  = 32'(cap_shadow_r.limit_en);
-        decode.group = GROUP_EPOCH;
-      end
-      ADDR_WIN_SHORT_LEN[11:2]: begin
-        decode.value  = 32'(win_r.short_len);
-        decode.base   = 32'(win_shadow_r.short_len);
-        decode.group  = GROUP_SHORT;
-        decode.length = 1'b1;
-      end
-      ADDR_WIN_LONG_LEN[11:2]: begin
-        decode.value  = 32'(win_r.long_len);
-        decode.base   = 32'(win_shadow_r.long_len);
-        decode.group  = GROUP_LONG;
-        decode.length = 1'b1;
-      end
-      ADDR_AVG_SHORT_SHIFT[11:2]: begin
-        decode.value = 32'(avg_r.short_shift);
-        decode.base  = 32'(avg_shadow_r.short_shift);
-        decode.group = GROUP_SHORT;
-      end
-      ADDR_AVG_LONG_SHIFT[11:2]: begin
-        decode.value = 32'(avg_r.long_shift);
-        decode.base  = 32'(avg_shadow_r.long_shift);
-        decode.group = GROUP_LONG;
-      end
-      ADDR_CAP_KP[11:2]: begin
-        decode.value = 32'(cap_r.kp);
-        decode.base  = 32'(cap_shadow_r.kp);
-        decode.group = GROUP_EPOCH;
-      end
-      ADDR_CAP_KI[11:2]: begin
-        decode.value = 32'(cap_r.ki);
-        decode.base  = 32'(cap_shadow_r.ki);
-        decode.group = GROUP_EPOCH;
-      end
-      ADDR_CAP_MIN_MW[11:2]: begin
-        decode.value = 32'(cap_r.min_mw);
-        decode.base  = 32'(cap_shadow_r.min_mw);
-        decode.group = GROUP_EPOCH;
-      end
-      ADDR_CAP_MAX_MW[11:2]: begin
-        decode.value = 32'(cap_r.max_mw);
-        decode.base  = 32'(cap_shadow_r.max_mw);
-        decode.group = GROUP_EPOCH;
-      end
       default: begin
-        if (in_table(paddr_word, ADDR_CAP_GAIN[11:2], word_t'(NLIMIT))) begin
-          index = table_index(paddr_word, ADDR_CAP_GAIN[11:2]);
-          decode.value = 32'(cap_r.gain[index]);
-          decode.base = 32'(cap_shadow_r.gain[index]);
-          decode.group = GROUP_EPOCH;
+        if (limits_hit) begin
+          decode.value = limits_value;
+          decode.base = limits_base;
           decode.read_only = 1'b0;
+          decode.group = limits_group;
+          decode.lock = limits_lock;
+          decode.length = limits_length;
         end else if (tables_hit) begin
           decode.value = tables_value;
           decode.base = tables_base;
           decode.read_only = tables_read_only;
-          decode.group = tables_read_only ? GROUP_NONE : GROUP_EPOCH;
+          decode.group[PEND_EPOCH] = !tables_read_only;
+          decode.lock = tables_lock;
         end else if (direct_hit) begin
           decode.value = direct_value;
           decode.base = direct_value;
           decode.read_only = direct_read_only;
           decode.vf_entry = direct_vf_entry;
+          decode.lock = direct_lock;
+        end else if (evt_hit) begin
+          decode.value = evt_value;
+          decode.base = evt_value;
+          decode.read_only = evt_read_only;
         end else begin
           decode.mapped = 1'b0;
         end
       end
     endcase
-    if (decode.group != GROUP_NONE) begin
-      decode.read_only = 1'b0;
-    end
-    if (decode.group == GROUP_NONE && !tables_hit && !direct_hit) begin
+    if (decode.group == '0 && !tables_hit && !direct_hit) begin
       decode.base = decode.value;
     end
   end
@@ -531,15 +471,15 @@ module lat_regs
   assign write_value = SETTING_W'((decode_r.base & ~write_mask) | (i_pwdata & write_mask));
   assign clear_mask = i_pwdata & write_mask;
 
-  assign vf_locked = decode_r.vf_entry && (o_dvfs_cfg.enable || i_dvfs_busy);
+  assign domain_error = |i_vreg_err || |i_pll_err;
+  assign vf_locked = decode_r.vf_entry && (o_dvfs_cfg.enable || i_dvfs_busy || domain_error);
   assign zero_length = decode_r.length && (write_value[7:0] == '0);
-  assign group_pending = ((decode_r.group == GROUP_EPOCH) && pending_r[PEND_EPOCH])
-      || ((decode_r.group == GROUP_SHORT) && pending_r[PEND_SHORT])
-      || ((decode_r.group == GROUP_LONG) && pending_r[PEND_LONG]);
+  assign group_pending = |(decode_r.group & pending_r);
+  assign group_locked = |(decode_r.lock & lock);
 
   assign read_refused = !setup_ok_r || !decode_r.mapped;
   assign write_refused = read_refused || decode_r.read_only || !i_pprot[0] || vf_locked
-      || group_pending || zero_length;
+      || group_pending || zero_length || group_locked;
 
   assign write_ok = i_rst_n && access && i_pwrite && !write_refused;
   assign read_ok = i_rst_n && access && !i_pwrite && !read_refused;
@@ -549,39 +489,13 @@ module lat_regs
   assign o_pslverr = i_rst_n && access && (i_pwrite ? write_refused : read_refused);
   assign o_prdata = read_ok ? decode_r.value : '0;
 
-  // Write the shadow copies and the interrupt enable
+  // Write the interrupt enable
   always_comb begin
-    entry_t index;
-    index = '0;
-    cap_shadow_nxt = cap_shadow_r;
-    avg_shadow_nxt = avg_shadow_r;
-    win_shadow_nxt = win_shadow_r;
     irq_enable_nxt = irq_enable_r;
-    if (write_ok) begin
-      case (paddr_word)
-        ADDR_IRQ_ENABLE[11:2]: irq_enable_nxt = write_value[NIRQ-1:0];
-        ADDR_LIM_FAST_MW[11:2]: cap_shadow_nxt.limit_mw[LIMIT_FAST] = write_value[19:0];
-        ADDR_LIM_SHORT_MW[11:2]: cap_shadow_nxt.limit_mw[LIMIT_SHORT] = write_value[19:0];
-        ADDR_LIM_LONG_MW[11:2]: cap_shadow_nxt.limit_mw[LIMIT_LONG] = write_value[19:0];
-        ADDR_LIM_ENABLE[11:2]: cap_shadow_nxt.limit_en = write_value[NLIMIT-1:0];
-        ADDR_WIN_SHORT_LEN[11:2]: win_shadow_nxt.short_len = write_value[7:0];
-        ADDR_WIN_LONG_LEN[11:2]: win_shadow_nxt.long_len = write_value[7:0];
-        ADDR_AVG_SHORT_SHIFT[11:2]: avg_shadow_nxt.short_shift = write_value[3:0];
-        ADDR_AVG_LONG_SHIFT[11:2]: avg_shadow_nxt.long_shift = write_value[3:0];
-        ADDR_CAP_KP[11:2]: cap_shadow_nxt.kp = write_value[15:0];
-        ADDR_CAP_KI[11:2]: cap_shadow_nxt.ki = write_value[15:0];
-        ADDR_CAP_MIN_MW[11:2]: cap_shadow_nxt.min_mw = write_value[19:0];
-        ADDR_CAP_MAX_MW[11:2]: cap_shadow_nxt.max_mw = write_value[19:0];
-        default: begin
-          if (in_table(paddr_word, ADDR_CAP_GAIN[11:2], word_t'(NLIMIT))) begin
-            index = table_index(paddr_word, ADDR_CAP_GAIN[11:2]);
-            cap_shadow_nxt.gain[index] = write_value[15:0];
-          end
-        end
-      endcase
+    if (write_ok && (paddr_word == ADDR_IRQ_ENABLE[11:2])) begin
+      irq_enable_nxt = write_value[NIRQ-1:0];
     end
   end
-
   // Track the commit groups
   assign commit_write   = write_ok && (paddr_word == ADDR_LIM_COMMIT[11:2]) && clear_mask[0];
   assign group_boundary = {i_long_boundary, i_short_boundary, i_epoch_start};
@@ -591,28 +505,6 @@ module lat_regs
   always_comb begin
     for (int g = 0; g < 3; g++) begin
       pending_nxt[g] = pending_r[g] ? !group_boundary[g] : commit_write;
-    end
-  end
-
-  // Load the active copies at their boundaries
-  always_comb begin
-    cap_nxt = cap_r;
-    avg_nxt = avg_r;
-    win_nxt = win_r;
-    if (i_epoch_start && pending_r[PEND_EPOCH]) begin
-      cap_nxt = cap_shadow_r;
-      cap_nxt.limit_mw[LIMIT_SHORT] = cap_r.limit_mw[LIMIT_SHORT];
-      cap_nxt.limit_mw[LIMIT_LONG] = cap_r.limit_mw[LIMIT_LONG];
-    end
-    if (i_short_boundary && pending_r[PEND_SHORT]) begin
-      cap_nxt.limit_mw[LIMIT_SHORT] = cap_shadow_r.limit_mw[LIMIT_SHORT];
-      avg_nxt.short_shift = avg_shadow_r.short_shift;
-      win_nxt.short_len = win_shadow_r.short_len;
-    end
-    if (i_long_boundary && pending_r[PEND_LONG]) begin
-      cap_nxt.limit_mw[LIMIT_LONG] = cap_shadow_r.limit_mw[LIMIT_LONG];
-      avg_nxt.long_shift = avg_shadow_r.long_shift;
-      win_nxt.long_len = win_shadow_r.long_len;
     end
   end
 
@@ -645,6 +537,7 @@ module lat_regs
     irq_set[IRQ_THERM_OVER] = |(i_therm_over & ~therm_over_prev_r);
     irq_set[IRQ_CUR_TRIP] = |i_cur_trip;
     irq_set[IRQ_DRP_CROSS] = |i_drp_cross;
+    irq_set[IRQ_EVT_OVERFLOW] = i_evt_overflow;
   end
 
   // Clear sticky bits on a write of 1, letting a new event win
@@ -669,12 +562,6 @@ module lat_regs
   // Hold settings and status
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cap_shadow_r <= cap_reset();
-      cap_r <= cap_reset();
-      avg_shadow_r <= '{short_shift: SHORT_SHIFT_RESET, long_shift: LONG_SHIFT_RESET};
-      avg_r <= '{short_shift: SHORT_SHIFT_RESET, long_shift: LONG_SHIFT_RESET};
-      win_shadow_r <= '{short_len: SHORT_LEN_RESET, long_len: LONG_LEN_RESET};
-      win_r <= '{short_len: SHORT_LEN_RESET, long_len: LONG_LEN_RESET};
       pending_r <= '0;
       hold_r <= '0;
       irq_status_r <= '0;
@@ -687,12 +574,6 @@ module lat_regs
       pll_err_prev_r <= '0;
       therm_over_prev_r <= '0;
     end else begin
-      cap_shadow_r <= cap_shadow_nxt;
-      cap_r <= cap_nxt;
-      avg_shadow_r <= avg_shadow_nxt;
-      avg_r <= avg_nxt;
-      win_shadow_r <= win_shadow_nxt;
-      win_r <= win_nxt;
       pending_r <= pending_nxt;
       hold_r <= hold_nxt;
       irq_status_r <= irq_status_nxt;
@@ -708,9 +589,6 @@ module lat_regs
   end
 
   // Drive the settings
-  assign o_cap_cfg = cap_r;
-  assign o_avg_cfg = avg_r;
-  assign o_win_cfg = win_r;
   assign o_irq = irq_r;
 
   // Assertions
@@ -743,11 +621,13 @@ module lat_regs
   ) && $stable(
       irq_enable_r
   ) && $stable(
-      cap_shadow_r
+      u_limits.cap_shadow_r
   ) && $stable(
-      avg_shadow_r
+      u_limits.avg_shadow_r
   ) && $stable(
-      win_shadow_r
+      u_limits.win_shadow_r
+  ) && $stable(
+      lock
   ) && $stable(
       u_tables.est_shadow_r
   ) && $stable(
@@ -760,9 +640,9 @@ module lat_regs
   ) && $stable(
       u_tables.alloc_shadow_r
   ) && $stable(
-      cap_shadow_r.kp
+      u_limits.cap_shadow_r.kp
   ) && $stable(
-      cap_shadow_r.gain
+      u_limits.cap_shadow_r.gain
   ));
 
   a_epoch_commit_at_boundary :
@@ -771,36 +651,32 @@ module lat_regs
   ) && $stable(
       o_alloc_cfg
   ) && $stable(
-      cap_r.kp
+      o_cap_cfg.kp
   ) && $stable(
-      cap_r.limit_mw[LIMIT_FAST]
+      o_cap_cfg.limit_mw[LIMIT_FAST]
   ));
 
   a_short_commit_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_short_boundary |=> $stable(
-      win_r.short_len
+      o_win_cfg.short_len
   ) && $stable(
-      avg_r.short_shift
+      o_avg_cfg.short_shift
   ) && $stable(
-      cap_r.limit_mw[LIMIT_SHORT]
+      o_cap_cfg.limit_mw[LIMIT_SHORT]
   ));
 
   a_long_commit_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_long_boundary |=> $stable(
-      win_r.long_len
+      o_win_cfg.long_len
   ) && $stable(
-      avg_r.long_shift
+      o_avg_cfg.long_shift
   ) && $stable(
-      cap_r.limit_mw[LIMIT_LONG]
+      o_cap_cfg.limit_mw[LIMIT_LONG]
   ));
 
   a_pending_clears_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pending_r[PEND_LONG] && !i_long_boundary |=> pending_r[PEND_LONG]);
-
-  a_window_length_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      win_r.short_len != '0 && win_r.long_len != '0);
 
   a_irq_set_wins :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -809,11 +685,19 @@ module lat_regs
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
 
-  a_event_log_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !irq_status_r[IRQ_EVT_OVERFLOW]);
+  a_locked_write_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      access && i_pwrite && setup_ok_r && group_locked |-> o_pslverr);
+
+  a_pop_in_read_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_pop |-> setup && !i_pwrite);
+
+  a_overflow_sets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_evt_overflow |=> irq_status_r[IRQ_EVT_OVERFLOW]);
 
   a_single_decode :
-  assert property (@(posedge i_clk) !(tables_hit && direct_hit));
+  assert property (@(posedge i_clk) $onehot0({tables_hit, direct_hit, limits_hit, evt_hit}));
 `endif
 
 endmodule

@@ -7,14 +7,15 @@ module lat_regs_direct
     input logic i_rst_n,
 
     // Register access
-    input  logic [ 9:0] i_addr,
-    output logic        o_hit,
-    output logic        o_read_only,
-    output logic        o_vf_entry,
-    output logic [31:0] o_value,
-    input  logic        i_write,
-    input  logic [15:0] i_write_value,
-    input  logic [31:0] i_clear_mask,
+    input  logic [      9:0] i_addr,
+    output logic             o_hit,
+    output logic             o_read_only,
+    output logic             o_vf_entry,
+    output logic [NLOCK-1:0] o_lock,
+    output logic [     31:0] o_value,
+    input  logic             i_write,
+    input  logic [     15:0] i_write_value,
+    input  logic [     31:0] i_clear_mask,
 
     // Settings
     output drp_cfg_t           o_drp_cfg,
@@ -148,6 +149,7 @@ module lat_regs_direct
   dvfs_cfg_t        dvfs_nxt;
   logic      [63:0] vreg_err_wide;
   logic      [63:0] pll_err_wide;
+  logic             error_word;
 
   // Widen the error flags to two words
   always_comb begin
@@ -241,6 +243,22 @@ module lat_regs_direct
         end
       end
     endcase
+  end
+
+  // Lock group of each setting, leaving the error flags writable
+  assign error_word = (i_addr >= ADDR_DVFS_VREG_ERR_LO[11:2]) && (i_addr <= ADDR_DVFS_PLL_ERR_HI[11:2]);
+
+  always_comb begin
+    o_lock = '0;
+    if (o_hit && !o_read_only) begin
+      if (i_addr >= ADDR_DRP_THRESH[11:2] && i_addr < ADDR_CT_CUR_LIMIT[11:2]) begin
+        o_lock[LOCK_DRP] = 1'b1;
+      end else if (i_addr >= ADDR_CT_CUR_LIMIT[11:2]) begin
+        o_lock[LOCK_CT] = 1'b1;
+      end else if (!error_word) begin
+        o_lock[LOCK_DVFS] = 1'b1;
+      end
+    end
   end
 
   // Write the settings

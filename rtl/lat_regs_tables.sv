@@ -7,14 +7,15 @@ module lat_regs_tables
     input logic i_rst_n,
 
     // Register access
-    input  logic [ 9:0] i_addr,
-    output logic        o_hit,
-    output logic        o_read_only,
-    output logic [31:0] o_value,
-    output logic [31:0] o_base,
-    input  logic        i_write,
-    input  logic [15:0] i_write_value,
-    input  logic        i_load,
+    input  logic [      9:0] i_addr,
+    output logic             o_hit,
+    output logic             o_read_only,
+    output logic [NLOCK-1:0] o_lock,
+    output logic [     31:0] o_value,
+    output logic [     31:0] o_base,
+    input  logic             i_write,
+    input  logic [     15:0] i_write_value,
+    input  logic             i_load,
 
     // Tables and results
     output est_cfg_t            o_est_cfg,
@@ -133,6 +134,18 @@ module lat_regs_tables
         end
       end
     endcase
+  end
+
+  // Lock group of each writable table
+  always_comb begin
+    o_lock = '0;
+    if (o_hit && !o_read_only) begin
+      if (i_addr == ADDR_ALLOC_MANUAL[11:2] || i_addr >= ADDR_ALLOC_WEIGHT[11:2]) begin
+        o_lock[LOCK_ALLOC] = 1'b1;
+      end else begin
+        o_lock[LOCK_EST] = 1'b1;
+      end
+    end
   end
 
   // Write the shadow copies

@@ -1,0 +1,177 @@
+// Droop event log
+module lat_evt_log
+  import lat_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Front end crossings, two cycles after the sample
+    input logic      [NCLUSTER-1:0] i_cross,
+    input drp_code_t [NCLUSTER-1:0] i_code,
+    input timebase_t                i_time,
+
+    // Register block
+    input  logic                       i_pop,
+    input  logic                       i_drop_clear,
+    output drp_evt_t                   o_head,
+    output evt_fill_t                  o_fill,
+    output logic      [EVT_DROP_W-1:0] o_dropped,
+    output logic                       o_overflow
+);
+
+  localparam int PTR_W = $clog2(EVT_LOG_DEPTH);
+  localparam int RANK_W = $clog2(NCLUSTER) + 1;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [RANK_W-1:0] rank_t;
+  typedef logic [EVT_DROP_W-1:0] drop_t;
+
+  // Input stage
+  logic      [     NCLUSTER-1:0] cross_r;
+  drp_code_t [     NCLUSTER-1:0] code_r;
+  timebase_t                     time_r;
+
+  // Placement of this cycle's crossings
+  rank_t     [     NCLUSTER-1:0] rank;
+  rank_t                         total;
+  evt_fill_t                     free;
+  logic      [     NCLUSTER-1:0] accept;
+  evt_fill_t                     written;
+  rank_t                         dropped;
+
+  // Storage
+  drp_evt_t  [EVT_LOG_DEPTH-1:0] entry_r;
+  drp_evt_t  [EVT_LOG_DEPTH-1:0] entry_nxt;
+  ptr_t                          head_r;
+  ptr_t                          tail_r;
+  evt_fill_t                     fill_r;
+  evt_fill_t                     fill_nxt;
+  drop_t                         drop_count_r;
+  drop_t                         drop_count_nxt;
+
+  // Register the crossings off the front end. This stage keeps the log
+  // out of the droop path, which then sees one extra load per bit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cross_r <= '0;
+      code_r  <= '0;
+      time_r  <= '0;
+    end else begin
+      cross_r <= i_cross;
+      code_r  <= i_code;
+      time_r  <= i_time;
+    end
+  end
+
+  // Rank each crossing among the lower clusters
+  always_comb begin
+    rank_t count;
+    count = '0;
+    for (int k = 0; k < NCLUSTER; k++) begin
+      rank[k] = count;
+      count   = count + rank_t'(cross_r[k]);
+    end
+    total = count;
+  end
+
+  // Keep the lowest clusters that fit the free space at the start of the cycle
+  assign free = evt_fill_t'(EVT_LOG_DEPTH) - fill_r;
+
+  always_comb begin
+    for (int k = 0; k < NCLUSTER; k++) begin
+      accept[k] = cross_r[k] && (evt_fill_t'(rank[k]) < free);
+    end
+  end
+
+  always_comb begin
+    if (evt_fill_t'(total) > free) begin
+      written = free;
+      dropped = rank_t'(evt_fill_t'(total) - free);
+    end else begin
+      written = evt_fill_t'(total);
+      dropped = '0;
+    end
+  end
+
+  // Write each entry from the crossing ranked at its distance from the tail.
+  // The distance comes straight from the tail flops, so only the rank, one
+  // small compare and a 16-way select sit on the path to the entry flops.
+  always_comb begin
+    ptr_t distance;
+    entry_nxt = entry_r;
+    for (int e = 0; e < EVT_LOG_DEPTH; e++) begin
+      distance = ptr_t'(e) - tail_r;
+      for (int k = 0; k < NCLUSTER; k++) begin
+        if (accept[k] && (ptr_t'(rank[k]) == distance)) begin
+          entry_nxt[e] = '{stamp: time_r, cluster: cluster_t'(k), code: code_r[k]};
+        end
+      end
+    end
+  end
+
+  // Count the held entries, a pop freeing its slot for the next cycle
+  assign fill_nxt = fill_r + written - evt_fill_t'(i_pop);
+
+  // Count the drops, after a clear in the same cycle
+  always_comb begin
+    logic [EVT_DROP_W:0] sum;
+    sum = {1'b0, (i_drop_clear ? drop_t'(0) : drop_count_r)} + (EVT_DROP_W + 1)'(dropped);
+    drop_count_nxt = sum[EVT_DROP_W] ? '1 : sum[EVT_DROP_W-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r       <= '0;
+      tail_r       <= '0;
+      fill_r       <= '0;
+      drop_count_r <= '0;
+    end else begin
+      head_r       <= head_r + ptr_t'(i_pop);
+      tail_r       <= tail_r + ptr_t'(written);
+      fill_r       <= fill_nxt;
+      drop_count_r <= drop_count_nxt;
+    end
+  end
+
+  // Entries carry no control state, so they keep their contents through reset
+  always_ff @(posedge i_clk) begin
+    entry_r <= entry_nxt;
+  end
+
+  assign o_head     = entry_r[head_r];
+  assign o_fill     = fill_r;
+  assign o_dropped  = drop_count_r;
+  assign o_overflow = dropped != '0;
+
+  // Assertions
+`ifndef SYNTHESIS
+  timebase_t next_stamp;
+  cluster_t  next_cluster;
+
+  assign next_stamp   = entry_r[head_r+ptr_t'(1)].stamp;
+  assign next_cluster = entry_r[head_r+ptr_t'(1)].cluster;
+
+  a_fill_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= evt_fill_t'(EVT_LOG_DEPTH));
+
+  a_pop_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> fill_r != '0);
+
+  a_drop_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_overflow |-> fill_r + written == evt_fill_t'(EVT_LOG_DEPTH));
+
+  a_drop_count_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      evt_fill_t'(total) == written + evt_fill_t'(dropped));
+
+  a_ring_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ptr_t'(fill_r) == tail_r - head_r);
+
+  a_order_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_r >= evt_fill_t'(2) |->
+      {o_head.stamp, o_head.cluster} < {next_stamp, next_cluster});
+`endif
+
+endmodule
