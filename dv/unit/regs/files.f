@@ -1,4 +1,7 @@
 rtl/lat_timebase.sv
+rtl/lat_evt_log.sv
 rtl/lat_regs_tables.sv
 rtl/lat_regs_direct.sv
+rtl/lat_regs_limits.sv
+rtl/lat_regs_evt.sv
 rtl/lat_regs.sv

@@ -49,6 +49,11 @@ module tb_regs;
   localparam logic [11:0] DRP_RELEASE_DWELL = 12'hE48;
   localparam logic [11:0] DRP_SEV_DEPTH = 12'hE50;
   localparam logic [11:0] DRP_EVENT_LOG = 12'hEC0;
+  localparam logic [11:0] DRP_EVENT_TS_LO = 12'hEC4;
+  localparam logic [11:0] DRP_EVENT_TS_HI = 12'hEC8;
+  localparam logic [11:0] DRP_EVENT_DROPPED = 12'hECC;
+  localparam logic [11:0] DRP_EVENT_COUNT = 12'hED0;
+  localparam logic [11:0] ALLOC_MANUAL = 12'h138;
   localparam logic [11:0] CT_CUR_LIMIT = 12'hF00;
   localparam logic [11:0] CT_TRIP_COUNT = 12'hF10;
   localparam logic [11:0] CT_CUR_LEVEL = 12'hF18;
@@ -56,65 +61,76 @@ module tb_regs;
 
   localparam int IRQ_DVFS_ERR = 5;
   localparam int IRQ_DRP_CROSS = 9;
+  localparam int IRQ_EVT_OVERFLOW = 10;
 
   // Clock and reset
-  logic                        clk;
-  logic                        rst_n;
-  int                          cycle;
-  int                          errors;
+  logic                          clk;
+  logic                          rst_n;
+  int                            cycle;
+  int                            errors;
 
   // APB
-  logic                        psel;
-  logic                        penable;
-  logic                        pwrite;
-  logic         [        11:0] paddr;
-  logic         [        31:0] pwdata;
-  logic         [         3:0] pstrb;
-  logic         [         2:0] pprot;
-  logic         [        31:0] prdata;
-  logic                        pready;
-  logic                        pslverr;
-  logic                        irq;
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic         [          11:0] paddr;
+  logic         [          31:0] pwdata;
+  logic         [           3:0] pstrb;
+  logic         [           2:0] pprot;
+  logic         [          31:0] prdata;
+  logic                          pready;
+  logic                          pslverr;
+  logic                          irq;
 
   // Timebase
-  timebase_t                   timebase;
-  epoch_cycle_t                epoch_cycle;
-  logic                        epoch_start;
-  logic                        short_boundary;
-  logic                        long_boundary;
-  timebase_t                   short_last;
-  timebase_t                   long_last;
-  timebase_t                   short_next;
-  timebase_t                   long_next;
+  timebase_t                     timebase;
+  epoch_cycle_t                  epoch_cycle;
+  logic                          epoch_start;
+  logic                          short_boundary;
+  logic                          long_boundary;
+  timebase_t                     short_last;
+  timebase_t                     long_last;
+  timebase_t                     short_next;
+  timebase_t                     long_next;
 
   // Settings
-  drp_cfg_t                    drp_cfg;
-  ct_cfg_t                     ct_cfg;
-  avg_cfg_t                    avg_cfg;
-  win_cfg_t                    win_cfg;
-  cap_cfg_t                    cap_cfg;
-  est_cfg_t                    est_cfg;
-  alloc_cfg_t                  alloc_cfg;
-  dvfs_cfg_t                   dvfs_cfg;
-  logic         [      NV-1:0] vreg_err_clr;
-  logic         [      NF-1:0] pll_err_clr;
+  drp_cfg_t                      drp_cfg;
+  ct_cfg_t                       ct_cfg;
+  avg_cfg_t                      avg_cfg;
+  win_cfg_t                      win_cfg;
+  cap_cfg_t                      cap_cfg;
+  est_cfg_t                      est_cfg;
+  alloc_cfg_t                    alloc_cfg;
+  dvfs_cfg_t                     dvfs_cfg;
+  logic         [        NV-1:0] vreg_err_clr;
+  logic         [        NF-1:0] pll_err_clr;
 
   // Unit status driven by the bench
-  logic         [NCLUSTER-1:0] drp_cross;
-  logic         [NCLUSTER-1:0] drp_tripped;
-  thr_lane_t                   grp_level;
-  logic         [   NRAIL-1:0] cur_trip;
-  logic         [   NRAIL-1:0] cur_hold;
-  cur_code_t    [   NRAIL-1:0] cur_latest;
-  therm_code_t  [NCLUSTER-1:0] therm_latest;
-  logic         [NCLUSTER-1:0] therm_over;
-  logic         [   NCORE-1:0] tlm_missing;
-  logic         [   NCORE-1:0] tlm_oos;
-  integ_t                      cap_integ;
-  headroom_t                   cap_headroom;
-  logic                        dvfs_busy;
-  logic         [      NV-1:0] vreg_err;
-  logic         [      NF-1:0] pll_err;
+  logic         [  NCLUSTER-1:0] drp_cross;
+  logic         [  NCLUSTER-1:0] drp_tripped;
+  thr_lane_t                     grp_level;
+  logic         [     NRAIL-1:0] cur_trip;
+  logic         [     NRAIL-1:0] cur_hold;
+  cur_code_t    [     NRAIL-1:0] cur_latest;
+  therm_code_t  [  NCLUSTER-1:0] therm_latest;
+  logic         [  NCLUSTER-1:0] therm_over;
+  logic         [     NCORE-1:0] tlm_missing;
+  logic         [     NCORE-1:0] tlm_oos;
+  integ_t                        cap_integ;
+  headroom_t                     cap_headroom;
+  logic                          dvfs_busy;
+  logic         [        NV-1:0] vreg_err;
+  logic         [        NF-1:0] pll_err;
+
+  // Event log between the bench and the register block
+  drp_code_t    [  NCLUSTER-1:0] evt_code;
+  timebase_t                     evt_time;
+  logic                          evt_pop;
+  logic                          evt_drop_clear;
+  drp_evt_t                      evt_head;
+  evt_fill_t                     evt_fill;
+  logic         [EVT_DROP_W-1:0] evt_dropped;
+  logic                          evt_overflow;
 
   lat_timebase u_timebase (
       .i_clk           (clk),
@@ -197,7 +213,27 @@ module tb_regs;
       .i_dvfs_fidx     ('0),
       .i_vreg_err      (vreg_err),
       .i_pll_err       (pll_err),
-      .i_ack_unexpected(1'b0)
+      .i_ack_unexpected(1'b0),
+      .o_evt_pop       (evt_pop),
+      .o_evt_drop_clear(evt_drop_clear),
+      .i_evt_head      (evt_head),
+      .i_evt_fill      (evt_fill),
+      .i_evt_dropped   (evt_dropped),
+      .i_evt_overflow  (evt_overflow)
+  );
+
+  lat_evt_log u_evt_log (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_cross     (drp_cross),
+      .i_code      (evt_code),
+      .i_time      (evt_time),
+      .i_pop       (evt_pop),
+      .i_drop_clear(evt_drop_clear),
+      .o_head      (evt_head),
+      .o_fill      (evt_fill),
+      .o_dropped   (evt_dropped),
+      .o_overflow  (evt_overflow)
   );
 
   // Generate the clock and count timebase cycles
@@ -397,12 +433,14 @@ module tb_regs;
   task automatic test_errors();
     logic [31:0] data;
     $display("[%0d] refused transfers", cycle);
-    read_reg(LOCK, data, 1'b1);
-    read_reg(DRP_EVENT_LOG, data, 1'b1);
+    read_reg(12'hED4, data, 1'b1);
+    read_reg(12'hEFC, data, 1'b1);
     read_reg(12'hF98, data, 1'b1);
     read_reg(12'h0FC, data, 1'b1);
-    write_reg(LOCK, 1, 1'b1);
-    write_reg(12'hEC4, 1, 1'b1);
+    write_reg(12'hED4, 1, 1'b1);
+    write_reg(DRP_EVENT_TS_LO, 1, 1'b1);
+    write_reg(DRP_EVENT_LOG, 1, 1'b1);
+    write_reg(DRP_EVENT_COUNT, 1, 1'b1);
     if (NA < 64) begin
       read_reg(ALLOC_WEIGHT + 12'(4 * NA), data, 1'b1);
       write_reg(ALLOC_WEIGHT + 12'(4 * NA), 5, 1'b1);
@@ -429,6 +467,14 @@ module tb_regs;
     write_reg(DVFS_VF + 12'd12, 32'h2222, 1'b1);
     expect_reg("VF(3) kept while busy", DVFS_VF + 12'd12, 32'h7766);
     dvfs_busy = 1'b0;
+    vreg_err[NV-1] = 1'b1;
+    write_reg(DVFS_VF + 12'd12, 32'h4444, 1'b1);
+    expect_reg("VF(3) kept on a regulator error", DVFS_VF + 12'd12, 32'h7766);
+    vreg_err   = '0;
+    pll_err[0] = 1'b1;
+    write_reg(DVFS_VF + 12'd12, 32'h5555, 1'b1);
+    expect_reg("VF(3) kept on a PLL error", DVFS_VF + 12'd12, 32'h7766);
+    pll_err = '0;
     write_reg(DVFS_VF + 12'd12, 32'h3333);
     expect_reg("VF(3) after idle", DVFS_VF + 12'd12, 32'h3333);
     check("vf in dvfs_cfg", 32'(dvfs_cfg.vf[3]), 32'h3333);
@@ -817,6 +863,191 @@ module tb_regs;
     $display("[%0d] register map checked", cycle);
   endtask
 
+  // Lock bits: refusal per group, set-only, and what stays writable
+  task automatic lock_refused(input string what, input int bit_index, input logic [11:0] addr,
+                              input logic [31:0] value);
+    logic [31:0] old_value;
+    logic [31:0] data;
+    read_reg(addr, old_value);
+    write_reg(LOCK, 32'(1) << bit_index);
+    write_reg(addr, value, 1'b1);
+    read_reg(addr, data);
+    check({what, " kept under its lock"}, data, old_value);
+  endtask
+
+  task automatic test_lock();
+    logic [31:0] data;
+    $display("[%0d] commit made before the lock", cycle);
+    write_reg(CAP_KP, 32'h0900);
+    write_reg(LIM_COMMIT, 1);
+    write_reg(LOCK, 32'h0000_0008);
+    expect_reg("LOCK reads CAP", LOCK, 32'h8);
+    write_reg(CAP_KP, 32'h0A00, 1'b1);
+    wait_cycle((cycle / 1024 + 1) * 1024 + 1);
+    expect_reg("pending commit applied under the lock", CAP_KP, 32'h0900);
+    check("Kp at the unit", 32'(cap_cfg.kp), 32'h0900);
+
+    $display("[%0d] LIM_COMMIT under LOCK.LIM", cycle);
+    write_reg(LOCK, 32'h0000_0004);
+    write_reg(LIM_COMMIT, 1, 1'b1);
+    expect_reg("pending flags unchanged", LIM_PENDING, 32'h6);
+    write_reg(LIM_FAST_MW, 1000, 1'b1);
+    write_reg(WIN_SHORT_LEN, 2, 1'b1);
+    write_reg(AVG_LONG_SHIFT, 2, 1'b1);
+
+    $display("[%0d] refusal per group", cycle);
+    lock_refused("DRP_RELEASE_DWELL", 0, DRP_RELEASE_DWELL, 99);
+    lock_refused("DRP_THRESH(2)", 0, DRP_THRESH + 12'd8, 32'h0101);
+    lock_refused("DRP_SEV_DEPTH(0)", 0, DRP_SEV_DEPTH, 9);
+    lock_refused("CT_TRIP_COUNT", 1, CT_TRIP_COUNT, 9);
+    lock_refused("CT_THERM_LIMIT(4)", 1, CT_THERM_LIMIT + 12'd16, 5);
+    lock_refused("CAP_GAIN(3)", 3, CAP_GAIN + 12'd12, 5);
+    lock_refused("EST_WEIGHT(0)", 4, EST_WEIGHT, 5);
+    lock_refused("ALLOC_MANUAL", 5, ALLOC_MANUAL, 1);
+    lock_refused("ALLOC_CEIL_MW(1)", 5, ALLOC_CEIL_MW + 12'd4, 5);
+    lock_refused("DVFS_REQ_GAP", 6, DVFS_REQ_GAP, 5);
+    lock_refused("DVFS_VF(2)", 6, DVFS_VF + 12'd8, 32'h1111);
+    lock_refused("DVFS_CTRL", 6, DVFS_CTRL, 1);
+    expect_reg("all seven bits set", LOCK, 32'h7F);
+    write_reg(LOCK, 0);
+    expect_reg("a zero write keeps the bits", LOCK, 32'h7F);
+
+    $display("[%0d] registers that stay writable", cycle);
+    write_reg(IRQ_ENABLE, 1 << IRQ_EVT_OVERFLOW);
+    expect_reg("IRQ_ENABLE under locks", IRQ_ENABLE, 1 << IRQ_EVT_OVERFLOW);
+    write_reg(IRQ_STATUS, 32'h7FF);
+    write_reg(TLM_MISSING_HI, 32'hFFFF_FFFF);
+    write_reg(DVFS_VREG_ERR_LO, 1);
+    write_reg(DRP_EVENT_DROPPED, 0);
+    write_reg(LOCK, 32'h7F);
+    write_reg(DRP_RELEASE_DWELL, 99, 1'b1, 4'hF, 3'b000);
+    read_reg(DRP_RELEASE_DWELL, data);
+    check("locked read served", data, 16);
+
+    $display("[%0d] reset clears the locks", cycle);
+    do_reset();
+    expect_reg("LOCK after reset", LOCK, 0);
+    write_reg(DRP_RELEASE_DWELL, 99);
+    expect_reg("dwell written after reset", DRP_RELEASE_DWELL, 99);
+  endtask
+
+  // Drive one cycle of crossings at the log inputs, from a falling edge
+  task automatic cross_cycle(input logic [NCLUSTER-1:0] clusters, input timebase_t stamp);
+    drp_cross = clusters;
+    evt_time  = stamp;
+    for (int k = 0; k < NCLUSTER; k++) evt_code[k] = drp_code_t'(k + 8);
+    @(negedge clk);
+    drp_cross = '0;
+  endtask
+
+  task automatic expect_event(input string what, input int cluster, input timebase_t stamp);
+    logic [31:0] data;
+    read_reg(DRP_EVENT_LOG, data);
+    check({what, " event word"}, data, 32'h8000_0000 | (32'(cluster) << 16) | 32'(cluster + 8));
+    read_reg(DRP_EVENT_TS_LO, data);
+    check({what, " stamp low"}, data, stamp[31:0]);
+    read_reg(DRP_EVENT_TS_HI, data);
+    check({what, " stamp high"}, data, stamp[63:32]);
+  endtask
+
+  // Event log: pops, empty reads, order, drops and their interrupt
+  task automatic test_evtlog();
+    logic [31:0] data;
+    logic        error;
+    $display("[%0d] empty log", cycle);
+    expect_reg("empty read", DRP_EVENT_LOG, 0);
+    expect_reg("empty count", DRP_EVENT_COUNT, 0);
+    expect_reg("holding stamp after reset", DRP_EVENT_TS_LO, 0);
+
+    $display("[%0d] two clusters in one cycle", cycle);
+    cross_cycle(16'h0084, 64'h0000_0005_0000_04D2);
+    transfer(1'b0, DRP_EVENT_COUNT, '0, 4'h0, 3'b001, data, error);
+    check("count in the first cycle after the pulse", data, 0);
+    transfer(1'b0, DRP_EVENT_COUNT, '0, 4'h0, 3'b001, data, error);
+    check("count after the write", data, 2);
+    expect_event("first", 2, 64'h0000_0005_0000_04D2);
+    expect_reg("count after a pop", DRP_EVENT_COUNT, 1);
+    expect_event("second", 7, 64'h0000_0005_0000_04D2);
+    expect_reg("empty after two pops", DRP_EVENT_LOG, 0);
+    read_reg(DRP_EVENT_TS_LO, data);
+    check("empty read keeps the holding register", data, 32'h0000_04D2);
+    expect_reg("no drop", DRP_EVENT_DROPPED, 0);
+
+    $display("[%0d] fill to 32 and drop", cycle);
+    cross_cycle(16'hFFFF, 64'd100);
+    cross_cycle(16'hFFFF, 64'd101);
+    cross_cycle(16'h000F, 64'd102);
+    @(negedge clk);
+    @(negedge clk);
+    expect_reg("full count", DRP_EVENT_COUNT, 32);
+    expect_reg("four dropped", DRP_EVENT_DROPPED, 4);
+    read_reg(IRQ_STATUS, data);
+    check("overflow interrupt", data & (1 << IRQ_EVT_OVERFLOW), 1 << IRQ_EVT_OVERFLOW);
+    expect_event("oldest of the full log", 0, 64'd100);
+    cross_cycle(16'h0222, 64'd103);
+    @(negedge clk);
+    @(negedge clk);
+    expect_reg("one written after a pop", DRP_EVENT_COUNT, 32);
+    expect_reg("two more dropped", DRP_EVENT_DROPPED, 6);
+    for (int n = 1; n < 16; n++) expect_event("first cycle in order", n, 64'd100);
+    for (int n = 0; n < 16; n++) expect_event("second cycle in order", n, 64'd101);
+    expect_event("lowest cluster of the last cycle", 1, 64'd103);
+    expect_reg("drained", DRP_EVENT_LOG, 0);
+
+    $display("[%0d] clear in a drop cycle", cycle);
+    cross_cycle(16'hFFFF, 64'd200);
+    cross_cycle(16'hFFFF, 64'd201);
+    @(negedge clk);
+    psel      = 1'b1;
+    penable   = 1'b0;
+    pwrite    = 1'b1;
+    paddr     = DRP_EVENT_DROPPED;
+    pwdata    = 32'h1234;
+    pstrb     = 4'hF;
+    pprot     = 3'b001;
+    drp_cross = 16'h00FF;
+    @(negedge clk);
+    penable   = 1'b1;
+    drp_cross = '0;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_reg("drops of the clearing cycle", DRP_EVENT_DROPPED, 8);
+
+    $display("[%0d] saturation", cycle);
+    drp_cross = 16'hFFFF;
+    repeat (4100) @(negedge clk);
+    drp_cross = '0;
+    @(negedge clk);
+    expect_reg("saturated", DRP_EVENT_DROPPED, 32'hFFFF);
+    write_reg(DRP_EVENT_DROPPED, 0);
+    expect_reg("cleared", DRP_EVENT_DROPPED, 0);
+
+    $display("[%0d] reset empties the log", cycle);
+    cross_cycle(16'h0001, 64'd300);
+    do_reset();
+    expect_reg("count after reset", DRP_EVENT_COUNT, 0);
+    expect_reg("stamp after reset", DRP_EVENT_TS_LO, 0);
+    expect_reg("log after reset", DRP_EVENT_LOG, 0);
+    expect_reg("overflow cleared", IRQ_STATUS, 0);
+  endtask
+
+  // ALLOC_MANUAL bit 0 reaches the allocator settings after a commit
+  task automatic test_manual();
+    $display("[%0d] ALLOC_MANUAL bit 0", cycle);
+    write_reg(ALLOC_MANUAL, 32'h1);
+    expect_reg("active copy before the commit", ALLOC_MANUAL, 0);
+    write_reg(LIM_COMMIT, 1);
+    wait_cycle((cycle / 1024 + 1) * 1024 + 1);
+    expect_reg("manual after the commit", ALLOC_MANUAL, 1);
+    check("manual at the allocator", 32'(alloc_cfg.manual), 1);
+    write_reg(ALLOC_MANUAL, 32'h2);
+    write_reg(LIM_COMMIT, 1);
+    wait_cycle((cycle / 1024 + 1) * 1024 + 1);
+    expect_reg("bit 1 ignored", ALLOC_MANUAL, 0);
+    check("manual cleared at the allocator", 32'(alloc_cfg.manual), 0);
+  endtask
+
   // Run the selected test
   initial begin
     string name;
@@ -830,6 +1061,8 @@ module tb_regs;
     pstrb        = '0;
     pprot        = '0;
     drp_cross    = '0;
+    evt_code     = '0;
+    evt_time     = '0;
     drp_tripped  = '0;
     grp_level    = '0;
     cur_trip     = '0;
@@ -859,6 +1092,9 @@ module tb_regs;
       end
       "irq": test_irq();
       "regmap": test_regmap();
+      "lock": test_lock();
+      "evtlog": test_evtlog();
+      "manual": test_manual();
       default: fail($sformatf("unknown test %s", name));
     endcase
     if (errors == 0) $display("TEST PASSED");
