@@ -2448,18 +2448,24 @@ that the 6-cycle throttle latency is counted from), the cluster number and the
 detector code sampled in that cycle. Escalations and current or thermal trips
 are not logged.
 
-Every crossing of a cycle is written in that cycle. When several clusters
+The log takes the front end's crossing pulses through one flop stage of its
+own, so it adds no load beyond that flop to the droop path. The crossings of
+a cycle ``T`` are all written together at the rising edge that ends cycle
+``T + 3``, which is called their write cycle below. When several clusters
 cross in one cycle, their entries are placed in ascending cluster order, so
 cluster ``k`` lands at the tail plus the number of lower-numbered clusters
 crossing in the same cycle. All entries of one cycle carry the same timestamp.
-An entry is visible to a pop from the third cycle after its crossing.
+An entry is visible to a pop, and counted in ``DRP_EVENT_COUNT``, from cycle
+``T + 4``.
 
-The free space of a cycle is 32 minus the entries held at the start of that
-cycle. A pop in the same cycle frees its entry for the next cycle only. When a
-cycle's crossings exceed the free space, the lowest-numbered clusters are
+The free space of a write cycle is 32 minus the entries held at the start of
+that cycle. A pop in the same cycle frees its entry for the next cycle only.
+When the crossings exceed the free space, the lowest-numbered clusters are
 written, up to the free space, and the rest are dropped. Every dropped
-crossing adds one to ``DRP_EVENT_DROPPED``, which saturates at 0xFFFF, and a
-cycle with at least one drop sets ``IRQ_STATUS.EVT_OVERFLOW``.
+crossing adds one to ``DRP_EVENT_DROPPED`` at the end of the write cycle, and
+the count saturates at 0xFFFF. A write cycle with at least one drop sets
+``IRQ_STATUS.EVT_OVERFLOW`` at its end, so the bit reads 1 from ``T + 4`` and
+``o_irq`` can rise in ``T + 5``.
 
 Reading the log:
 
@@ -2473,21 +2479,23 @@ Reading the log:
   ``DRP_EVENT_LOG`` and before the next pop.
 * ``DRP_EVENT_COUNT`` returns the number of entries held, 0 to 32.
 * A write of any value to ``DRP_EVENT_DROPPED`` clears the drop count at the
-  rising edge that ends its access phase. A drop in that same cycle is counted
-  after the clear, so the register then reads the drops of that cycle.
+  rising edge that ends its access phase, whatever its ``PSTRB``. When that
+  access phase is a write cycle with drops, they are counted after the clear,
+  so the register then reads the drops of that cycle.
 
 A firmware drain loop reads ``DRP_EVENT_LOG`` until ``VALID`` is low, reading
 the two timestamp halves after every valid entry.
 
 Reset empties the log and clears the drop count and the holding register. A
-crossing in a reset cycle is not logged.
+crossing in a reset cycle is not logged, and neither is a crossing whose
+three following cycles include a reset cycle.
 
 Lock bits
 ~~~~~~~~~
 
-``LOCK`` has one set-only bit per group of settings. Writing 1 to a bit sets
-it at the rising edge that ends the access phase, writing 0 leaves it as it
-is, and only a reset clears it. While a bit is set, every write to a register
+``LOCK`` has one set-only bit per group of settings. Writing 1 to a bit in a
+strobed byte lane sets it at the rising edge that ends the access phase,
+writing 0 leaves it as it is, and only a reset clears it. While a bit is set, every write to a register
 of its group answers ``PSLVERR`` and changes nothing. Reads of a locked group
 are served.
 
@@ -2900,7 +2908,8 @@ its word.
      - RW
      - Direct
      - vcode 0x50 + 8q, fcode 0x40 + 12q
-     - [15:8] voltage code, [7:0] frequency code. Refused while enabled or busy
+     - [15:8] voltage code, [7:0] frequency code. Refused while enabled,
+       busy or with a domain error flag set
    * - 0xBC0
      - ``DVFS_CTRL``
      - RW
