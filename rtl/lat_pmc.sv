@@ -496,4 +496,62 @@ module lat_pmc
 
   end
 
+  // Top-level invariants
+`ifndef SYNTHESIS
+  a_pready_access_only :
+  assert property (@(posedge i_clk) o_pready |-> i_psel && i_penable && i_rst_n);
+
+  a_pslverr_with_pready :
+  assert property (@(posedge i_clk) o_pslverr |-> o_pready);
+
+  a_prdata_read_only :
+  assert property (@(posedge i_clk) !(o_pready && !i_pwrite) |-> o_prdata == '0);
+
+  a_irq_registered_or :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_irq == |(u_regs.irq_status_r & u_regs.irq_enable_r));
+
+  a_evt_fill_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_fill <= evt_fill_t'(EVT_LOG_DEPTH));
+
+  a_core_epoch_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_core_epoch == '0) || (o_core_epoch == '1));
+
+  a_core_epoch_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_core_epoch[0] == (epoch_cycle == epoch_cycle_t'(3)));
+
+  for (genvar c = 0; c < NCORE; c++) begin : g_core_check
+    a_thr_level_with_update :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && (o_core_thr_level[c] != $past(
+        o_core_thr_level[c]
+    )) |-> o_core_thr_update[c]);
+  end
+
+  for (genvar d = 0; d < NV; d++) begin : g_vreg_check
+    a_vreg_code_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && o_vreg_req[d] && $past(
+        o_vreg_req[d]
+    ) |-> $stable(
+        o_vreg_code[d]
+    ));
+  end
+
+  for (genvar f = 0; f < NF; f++) begin : g_pll_check
+    a_pll_code_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && o_pll_req[f] && $past(
+        o_pll_req[f]
+    ) |-> $stable(
+        o_pll_code[f]
+    ));
+  end
+`endif
+
 endmodule
