@@ -1700,24 +1700,46 @@ before it already promoted. Rail ``g`` walks its four clusters in order of
 .. code-block:: text
 
    s_j = q_j for the four clusters of rail g (after lowering)
+   r = max(s_j) over the present clusters j of rail g, 0 if none
    cost = C_g (after lowering)
    for k in the four clusters in pos order:
        if present(k) and s_k < 15:
            s' = s with s'_k = s_k + 1
            r' = max(s'_j) over the present clusters j of rail g
            cost' = sum of n_j * P(s'_j, r') over the present clusters j
-           if n_k * P(s_k + 1, r') <= effective ceiling of k:
+           own_fits = n_k * P(s_k + 1, r') <= effective ceiling of k
+           rail_fits = (r' == r) or, for every present cluster j of rail g,
+                       n_j * P(s'_j, r') <= effective ceiling of j
+           if own_fits and rail_fits:
                candidate(k) = 1
                inc_k = max(0, cost' - cost)
-               s = s', cost = cost'
+               s = s', r = r', cost = cost'
                continue
        candidate(k) = 0, inc_k = 0
 
 A promotion that raises the rail voltage is thereby charged with the whole
 rail's rise, and a later cluster of the same rail is charged at the raised
-voltage. Only the promoted cluster's own price is compared with its ceiling.
-A sibling whose rail-priced power rises with the voltage is not held to its
-ceiling, and neither is the rail pricing after lowering.
+voltage.
+
+A trial raises the rail when ``r'`` is above ``r``, which is the case
+exactly when ``s_k`` equals ``r``. Such a trial is accepted only when every
+present cluster of the rail, the trial cluster included, is priced at
+``r'`` at or below its own effective ceiling. Every comparison accepts
+equality, and both conditions must hold, so the order in which they are
+evaluated does not change the result. A trial that leaves ``r`` unchanged
+leaves the prices of the other clusters unchanged, and only the trial
+cluster is compared. This holds even when another cluster of the rail
+already sits above its ceiling at ``r``, which quantization at the own
+voltage and the lowering can leave behind, because the prices after
+lowering are not compared with the ceilings.
+
+A refused trial makes ``k`` a non-candidate with increment 0 and leaves
+``s``, ``r`` and ``cost`` unchanged, so the next cluster of the walk is
+tried against the same state. The four rails are walked independently.
+Because the clusters promoted on a rail are a prefix of its candidates, the
+state after the last promoted cluster is the final state of the rail, so a
+promotion never puts a cluster above its ceiling that was at or below it
+before the promotion.
 
 In both builds a candidate ``k`` is promoted when the sum of the increments
 of the candidates at positions up to and including ``pos(k)`` is at most

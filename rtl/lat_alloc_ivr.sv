@@ -26,27 +26,18 @@ module lat_alloc_ivr
 );
 
   localparam int PTR_W = $clog2(NCORE);
-  localparam int RUN_W = 9;
   localparam int CNT_W = 3;
   localparam int SUM_STAGES = 3;
 
   // Domain prices one cycle and their sum four cycles after the P-states
   localparam logic [CNT_W-1:0] SUM_READY = CNT_W'(SUM_STAGES + 1);
 
-  localparam logic [RUN_W-1:0] RUN_LOAD = RUN_W'(ALLOC_LATENCY - 1);
-  localparam logic [RUN_W-1:0] RUN_END = RUN_W'(ALLOC_LATENCY);
-  localparam alloc_sum_t FLOOR_SUM_MAX = alloc_sum_t'({$bits(mw_t) {1'b1}});
   localparam pstate_t TOP_PSTATE = pstate_t'(NPSTATE - 1);
 
-  typedef logic signed [ALLOC_SUM_W:0] remain_t;
-
-  typedef enum logic [2:0] {
-    PH_IDLE    = 3'd0,
-    PH_LEVEL   = 3'd1,
-    PH_TOTAL   = 3'd2,
-    PH_PROMOTE = 3'd3,
-    PH_CHECK   = 3'd4,
-    PH_HOLD    = 3'd5
+  typedef enum logic [1:0] {
+    PH_IDLE  = 2'd0,
+    PH_LEVEL = 2'd1,
+    PH_TOTAL = 2'd2
   } phase_e;
 
   if (NA != NCORE) begin : g_bad_build
@@ -55,13 +46,14 @@ module lat_alloc_ivr
 
   // Run control
   phase_e                                 phase_r;
-  logic          [RUN_W-1:0]              run_r;
   logic          [CNT_W-1:0]              cnt_r;
-  logic          [PTR_W-1:0]              ptr_r;
-  logic          [PTR_W-1:0]              run_ptr_r;
   mw_t                                    budget_r;
   logic          [NCORE-1:0]              present_r;
   logic                                   start;
+  logic                                   handover;
+  logic                                   run_idle;
+  logic          [PTR_W-1:0]              ptr_r;
+  logic          [PTR_W-1:0]              run_ptr_r;
 
   // Results
   alloc_sum_t                             floor_sum_r;
@@ -72,15 +64,6 @@ module lat_alloc_ivr
   domain_price_t [NCORE-1:0]              dprice_r;
   logic          [NCORE-1:0]              cand_r;
   domain_price_t [NCORE-1:0]              inc_r;
-  pstate_t       [NCORE-1:0]              target_r;
-  logic                                   check_ok_r;
-  logic                                   remain_neg_r;
-
-  // Outputs
-  logic                                   valid_r;
-  pstate_t       [NCORE-1:0]              out_target_r;
-  mw_t                                    out_floor_sum_r;
-  logic                                   out_floor_limit_r;
 
   // Submodule results
   logic                                   level_done;
@@ -90,9 +73,8 @@ module lat_alloc_ivr
   domain_price_t [      0:0][NPSTATE-1:0] own_price;
   pstate_t       [NCORE-1:0]              quant;
   alloc_sum_t                             price_sum;
-  logic                                   promote_start;
-  logic                                   promote_done;
-  logic          [NCORE-1:0]              promote;
+  logic                                   check;
+  pstate_t       [NCORE-1:0]              check_pstate;
 
   // Per-domain terms
   logic          [NCORE-1:0][       15:0] ceil_eff;
@@ -100,29 +82,23 @@ module lat_alloc_ivr
   logic          [NCORE-1:0]              cand;
   domain_price_t [NCORE-1:0]              inc;
   logic                                   floor_limit_nxt;
-  remain_t                                remain;
 
-  assign start = i_grant_valid && (phase_r == PH_IDLE);
+  assign start = i_grant_valid && run_idle;
 
-  // Sequence the run at fixed cycles from the grant
+  // Sequence the front phases up to the hand-over
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r   <= PH_IDLE;
-      run_r     <= '0;
       cnt_r     <= '0;
       ptr_r     <= '0;
       run_ptr_r <= '0;
       budget_r  <= '0;
       present_r <= '0;
     end else begin
-      if (phase_r != PH_IDLE) begin
-        run_r <= run_r + 1'b1;
-      end
       case (phase_r)
         PH_IDLE: begin
           if (start) begin
             phase_r   <= PH_LEVEL;
-            run_r     <= RUN_W'(1);
             ptr_r     <= ptr_r + 1'b1;
             run_ptr_r <= ptr_r;
             budget_r  <= i_grant_mw;
@@ -138,32 +114,16 @@ module lat_alloc_ivr
         PH_TOTAL: begin
           cnt_r <= cnt_r + 1'b1;
           if (cnt_r == SUM_READY) begin
-            phase_r <= PH_PROMOTE;
-            cnt_r   <= '0;
-          end
-        end
-        PH_PROMOTE: begin
-          cnt_r <= CNT_W'(1);
-          if (promote_done) begin
-            phase_r <= PH_CHECK;
-            cnt_r   <= '0;
-          end
-        end
-        PH_CHECK: begin
-          cnt_r <= cnt_r + 1'b1;
-          if (cnt_r == SUM_READY) begin
-            phase_r <= PH_HOLD;
-          end
-        end
-        PH_HOLD: begin
-          if (run_r == RUN_END) begin
             phase_r <= PH_IDLE;
+            cnt_r   <= '0;
           end
         end
         default: phase_r <= PH_IDLE;
       endcase
     end
   end
+
+  assign handover = (phase_r == PH_TOTAL) && (cnt_r == SUM_READY);
 
   // Search the water level
   lat_alloc_level #(
@@ -220,7 +180,7 @@ module lat_alloc_ivr
       cand[k] = present_r[k] && (pstate_r[k] != TOP_PSTATE)
           && (price_up <= domain_price_t'(ceil_eff[k]));
       inc[k] = (price_up > price_now) ? price_up - price_now : '0;
-      price_pstate[k] = (phase_r == PH_CHECK) ? target_r[k] : pstate_r[k];
+      price_pstate[k] = check ? check_pstate[k] : pstate_r[k];
     end
   end
 
@@ -268,117 +228,46 @@ module lat_alloc_ivr
     end
   end
 
-  // Hand out the remainder from the rotating pointer
-  assign remain = remain_t'({1'b0, effective_r}) - remain_t'({1'b0, total_r});
-  assign promote_start = (phase_r == PH_PROMOTE) && (cnt_r == '0);
-
-  lat_alloc_promote #(
-      .N    (NCORE),
-      .INC_W(DOMAIN_PRICE_W)
-  ) u_promote (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_start  (promote_start),
-      .i_enable (!floor_limit_r && !i_cfg.manual),
-      .i_cand   (cand_r),
-      .i_inc    (inc_r),
-      .i_remain (remain),
-      .i_ptr    (run_ptr_r),
-      .o_done   (promote_done),
-      .o_promote(promote)
+  // Promote, check and publish
+  lat_alloc_publish #(
+      .N          (NCORE),
+      .INC_W      (DOMAIN_PRICE_W),
+      .CHECK_READY(int'(SUM_READY))
+  ) u_publish (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_epoch_start  (i_epoch_start),
+      .i_grant_valid  (i_grant_valid),
+      .i_start        (start),
+      .i_handover     (handover),
+      .i_ptr          (run_ptr_r),
+      .o_idle         (run_idle),
+      .i_present      (present_r),
+      .i_pstate       (pstate_r),
+      .i_cand         (cand_r),
+      .i_inc          (inc_r),
+      .i_effective    (effective_r),
+      .i_total        (total_r),
+      .i_floor_sum    (floor_sum_r),
+      .i_floor_limit  (floor_limit_r),
+      .i_manual       (i_cfg.manual),
+      .i_manual_target(i_cfg.manual_target),
+      .o_check        (check),
+      .o_check_pstate (check_pstate),
+      .i_check_total  (price_sum),
+      .o_valid        (o_valid),
+      .o_target       (o_target),
+      .o_floor_sum    (o_floor_sum),
+      .o_floor_limit  (o_floor_limit)
   );
-
-  // Apply the promotion and check the final total
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      target_r     <= '0;
-      check_ok_r   <= 1'b1;
-      remain_neg_r <= 1'b0;
-    end else begin
-      if (phase_r == PH_PROMOTE && promote_done) begin
-        for (int k = 0; k < NCORE; k++) begin
-          target_r[k] <= pstate_r[k] + pstate_t'(promote[k]);
-        end
-        remain_neg_r <= (remain < 0);
-      end
-      if (phase_r == PH_CHECK && cnt_r == SUM_READY) begin
-        check_ok_r <= (price_sum <= effective_r);
-      end
-    end
-  end
-
-  // Publish at the fixed cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r           <= 1'b0;
-      out_target_r      <= '0;
-      out_floor_sum_r   <= '0;
-      out_floor_limit_r <= 1'b0;
-    end else begin
-      valid_r <= 1'b0;
-      if (phase_r == PH_HOLD && run_r == RUN_LOAD) begin
-        valid_r           <= 1'b1;
-        out_floor_sum_r   <= (floor_sum_r > FLOOR_SUM_MAX) ? '1 : mw_t'(floor_sum_r);
-        out_floor_limit_r <= floor_limit_r;
-        for (int k = 0; k < NCORE; k++) begin
-          if (!present_r[k]) begin
-            out_target_r[k] <= '0;
-          end else if (i_cfg.manual) begin
-            out_target_r[k] <= i_cfg.manual_target[k];
-          end else begin
-            out_target_r[k] <= target_r[k];
-          end
-        end
-      end
-    end
-  end
-
-  assign o_valid       = valid_r;
-  assign o_target      = out_target_r;
-  assign o_floor_sum   = out_floor_sum_r;
-  assign o_floor_limit = out_floor_limit_r;
 
   // Assertions
 `ifndef SYNTHESIS
-  epoch_cycle_t epoch_cycle_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_epoch_start) begin
-      epoch_cycle_r <= '0;
-    end else begin
-      epoch_cycle_r <= epoch_cycle_r + 1'b1;
-    end
-  end
-
-  a_valid_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> ##ALLOC_LATENCY o_valid);
-
-  a_valid_in_schedule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid |-> epoch_cycle_r <= epoch_cycle_t'(ALLOC_READY_CYCLE));
-
-  a_idle_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_epoch_start |-> phase_r == PH_IDLE);
-
-  a_no_grant_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_valid |-> phase_r == PH_IDLE);
+  a_front_idle_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> phase_r == PH_IDLE);
 
   a_tables_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ptab_done |-> phase_r == PH_LEVEL);
-
-  a_done_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      run_r == RUN_LOAD && phase_r != PH_IDLE |-> phase_r == PH_HOLD);
-
-  for (genvar k = 0; k < NCORE; k++) begin : g_gated_check
-    a_gated_target_zero :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_valid && !present_r[k] |-> o_target[k] == '0);
-  end
-
-  a_total_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_cfg.manual && !out_floor_limit_r && !remain_neg_r |-> check_ok_r);
 `endif
 
 endmodule

@@ -28,7 +28,6 @@ module lat_alloc_rail
   localparam int PER_RAIL = NCLUSTER / NRAIL;
   localparam int CORES = NCORE / NCLUSTER;
   localparam int PTR_W = $clog2(NCLUSTER);
-  localparam int RUN_W = 9;
   localparam int CNT_W = 3;
   localparam int ROUND_W = 4;
   localparam int STAGE_W = 2;
@@ -38,25 +37,18 @@ module lat_alloc_rail
   localparam logic [CNT_W-1:0] COST_READY = CNT_W'(4);
   localparam logic [CNT_W-1:0] TOTAL_READY = CNT_W'(5);
 
-  localparam logic [RUN_W-1:0] RUN_LOAD = RUN_W'(ALLOC_LATENCY - 1);
-  localparam logic [RUN_W-1:0] RUN_END = RUN_W'(ALLOC_LATENCY);
   localparam logic [ROUND_W-1:0] LAST_ROUND = ROUND_W'(ROUNDS);
   localparam logic [STAGE_W-1:0] LAST_STAGE = STAGE_W'(PER_RAIL - 1);
-  localparam alloc_sum_t FLOOR_SUM_MAX = alloc_sum_t'({$bits(mw_t) {1'b1}});
 
   typedef logic [2:0] count_t;
   typedef logic [1:0] slot_t;
   typedef logic [RAIL_COST_W-1:0] rail_cost_t;
-  typedef logic signed [ALLOC_SUM_W:0] remain_t;
 
-  typedef enum logic [2:0] {
-    PH_IDLE    = 3'd0,
-    PH_LEVEL   = 3'd1,
-    PH_LOWER   = 3'd2,
-    PH_STAGE   = 3'd3,
-    PH_PROMOTE = 3'd4,
-    PH_CHECK   = 3'd5,
-    PH_HOLD    = 3'd6
+  typedef enum logic [1:0] {
+    PH_IDLE  = 2'd0,
+    PH_LEVEL = 2'd1,
+    PH_LOWER = 2'd2,
+    PH_STAGE = 2'd3
   } phase_e;
 
   if (NA != NCLUSTER) begin : g_bad_build
@@ -65,15 +57,16 @@ module lat_alloc_rail
 
   // Run control
   phase_e                                    phase_r;
-  logic          [   RUN_W-1:0]              run_r;
   logic          [   CNT_W-1:0]              cnt_r;
   logic          [ ROUND_W-1:0]              round_r;
   logic          [ STAGE_W-1:0]              stage_r;
-  logic          [   PTR_W-1:0]              ptr_r;
-  logic          [   PTR_W-1:0]              run_ptr_r;
   mw_t                                       budget_r;
   count_t        [NCLUSTER-1:0]              count_r;
   logic                                      start;
+  logic                                      handover;
+  logic                                      run_idle;
+  logic          [   PTR_W-1:0]              ptr_r;
+  logic          [   PTR_W-1:0]              run_ptr_r;
 
   // Results
   alloc_sum_t                                floor_sum_r;
@@ -85,15 +78,6 @@ module lat_alloc_rail
   rail_cost_t    [   NRAIL-1:0]              stage_cost_r;
   logic          [NCLUSTER-1:0]              cand_r;
   rail_cost_t    [NCLUSTER-1:0]              inc_r;
-  pstate_t       [NCLUSTER-1:0]              target_r;
-  logic                                      check_ok_r;
-  logic                                      remain_neg_r;
-
-  // Outputs
-  logic                                      valid_r;
-  pstate_t       [NCLUSTER-1:0]              out_target_r;
-  mw_t                                       out_floor_sum_r;
-  logic                                      out_floor_limit_r;
 
   // Submodule results
   logic                                      level_done;
@@ -106,9 +90,8 @@ module lat_alloc_rail
   domain_price_t [NCLUSTER-1:0]              rail_price;
   rail_cost_t    [   NRAIL-1:0]              rail_cost;
   alloc_sum_t                                rail_total;
-  logic                                      promote_start;
-  logic                                      promote_done;
-  logic          [NCLUSTER-1:0]              promote;
+  logic                                      check;
+  pstate_t       [NCLUSTER-1:0]              check_pstate;
 
   // Per-domain settings
   logic          [NCLUSTER-1:0]              present;
@@ -118,11 +101,12 @@ module lat_alloc_rail
   logic          [NCLUSTER-1:0]              stage_pick;
   pstate_t       [NCLUSTER-1:0]              stage_trial;
   logic          [NCLUSTER-1:0]              stage_eligible;
+  logic          [   NRAIL-1:0]              rail_raise;
+  logic          [   NRAIL-1:0]              rail_under;
   alloc_sum_t                                floor_sum_nxt;
   logic                                      floor_limit_nxt;
-  remain_t                                   remain;
 
-  assign start = i_grant_valid && (phase_r == PH_IDLE);
+  assign start = i_grant_valid && run_idle;
 
   // Mark present clusters and effective ceilings
   always_comb begin
@@ -132,11 +116,10 @@ module lat_alloc_rail
     end
   end
 
-  // Sequence the run at fixed cycles from the grant
+  // Sequence the front phases up to the hand-over
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r   <= PH_IDLE;
-      run_r     <= '0;
       cnt_r     <= '0;
       round_r   <= '0;
       stage_r   <= '0;
@@ -145,14 +128,10 @@ module lat_alloc_rail
       budget_r  <= '0;
       count_r   <= '0;
     end else begin
-      if (phase_r != PH_IDLE) begin
-        run_r <= run_r + 1'b1;
-      end
       case (phase_r)
         PH_IDLE: begin
           if (start) begin
             phase_r   <= PH_LEVEL;
-            run_r     <= RUN_W'(1);
             ptr_r     <= ptr_r + 1'b1;
             run_ptr_r <= ptr_r;
             budget_r  <= i_grant_mw;
@@ -185,32 +164,16 @@ module lat_alloc_rail
             cnt_r   <= '0;
             stage_r <= stage_r + 1'b1;
             if (stage_r == LAST_STAGE) begin
-              phase_r <= PH_PROMOTE;
+              phase_r <= PH_IDLE;
             end
-          end
-        end
-        PH_PROMOTE: begin
-          cnt_r <= CNT_W'(1);
-          if (promote_done) begin
-            phase_r <= PH_CHECK;
-            cnt_r   <= '0;
-          end
-        end
-        PH_CHECK: begin
-          cnt_r <= cnt_r + 1'b1;
-          if (cnt_r == TOTAL_READY) begin
-            phase_r <= PH_HOLD;
-          end
-        end
-        PH_HOLD: begin
-          if (run_r == RUN_END) begin
-            phase_r <= PH_IDLE;
           end
         end
         default: phase_r <= PH_IDLE;
       endcase
     end
   end
+
+  assign handover = (phase_r == PH_STAGE) && (cnt_r == COST_READY) && (stage_r == LAST_STAGE);
 
   // Search the water level
   lat_alloc_level #(
@@ -290,12 +253,33 @@ module lat_alloc_rail
     end
   end
 
+  // Hold every cluster of a rail to its ceiling when the trial raises the rail
+  always_comb begin
+    for (int g = 0; g < NRAIL; g++) begin
+      logic [PER_RAIL-1:0] raise;
+      logic [PER_RAIL-1:0] under;
+      for (int i = 0; i < PER_RAIL; i++) begin
+        int k;
+        k = g * PER_RAIL + i;
+        raise[i] = stage_eligible[k];
+        for (int j = 0; j < PER_RAIL; j++) begin
+          if (present[g*PER_RAIL+j] && stage_pstate_r[g*PER_RAIL+j] > stage_pstate_r[k]) begin
+            raise[i] = 1'b0;
+          end
+        end
+        under[i] = !present[k] || (rail_price[k] <= domain_price_t'(ceil_eff[k]));
+      end
+      rail_raise[g] = |raise;
+      rail_under[g] = &under;
+    end
+  end
+
   // Feed the rail pricing from the phase in progress
   always_comb begin
     if (phase_r == PH_STAGE) begin
       price_pstate = stage_trial;
-    end else if (phase_r == PH_CHECK) begin
-      price_pstate = target_r;
+    end else if (check) begin
+      price_pstate = check_pstate;
     end else begin
       price_pstate = pstate_r;
     end
@@ -349,131 +333,70 @@ module lat_alloc_rail
         end
       end
 
+      // A trial that raises the rail voltage also needs every sibling within its ceiling
       if (phase_r == PH_STAGE && cnt_r == COST_READY) begin
         for (int k = 0; k < NCLUSTER; k++) begin
           if (stage_eligible[k] && rail_price[k] <= domain_price_t'(ceil_eff[k])) begin
-            cand_r[k] <= 1'b1;
-            stage_pstate_r[k] <= stage_trial[k];
-            stage_cost_r[k/PER_RAIL] <= rail_cost[k/PER_RAIL];
-            inc_r[k] <= (rail_cost[k/PER_RAIL] > stage_cost_r[k/PER_RAIL])
-                ? rail_cost[k/PER_RAIL] - stage_cost_r[k/PER_RAIL] : '0;
+            if (!rail_raise[k/PER_RAIL] || rail_under[k/PER_RAIL]) begin
+              cand_r[k] <= 1'b1;
+              stage_pstate_r[k] <= stage_trial[k];
+              stage_cost_r[k/PER_RAIL] <= rail_cost[k/PER_RAIL];
+              inc_r[k] <= (rail_cost[k/PER_RAIL] > stage_cost_r[k/PER_RAIL])
+                  ? rail_cost[k/PER_RAIL] - stage_cost_r[k/PER_RAIL] : '0;
+            end
           end
         end
       end
     end
   end
 
-  // Hand out the remainder from the rotating pointer
-  assign remain = remain_t'({1'b0, effective_r}) - remain_t'({1'b0, total_r});
-  assign promote_start = (phase_r == PH_PROMOTE) && (cnt_r == '0);
-
-  lat_alloc_promote #(
-      .N    (NCLUSTER),
-      .INC_W(RAIL_COST_W)
-  ) u_promote (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_start  (promote_start),
-      .i_enable (!floor_limit_r && !i_cfg.manual),
-      .i_cand   (cand_r),
-      .i_inc    (inc_r),
-      .i_remain (remain),
-      .i_ptr    (run_ptr_r),
-      .o_done   (promote_done),
-      .o_promote(promote)
+  // Promote, check and publish
+  lat_alloc_publish #(
+      .N          (NCLUSTER),
+      .INC_W      (RAIL_COST_W),
+      .CHECK_READY(int'(TOTAL_READY))
+  ) u_publish (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_epoch_start  (i_epoch_start),
+      .i_grant_valid  (i_grant_valid),
+      .i_start        (start),
+      .i_handover     (handover),
+      .i_ptr          (run_ptr_r),
+      .o_idle         (run_idle),
+      .i_present      (present),
+      .i_pstate       (pstate_r),
+      .i_cand         (cand_r),
+      .i_inc          (inc_r),
+      .i_effective    (effective_r),
+      .i_total        (total_r),
+      .i_floor_sum    (floor_sum_r),
+      .i_floor_limit  (floor_limit_r),
+      .i_manual       (i_cfg.manual),
+      .i_manual_target(i_cfg.manual_target),
+      .o_check        (check),
+      .o_check_pstate (check_pstate),
+      .i_check_total  (rail_total),
+      .o_valid        (o_valid),
+      .o_target       (o_target),
+      .o_floor_sum    (o_floor_sum),
+      .o_floor_limit  (o_floor_limit)
   );
-
-  // Apply the promotion and check the final total
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      target_r     <= '0;
-      check_ok_r   <= 1'b1;
-      remain_neg_r <= 1'b0;
-    end else begin
-      if (phase_r == PH_PROMOTE && promote_done) begin
-        for (int k = 0; k < NCLUSTER; k++) begin
-          target_r[k] <= pstate_r[k] + pstate_t'(promote[k]);
-        end
-        remain_neg_r <= (remain < 0);
-      end
-      if (phase_r == PH_CHECK && cnt_r == TOTAL_READY) begin
-        check_ok_r <= (rail_total <= effective_r);
-      end
-    end
-  end
-
-  // Publish at the fixed cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r           <= 1'b0;
-      out_target_r      <= '0;
-      out_floor_sum_r   <= '0;
-      out_floor_limit_r <= 1'b0;
-    end else begin
-      valid_r <= 1'b0;
-      if (phase_r == PH_HOLD && run_r == RUN_LOAD) begin
-        valid_r           <= 1'b1;
-        out_floor_sum_r   <= (floor_sum_r > FLOOR_SUM_MAX) ? '1 : mw_t'(floor_sum_r);
-        out_floor_limit_r <= floor_limit_r;
-        for (int k = 0; k < NCLUSTER; k++) begin
-          if (!present[k]) begin
-            out_target_r[k] <= '0;
-          end else if (i_cfg.manual) begin
-            out_target_r[k] <= i_cfg.manual_target[k];
-          end else begin
-            out_target_r[k] <= target_r[k];
-          end
-        end
-      end
-    end
-  end
-
-  assign o_valid       = valid_r;
-  assign o_target      = out_target_r;
-  assign o_floor_sum   = out_floor_sum_r;
-  assign o_floor_limit = out_floor_limit_r;
 
   // Assertions
 `ifndef SYNTHESIS
-  epoch_cycle_t epoch_cycle_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_epoch_start) begin
-      epoch_cycle_r <= '0;
-    end else begin
-      epoch_cycle_r <= epoch_cycle_r + 1'b1;
-    end
-  end
-
-  a_valid_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> ##ALLOC_LATENCY o_valid);
-
-  a_valid_in_schedule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid |-> epoch_cycle_r <= epoch_cycle_t'(ALLOC_READY_CYCLE));
-
-  a_idle_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_epoch_start |-> phase_r == PH_IDLE);
-
-  a_no_grant_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_valid |-> phase_r == PH_IDLE);
+  a_front_idle_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> phase_r == PH_IDLE);
 
   a_tables_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ptab_done |-> phase_r == PH_LEVEL);
 
-  a_done_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      run_r == RUN_LOAD && phase_r != PH_IDLE |-> phase_r == PH_HOLD);
-
-  for (genvar k = 0; k < NCLUSTER; k++) begin : g_gated_check
-    a_gated_target_zero :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_valid && count_r[k] == '0 |-> o_target[k] == '0);
+  for (genvar g = 0; g < NRAIL; g++) begin : g_rail_check
+    a_one_trial_per_rail :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PH_STAGE |-> $onehot0(
+        stage_eligible[g*PER_RAIL+:PER_RAIL]
+    ));
   end
-
-  a_total_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_cfg.manual && !out_floor_limit_r && !remain_neg_r |-> check_ok_r);
 `endif
 
 endmodule

@@ -5,4 +5,5 @@ rtl/lat_alloc_level.sv
 rtl/lat_alloc_ptab.sv
 rtl/lat_alloc_quant.sv
 rtl/lat_alloc_promote.sv
+rtl/lat_alloc_publish.sv
 rtl/lat_alloc_ivr.sv
