@@ -84,6 +84,19 @@ module tb_alloc;
   int exp_lowered;
   int total_promoted;
   int total_lowered;
+  longint exp_total;
+  bit exp_cand[NA];
+  longint exp_inc[NA];
+
+  // Boundary cases met by the last run and by the whole test
+  int ceil_ties;
+  int sibling_ties;
+  int sibling_refusals;
+  int remain_ties;
+  int total_ceil_ties;
+  int total_sibling_ties;
+  int total_sibling_refusals;
+  int total_remain_ties;
   longint equal_budget;
   int floor_runs;
 
@@ -119,14 +132,21 @@ module tb_alloc;
     return (cfg.ceil_mw[k] < cfg.floor_mw[k]) ? longint'(cfg.floor_mw[k]) : longint'(cfg.ceil_mw[k]);
   endfunction
 
-  // Rail cost of the clusters of one rail at the given P-states
-  function automatic longint rail_cost(int g, int q[NA], int n[NA]);
+  // Rail voltage P-state of one rail, 0 when no cluster is present
+  function automatic int rail_top(int g, int q[NA], int n[NA]);
     int r;
-    longint cost;
     r = 0;
     for (int i = 0; i < PER_RAIL; i++) begin
       if (n[g*PER_RAIL+i] > 0 && q[g*PER_RAIL+i] > r) r = q[g*PER_RAIL+i];
     end
+    return r;
+  endfunction
+
+  // Rail cost of the clusters of one rail at the given P-states
+  function automatic longint rail_cost(int g, int q[NA], int n[NA]);
+    int r;
+    longint cost;
+    r = rail_top(g, q, n);
     cost = 0;
     for (int i = 0; i < PER_RAIL; i++) begin
       if (n[g*PER_RAIL+i] > 0) cost += n[g*PER_RAIL+i] * price(q[g*PER_RAIL+i], r);
@@ -157,8 +177,15 @@ module tb_alloc;
     longint remain;
     longint prefix;
     bit cand[NA];
+    bit cand_tie[NA];
+    bit sibling_tie[NA];
     longint inc[NA];
     bit stopped;
+
+    ceil_ties = 0;
+    sibling_ties = 0;
+    sibling_refusals = 0;
+    remain_ties = 0;
 
     // Present cores and floor sum
     exp_floor_sum = 0;
@@ -212,13 +239,16 @@ module tb_alloc;
       end
     end
     total = total_of(q, n);
+    exp_total = total;
     exp_lowered = 0;
     for (int k = 0; k < NA; k++) exp_lowered += exp_quant[k] - q[k];
 
     // Candidates and increments
     for (int k = 0; k < NA; k++) begin
       cand[k] = 0;
-      inc[k]  = 0;
+      cand_tie[k] = 0;
+      sibling_tie[k] = 0;
+      inc[k] = 0;
     end
     if (RAIL) begin
       for (int g = 0; g < NRAIL; g++) begin
@@ -235,18 +265,38 @@ module tb_alloc;
             int trial[NA];
             int r;
             longint cost_new;
+            bit siblings_fit;
+            bit tie;
             trial = s;
             trial[k] = s[k] + 1;
             cost_new = rail_cost(g, trial, n);
-            r = 0;
-            for (int i = 0; i < PER_RAIL; i++) begin
-              if (n[g*PER_RAIL+i] > 0 && trial[g*PER_RAIL+i] > r) r = trial[g*PER_RAIL+i];
+            r = rail_top(g, trial, n);
+
+            // A trial that raises the rail holds every present cluster of the rail to its ceiling
+            siblings_fit = 1;
+            tie = 0;
+            if (r > rail_top(g, s, n)) begin
+              for (int i = 0; i < PER_RAIL; i++) begin
+                int j;
+                j = g * PER_RAIL + i;
+                if (n[j] > 0 && j != k) begin
+                  if (n[j] * price(trial[j], r) > ceil_eff(j)) siblings_fit = 0;
+                  if (n[j] * price(trial[j], r) == ceil_eff(j)) tie = 1;
+                end
+              end
             end
+
             if (n[k] * price(trial[k], r) <= ceil_eff(k)) begin
-              cand[k] = 1;
-              inc[k] = (cost_new > cost) ? cost_new - cost : 0;
-              s = trial;
-              cost = cost_new;
+              if (siblings_fit) begin
+                cand[k] = 1;
+                cand_tie[k] = (n[k] * price(trial[k], r) == ceil_eff(k));
+                sibling_tie[k] = tie;
+                inc[k] = (cost_new > cost) ? cost_new - cost : 0;
+                s = trial;
+                cost = cost_new;
+              end else begin
+                sibling_refusals++;
+              end
             end
           end
         end
@@ -259,6 +309,7 @@ module tb_alloc;
           up = n[k] * price(q[k] + 1, q[k] + 1);
           now = n[k] * price(q[k], q[k]);
           cand[k] = 1;
+          cand_tie[k] = (up == ceil_eff(k));
           inc[k] = (up > now) ? up - now : 0;
         end
       end
@@ -275,10 +326,18 @@ module tb_alloc;
       exp_target[k] = q[k];
       if (cand[k] && !stopped) begin
         prefix += inc[k];
-        if (prefix <= remain) exp_target[k] = q[k] + 1;
-        else stopped = 1;
+        if (prefix <= remain) begin
+          exp_target[k] = q[k] + 1;
+          if (prefix == remain) remain_ties++;
+          if (cand_tie[k]) ceil_ties++;
+          if (sibling_tie[k]) sibling_ties++;
+        end else begin
+          stopped = 1;
+        end
       end
     end
+    exp_cand = cand;
+    exp_inc = inc;
     exp_final_total = total_of(exp_target, n);
     exp_promoted = 0;
     for (int k = 0; k < NA; k++) exp_promoted += exp_target[k] - q[k];
@@ -315,8 +374,71 @@ module tb_alloc;
     return total;
   endfunction
 
+  // Pin every allocation to its floor and put ceilings and the remainder on their boundaries
+  task automatic edge_setup(int index, int ptr, output longint budget);
+    int n[NA];
+    int q[NA];
+    int count;
+    int take;
+    int taken;
+
+    // Floors at the price of a chosen P-state, weight 0 so the budget leaves them alone
+    for (int c = 0; c < NCORE; c++) core_pg[c] = (rand_range(0, 7) == 0);
+    for (int k = 0; k < NA; k++) n[k] = core_count(k);
+    for (int g = 0; g < NA / PER_RAIL; g++) begin
+      int top;
+      top = rand_range(1, NPSTATE - 3);
+      for (int i = 0; i < PER_RAIL; i++) begin
+        int k;
+        k = g * PER_RAIL + i;
+        if (RAIL) q[k] = (rand_range(0, 3) == 0) ? top - 1 : top;
+        else q[k] = rand_range(0, NPSTATE - 3);
+      end
+    end
+    for (int k = 0; k < NA; k++) begin
+      cfg.weight[k]   = 8'd0;
+      cfg.floor_mw[k] = 16'(n[k] * price(q[k], q[k]));
+    end
+
+    // Ceilings at the trial price, one below it, or at a sibling's price on the raised rail
+    for (int k = 0; k < NA; k++) begin
+      int top;
+      int r;
+      int choice;
+      longint ceiling;
+      top = RAIL ? rail_top(k / PER_RAIL, q, n) : q[k];
+      r = (q[k] + 1 > top) ? q[k] + 1 : top;
+      choice = (mode == "siblings") ? rand_range(0, 3) : rand_range(0, 2);
+      case (choice)
+        1: ceiling = n[k] * price(q[k] + 1, r);
+        2:
+        ceiling = (mode == "siblings") ? n[k] * price(q[k], top + 1) :
+            n[k] * price(q[k] + 1, r) - 1;
+        3: ceiling = n[k] * price(q[k], top + 1) - 1;
+        default: ceiling = 64'hFFFF;
+      endcase
+      cfg.ceil_mw[k] = 16'((ceiling > 64'hFFFF) ? 64'hFFFF : (ceiling < 0 ? 0 : ceiling));
+    end
+
+    // Set the budget so the remainder equals a prefix of the increments
+    model_run(64'hFFFFF, ptr);
+    count = 0;
+    for (int k = 0; k < NA; k++) count += exp_cand[k];
+    take   = (index % 2 == 1) ? count : rand_range(1, (count > 0) ? count : 1);
+    budget = exp_total;
+    taken  = 0;
+    for (int j = 0; j < NA && taken < take; j++) begin
+      int k;
+      k = (ptr + j) % NA;
+      if (exp_cand[k]) begin
+        budget += exp_inc[k];
+        taken++;
+      end
+    end
+  endtask
+
   // Set up one run of the selected mode
-  task automatic setup_run(int index, output longint budget);
+  task automatic setup_run(int index, int ptr, output longint budget);
     longint top;
     default_tables();
     core_pg = '0;
@@ -369,6 +491,9 @@ module tb_alloc;
         end
         budget = 0;
         for (int k = 0; k < NA; k++) budget += cfg.ceil_mw[k];
+      end
+      "edge", "siblings": begin
+        edge_setup(index, ptr, budget);
       end
       default: begin
         for (int c = 0; c < NCORE; c++) core_pg[c] = (rand_range(0, 5) == 0);
@@ -433,7 +558,7 @@ module tb_alloc;
   task automatic run_epoch(int index, int ptr, int grant_cycle);
     longint budget;
     int waited;
-    setup_run(index, budget);
+    setup_run(index, ptr, budget);
     model_run(budget, ptr);
     repeat (grant_cycle) @(posedge clk);
     grant_valid <= 1'b1;
@@ -480,6 +605,15 @@ module tb_alloc;
         exp_final_total);
     total_promoted += exp_promoted;
     total_lowered += exp_lowered;
+    total_ceil_ties += ceil_ties;
+    total_sibling_ties += sibling_ties;
+    total_sibling_refusals += sibling_refusals;
+    total_remain_ties += remain_ties;
+    if (mode == "edge" || mode == "siblings") begin
+      $display(
+          "run %0d: %0d ceiling ties, %0d sibling ties, %0d sibling refusals, %0d remainder ties",
+          run_count, ceil_ties, sibling_ties, sibling_refusals, remain_ties);
+    end
     if (exp_floor_limit) floor_runs++;
     run_count++;
   endtask
@@ -507,6 +641,10 @@ module tb_alloc;
     run_count = 0;
     total_promoted = 0;
     total_lowered = 0;
+    total_ceil_ties = 0;
+    total_sibling_ties = 0;
+    total_sibling_refusals = 0;
+    total_remain_ties = 0;
     floor_runs = 0;
     watchdog_limit = longint'(epochs + 4) * EPOCH_CYCLES;
     $display("tb_alloc: %s build, mode %s, %0d epochs, seed %0d", RAIL ? "rail" : "ivr", mode,
@@ -531,7 +669,7 @@ module tb_alloc;
     if (mode == "reset") begin
       // Reset in the middle of a run, then a grant in the first cycle after reset
       longint budget;
-      setup_run(0, budget);
+      setup_run(0, 0, budget);
       repeat (GRANT_CYCLE) @(posedge clk);
       grant_valid <= 1'b1;
       grant_mw    <= mw_t'(budget);
@@ -575,6 +713,16 @@ module tb_alloc;
     if (mode == "mixed" && total_lowered == 0) begin
       errors++;
       $display("ERROR mode mixed lowered nothing");
+    end
+    if (mode == "edge" && (total_ceil_ties == 0 || total_remain_ties == 0)) begin
+      errors++;
+      $display("ERROR mode edge met %0d ceiling ties and %0d remainder ties", total_ceil_ties,
+               total_remain_ties);
+    end
+    if (mode == "siblings" && (total_sibling_ties == 0 || total_sibling_refusals == 0)) begin
+      errors++;
+      $display("ERROR mode siblings met %0d sibling ties and %0d sibling refusals",
+               total_sibling_ties, total_sibling_refusals);
     end
     if (mode == "floors" && floor_runs != run_count) begin
       errors++;
