@@ -102,7 +102,7 @@ module lat_alloc_rail
   pstate_t       [NCLUSTER-1:0]              stage_trial;
   logic          [NCLUSTER-1:0]              stage_eligible;
   logic          [   NRAIL-1:0]              rail_raise;
-  logic          [   NRAIL-1:0]              rail_under;
+  logic          [   NRAIL-1:0]              rail_fits;
   alloc_sum_t                                floor_sum_nxt;
   logic                                      floor_limit_nxt;
 
@@ -257,7 +257,7 @@ module lat_alloc_rail
   always_comb begin
     for (int g = 0; g < NRAIL; g++) begin
       logic [PER_RAIL-1:0] raise;
-      logic [PER_RAIL-1:0] under;
+      logic [PER_RAIL-1:0] fits;
       for (int i = 0; i < PER_RAIL; i++) begin
         int k;
         k = g * PER_RAIL + i;
@@ -267,10 +267,10 @@ module lat_alloc_rail
             raise[i] = 1'b0;
           end
         end
-        under[i] = !present[k] || (rail_price[k] <= domain_price_t'(ceil_eff[k]));
+        fits[i] = !present[k] || (rail_price[k] <= domain_price_t'(ceil_eff[k]));
       end
       rail_raise[g] = |raise;
-      rail_under[g] = &under;
+      rail_fits[g]  = &fits;
     end
   end
 
@@ -337,7 +337,7 @@ module lat_alloc_rail
       if (phase_r == PH_STAGE && cnt_r == COST_READY) begin
         for (int k = 0; k < NCLUSTER; k++) begin
           if (stage_eligible[k] && rail_price[k] <= domain_price_t'(ceil_eff[k])) begin
-            if (!rail_raise[k/PER_RAIL] || rail_under[k/PER_RAIL]) begin
+            if (!rail_raise[k/PER_RAIL] || rail_fits[k/PER_RAIL]) begin
               cand_r[k] <= 1'b1;
               stage_pstate_r[k] <= stage_trial[k];
               stage_cost_r[k/PER_RAIL] <= rail_cost[k/PER_RAIL];
