@@ -34,5 +34,24 @@ formal:
 mutants:
 	python3 dv/mutants/run_mutants.py --variant $(VARIANT) --jobs $(JOBS)
 
+SYNTH_DIR := build/synth/$(VARIANT)
+SYNTH_CORES ?= 2
+SYNTH_RESULTS := $(SYNTH_DIR)/results/asap7/lat_pmc_$(VARIANT)/base
+SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/lat_pmc_$(VARIANT)/base
+
+.PHONY: synth
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@echo "synth: OpenROAD flow synthesis of $(VARIANT) in $(SYNTH_DIR)"
+	rm -rf $(SYNTH_DIR)
+	mkdir -p $(SYNTH_DIR)
+	cd $(SYNTH_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		VARIANT=$(VARIANT) NUM_CORES=$(SYNTH_CORES) synth > synth.log 2>&1 \
+		|| { tail -n 20 synth.log; echo "synth: flow failed, see $(SYNTH_DIR)/synth.log"; exit 1; }
+	@echo "synth: timing the netlist at the slow corner"
+	LAT_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v LAT_STAT=$(SYNTH_REPORTS)/synth_stat.txt \
+		LAT_SDC=syn/lat_pmc.sdc sta -no_splash -exit syn/report.tcl > $(SYNTH_DIR)/report.txt; \
+		status=$$?; cat $(SYNTH_DIR)/report.txt; exit $$status
+
 clean:
 	rm -rf build
