@@ -47,6 +47,7 @@ module lat_dvfs_hs #(
   logic [CODE_W-1:0] code_nxt;
   logic spurious_r;
   logic spurious_nxt;
+  logic req_r;
 
   logic timed;
   logic [COUNT_W:0] count_inc;
@@ -159,6 +160,7 @@ module lat_dvfs_hs #(
       held_r     <= 1'b0;
       code_r     <= '0;
       spurious_r <= 1'b0;
+      req_r      <= 1'b0;
     end else begin
       state_r    <= state_nxt;
       count_r    <= count_nxt;
@@ -166,11 +168,14 @@ module lat_dvfs_hs #(
       held_r     <= held_nxt;
       code_r     <= code_nxt;
       spurious_r <= spurious_nxt;
+      req_r      <= state_nxt == ST_RISE;
     end
   end
 
   // Outputs
-  assign o_req   = state_r == ST_RISE;
+  // Drive the request straight from a flop. It crosses into the device's own
+  // clock domain, where a glitch of a state decode could be taken as a request.
+  assign o_req   = req_r;
   assign o_code  = code_r;
   assign o_idle  = state_r == ST_IDLE;
   assign o_err   = state_r == ST_ERR;
@@ -179,6 +184,10 @@ module lat_dvfs_hs #(
 
   // Assertions
 `ifndef SYNTHESIS
+  // Request flop follows the state
+  a_req_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req == (state_r == ST_RISE));
+
   // Start only from idle
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
