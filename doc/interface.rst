@@ -1917,9 +1917,11 @@ drives the request. ``T`` is ``max(timeout, 1)`` and ``G`` is
 Every transition takes effect at the end of the cycle named, so the state
 and the request change in the next cycle. The request is therefore high
 exactly in the Rise cycles, rises only in a cycle after an acknowledge was
-seen low, and stays high for at most ``T`` cycles. After reset every engine
-is in Gap, so each port first keeps its request low for ``G`` cycles and then
-waits, under the timeout, for its acknowledge to be low.
+seen low, and stays high for at most ``T`` cycles. The request is driven
+directly by a flop, so it never glitches on its way into the regulator or
+PLL clock domain. After reset every engine is in Gap, so each port first
+keeps its request low for ``G`` cycles and then waits, under the timeout,
+for its acknowledge to be low.
 
 A timeout withdraws the request and goes to Gap. The first timeout of a
 handshake holds the code for a retry, so after the gap and a low
