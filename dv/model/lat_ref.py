@@ -195,7 +195,7 @@ class CapCtrl:
         self.sat_hi = False
         self.sat_lo = False
         self.headroom = 0
-        self.bind = 0
+        self.bind = BIND_NONE
 
     def headrooms(self, avg, cur_latest, therm_latest, cfg, ct_cfg):
         diffs = [cfg["limit_mw"][0] - avg["fast_mw"],

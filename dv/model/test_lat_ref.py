@@ -138,6 +138,13 @@ CT_CFG = {"cur_limit": [0xFFF] * 4, "therm_limit": [0x3FF] * 16}
 
 
 @check
+def cap_reset_state():
+    cap = ref.CapCtrl()
+    assert cap.bind == 31 and cap.grant == 0 and cap.integ == 0
+    assert cap.headroom == 0 and not cap.sat_hi and not cap.sat_lo
+
+
+@check
 def cap_bind_and_grant():
     cap = ref.CapCtrl()
     avg = {"fast_mw": 150000, "short_mw": 150000, "long_mw": 150000}
