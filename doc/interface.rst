@@ -2777,13 +2777,13 @@ its word.
      - ``CAP_KP``
      - RW
      - Epoch
-     - 0x0800
+     - 0x1400
      - [15:0] proportional gain, Q4.12
    * - 0x124
      - ``CAP_KI``
      - RW
      - Epoch
-     - 0x0400
+     - 0x0600
      - [15:0] integral gain, Q4.12
    * - 0x128
      - ``CAP_MIN_MW``

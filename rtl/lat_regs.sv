@@ -4,8 +4,8 @@ module lat_regs
   import lat_pkg::*;
 #(
     // Shipped PI gains in Q4.12, the reset values of CAP_KP and CAP_KI
-    parameter logic [15:0] CAP_KP_RESET = 16'h0800,
-    parameter logic [15:0] CAP_KI_RESET = 16'h0400
+    parameter logic [15:0] CAP_KP_RESET = 16'h1400,
+    parameter logic [15:0] CAP_KI_RESET = 16'h0600
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -84,14 +84,39 @@ def settling_epoch(values, target, band, start=0):
 # Nonlinear simulation with quantization
 
 
-def simulate(variant, plant, settings, kp, ki):
+def activity_step(case):
+    """Activity of every epoch and the long limit in force, for the activity step."""
+    def schedule(epoch, settings):
+        level = (case["activity_before"] if epoch < case["step_epoch"]
+                 else case["activity_after"])
+        return level, settings["limit_mw"][2]
+    return schedule, case["epochs"]
+
+
+def limit_step(case):
+    """The activity step, then the long limit stepped down and back up."""
+    step = case["limit_step"]
+    activity, _ = activity_step(case)
+
+    def schedule(epoch, settings):
+        level, long_mw = activity(epoch, settings)
+        for at, value in zip(step["epochs"], step["long_mw"]):
+            if epoch >= at:
+                long_mw = value
+        return level, long_mw
+    return schedule, step["end"]
+
+
+def simulate(variant, plant, settings, kp, ki, scenario=None):
     """Run the loop epoch by epoch and return the per-epoch records.
 
     The controller chain is the bit-exact model. The plant is floating
     point and the estimator is taken as exact, so the measured power of an
-    epoch is its plant power rounded to a milliwatt.
+    epoch is its plant power rounded to a milliwatt. The long limit of an
+    epoch is the one its capping run uses.
     """
     case = plant.case
+    schedule, epochs = scenario or activity_step(case)
     _, _, na = ref.build_sizes(variant)
     present = [True] * ref.NCORE
     cal = plant_model.calibration(plant)
@@ -108,10 +133,10 @@ def simulate(variant, plant, settings, kp, ki):
     alloc = ref.Allocator(variant)
     running = [0] * na
     records = []
-    for epoch in range(case["epochs"]):
-        level = (case["activity_before"] if epoch < case["step_epoch"]
-                 else case["activity_after"])
+    for epoch in range(epochs):
+        level, long_mw = schedule(epoch, settings)
         activity = [level] * na
+        cap_cfg["limit_mw"] = settings["limit_mw"][:2] + [long_mw]
         pending = None
         if epoch > 0:
             measured = int(round(records[-1]["power_mw"]))
@@ -128,6 +153,7 @@ def simulate(variant, plant, settings, kp, ki):
             running = list(pending)
         records.append({"epoch": epoch, "power_mw": power,
                         "long_mw": avg.outputs()["long_mw"],
+                        "long_limit_mw": long_mw, "bind": cap.bind,
                         "grant_mw": cap.grant, "target": list(running)})
     return records
 
@@ -143,6 +169,54 @@ def step_figures(records, settings, step_epoch):
     peak = max(power[step_epoch:])
     overshoot = peak / fast_limit - 1.0
     return settle, overshoot, peak
+
+
+def limit_step_figures(records, case):
+    """Settling and overshoot of the long window after each limit step.
+
+    The long average that a capping run uses is the one recorded in its
+    epoch, so settling counts capping runs from the first that uses the
+    new limit. Overshoot is the excursion past the new limit as a fraction
+    of the step.
+    """
+    step = case["limit_step"]
+    long_avg = [r["long_mw"] for r in records]
+    figures = []
+    for number, at in enumerate(step["epochs"]):
+        end = step["epochs"][number + 1] if number + 1 < len(step["epochs"]) \
+            else len(records)
+        before = records[at - 1]["long_limit_mw"]
+        after = records[at]["long_limit_mw"]
+        window = long_avg[at:end]
+        settle = settling_epoch(window, after, SETTLE_BAND)
+        # the linear study's band, 2% of the step instead of the limit
+        band = SETTLE_BAND * abs(after - before) / after
+        settle_step = settling_epoch(window, after, band)
+        if after < before:
+            excursion = after - min(window)
+        else:
+            excursion = max(window) - after
+        binding = sum(1 for r in records[at:end] if r["bind"] == 2)
+        figures.append({"epoch": at, "from_mw": before, "to_mw": after,
+                        "settle": settle, "settle_step": settle_step,
+                        "overshoot": max(excursion, 0) / abs(after - before),
+                        "long_binding": binding, "runs": end - at})
+    return figures
+
+
+def limit_step_text(figure):
+    settle = "never" if figure["settle"] is None else f"{figure['settle']} epochs"
+    step = "never" if figure["settle_step"] is None else f"{figure['settle_step']}"
+    return (f"long limit {figure['from_mw']} to {figure['to_mw']} mW at epoch "
+            f"{figure['epoch']}: within {100 * SETTLE_BAND:.0f}% of the limit in "
+            f"{settle} ({step} within {100 * SETTLE_BAND:.0f}% of the step), overshoot "
+            f"{100 * figure['overshoot']:.1f}% of the step, long limit binding in "
+            f"{figure['long_binding']} of {figure['runs']} runs")
+
+
+def limit_steps_settle(figures):
+    return all(f["settle"] is not None and f["settle"] <= SETTLE_EPOCHS
+               for f in figures)
 
 
 def meets(settle, overshoot):
@@ -202,6 +276,7 @@ def search_gains(variants, plant, settings, missed):
             if settle_lin is None or settle_lin > SETTLE_EPOCHS:
                 continue
             worst = 0
+            worst_limit = 0
             for variant in variants:
                 records = simulate(variant, plant, settings, kp_try, ki_try)
                 settle, overshoot, _ = step_figures(records, settings,
@@ -210,12 +285,21 @@ def search_gains(variants, plant, settings, missed):
                     worst = None
                     break
                 worst = max(worst, settle)
+                figures = limit_step_figures(
+                    simulate(variant, plant, settings, kp_try, ki_try,
+                             limit_step(plant.case)), plant.case)
+                if not limit_steps_settle(figures):
+                    worst = None
+                    break
+                worst_limit = max([worst_limit] + [f["settle"] for f in figures])
             if worst is not None:
-                good.append((max(worst, settle_lin), kp_try, ki_try, worst, settle_lin))
+                good.append((max(worst, settle_lin, worst_limit), kp_try, ki_try,
+                             worst, settle_lin, worst_limit))
     good.sort()
-    for _, kp_try, ki_try, worst, settle_lin in good[:6]:
+    for _, kp_try, ki_try, worst, settle_lin, worst_limit in good[:6]:
         print(f"  Kp 0x{kp_try:04x} Ki 0x{ki_try:04x}: activity step settles in "
-              f"{worst} epochs, a unit step of the limit in {settle_lin}")
+              f"{worst} epochs, the quantized limit steps in {worst_limit}, a unit "
+              f"step of the limit in {settle_lin}")
     if not good:
         print("  no gain pair on the grid also settles a step of the limit inside "
               f"{SETTLE_EPOCHS} epochs")
@@ -247,6 +331,7 @@ def main():
 
     unstable = False
     missed = False
+    slow = False
     for variant in variants:
         print(f"pi_check: {variant} build, linear loop", flush=True)
         stable, settle, overshoot, peak, records = check_gains(
@@ -272,6 +357,23 @@ def main():
               flush=True)
         missed |= not (ok_settle and ok_over)
 
+        case = plant.case
+        print(f"pi_check: {variant} build, long limit stepped down and up after "
+              f"the activity step, with quantization and dead time", flush=True)
+        records = simulate(variant, plant, settings, kp, ki, limit_step(case))
+        for at in case["limit_step"]["epochs"]:
+            for r in records[at - 2:at + 12]:
+                print(f"  epoch {r['epoch']:3d} limit {r['long_limit_mw'] / 1000:8.2f} W "
+                      f"long {r['long_mw'] / 1000:8.2f} W grant "
+                      f"{r['grant_mw'] / 1000:8.2f} W binding {r['bind']}")
+        figures = limit_step_figures(records, case)
+        for figure in figures:
+            print(f"pi_check: {variant} {limit_step_text(figure)}", flush=True)
+        ok_limit = limit_steps_settle(figures)
+        print(f"pi_check: {variant} limit steps inside {SETTLE_EPOCHS} epochs "
+              f"{'met' if ok_limit else 'MISSED'}", flush=True)
+        slow |= not ok_limit
+
     if not args.no_search:
         search_gains(variants, plant, settings, missed)
 
@@ -281,6 +383,10 @@ def main():
     if missed:
         print("pi_check: FAIL, the shipped gains miss a target")
         return 2
+    if slow:
+        print("pi_check: FAIL, the shipped gains do not settle a step of the long "
+              "limit inside the settling time of the activity step")
+        return 3
     print("pi_check: PASS")
     return 0
 
