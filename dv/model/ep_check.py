@@ -49,6 +49,7 @@ class Checker:
                 d, lambda cycle: ep_log.vf_table(self.regs.at(cycle)))
         self.epochs = sorted(e for e in log.results if e >= 1)
         self.vreps = {}
+        self.alloc_runs = {}
 
     def fail(self, text):
         self.failures.append(text)
@@ -104,6 +105,48 @@ class Checker:
         for cycle, name, _, value in self.log.reads:
             if name == "EST_TOTAL_MW" and cycle < first:
                 self.compare(f"cycle {cycle} EST_TOTAL_MW before any result", value, 0)
+
+    def check_reset_status(self):
+        """Results and status words read before the first result hold their reset state."""
+        first = EPOCH + EST_CYCLE
+        cap = ref.CapCtrl()
+        avg = ref.Averager().outputs()
+        alloc = ref.Allocator(self.variant)
+        integ = cap.integ & ((1 << 64) - 1)
+        expected = {
+            "RESULT_STATUS": 0, "EST_TOTAL_MW": 0, "EST_DYN_MW": 0, "EST_LEAK_MW": 0,
+            "AVG_FAST_MW": avg["fast_mw"], "AVG_SHORT_MW": avg["short_mw"],
+            "AVG_LONG_MW": avg["long_mw"], "CAP_GRANT_MW": cap.grant,
+            "CAP_INTEG_LO": integ & 0xFFFFFFFF, "CAP_INTEG_HI": integ >> 32,
+            "CAP_HEADROOM": cap.headroom & 0xFFFFFFFF,
+            "CAP_STATUS": cap.bind | (int(cap.sat_hi) << 8) | (int(cap.sat_lo) << 9),
+            "ALLOC_FLOOR_SUM_MW": alloc.floor_sum, "ALLOC_STATUS": int(alloc.floor_limit),
+        }
+        _, _, missing, oos = self.log.epoch_beats(0)
+        seen = set()
+        for cycle, name, _, value in self.log.reads:
+            if cycle >= first:
+                continue
+            if name in expected:
+                want = expected[name]
+            elif name in ("TLM_MISSING_LO", "TLM_MISSING_HI", "TLM_OOS_LO",
+                          "TLM_OOS_HI", "IRQ_STATUS"):
+                miss = sum(1 << core for at, core, _ in missing if at + 1 < cycle)
+                out = sum(1 << core for at, core in oos if at + 1 < cycle)
+                want = {"TLM_MISSING_LO": miss & 0xFFFFFFFF, "TLM_MISSING_HI": miss >> 32,
+                        "TLM_OOS_LO": out & 0xFFFFFFFF, "TLM_OOS_HI": out >> 32,
+                        "IRQ_STATUS": int(miss != 0) | (int(out != 0) << 1)}[name]
+                if name == "IRQ_STATUS":
+                    value &= 0x3
+            else:
+                continue
+            self.compare(f"cycle {cycle} {name} before the first result", value, want)
+            seen.add(name)
+        absent = sorted(set(expected) - seen)
+        if absent:
+            self.fail(f"not read before the first result: {', '.join(absent)}")
+        print(f"ep_check: {len(seen)} result and status registers read in epoch 0 "
+              f"against the model's reset state (binding index {cap.bind})", flush=True)
 
     # Estimator
 
@@ -236,6 +279,7 @@ class Checker:
             if budget is None:
                 continue
             info = alloc.run(budget, present, ep_log.alloc_cfg(regs))
+            self.alloc_runs[epoch] = (info, present, regs)
             last = epoch
             for k in range(self.na):
                 self.compare(f"epoch {epoch} ALLOC_TARGET[{k}]",
@@ -444,6 +488,81 @@ class Checker:
         if not recovered:
             self.fail("the loop did not leave the floor clamp after the load drop")
 
+    def check_floor_recovery(self, drop_epoch):
+        """Floor clamp under an exceeded limit, then a prompt exit after the load falls."""
+        at_floor = []
+        for epoch in self.epochs:
+            if epoch - 1 not in self.log.results:
+                continue
+            floor_sum = self.result(epoch - 1, "ALLOC_FLOOR_SUM_MW")
+            grant = self.result(epoch, "CAP_GRANT_MW")
+            status = self.result(epoch, "CAP_STATUS")
+            head = signed(self.result(epoch, "CAP_HEADROOM"), 32)
+            integ = signed((self.result(epoch, "CAP_INTEG_HI") << 32) |
+                           self.result(epoch, "CAP_INTEG_LO"), 64)
+            if not (floor_sum > 0 and grant == floor_sum and status >> 9 & 1 and head < 0):
+                continue
+            at_floor.append(epoch)
+            if integ < floor_sum << 12:
+                self.fail(f"epoch {epoch}: integrator {integ} wound below the floor clamp")
+            info, present, regs = self.alloc_runs[epoch]
+            n = ref.domain_cores(self.variant, present)
+            floors = ep_log.alloc_cfg(regs)["floor_mw"]
+            above = [k for k in range(self.na) if n[k] and info["alloc"][k] != floors[k]]
+            if above:
+                self.fail(f"epoch {epoch}: the stimulus left domains {above[:6]} above "
+                          f"their floor")
+        before = [e for e in at_floor if e <= drop_epoch]
+        positive = [e for e in self.epochs if e > drop_epoch
+                    and signed(self.result(e, "CAP_HEADROOM"), 32) > 0]
+        print(f"ep_check: grant at the floor sum with the limit exceeded in epochs "
+              f"{at_floor}, headroom positive again from epoch "
+              f"{positive[0] if positive else None}", flush=True)
+        if len(before) < 3:
+            self.fail("fewer than three epochs at the floor clamp before the load fell")
+        if not positive:
+            self.fail("the headroom never turned positive after the load fell")
+            return
+        first = positive[0]
+        grant = self.result(first, "CAP_GRANT_MW")
+        floor_sum = self.result(first - 1, "ALLOC_FLOOR_SUM_MW")
+        status = self.result(first, "CAP_STATUS")
+        print(f"ep_check: in epoch {first} the grant is {grant} mW against the floor sum "
+              f"{floor_sum} mW, low saturation {status >> 9 & 1}", flush=True)
+        # anti-windup: the first positive headroom must lift the grant off the clamp
+        if grant <= floor_sum or status >> 9 & 1:
+            self.fail(f"epoch {first}: the loop did not leave the floor clamp on the "
+                      f"first positive headroom")
+
+    def check_sibling_ceiling(self):
+        """No promotion lifts a sibling over its ceiling by raising the rail voltage."""
+        import ep_program
+        covered = 0
+        lifted = 0
+        for epoch in self.epochs:
+            if epoch not in self.alloc_runs:
+                continue
+            info, present, regs = self.alloc_runs[epoch]
+            cfg = ep_log.alloc_cfg(regs)
+            n = ref.domain_cores(self.variant, present)
+            price = ref.price_table(cfg["pcoef"], cfg["vsq"])
+            eff = [max(f, c) for f, c in zip(cfg["floor_mw"], cfg["ceil_mw"])]
+            if ep_program.rail_sibling_over(self.variant, info, n, price, eff):
+                covered += 1
+            seen = dict(info)
+            seen["target"] = [self.result(epoch, "ALLOC_TARGET", k) for k in range(self.na)]
+            for g, k, r_before, r_after in ep_program.rail_sibling_over(
+                    self.variant, seen, n, price, eff):
+                lifted += 1
+                self.fail(f"epoch {epoch}: promotion raised rail {g} from P{r_before} to "
+                          f"P{r_after} and put cluster {k} at {n[k] * price[seen['target'][k]][r_after]}"
+                          f" mW over its ceiling {eff[k]} mW")
+        print(f"ep_check: {covered} runs in which the model's promotion lifts a sibling "
+              f"over its ceiling, {lifted} such lifts in the design's targets", flush=True)
+        if covered == 0 and lifted == 0:
+            self.fail("no run offered a promotion that raises a rail past a sibling's "
+                      "ceiling")
+
     def check_no_change_visible(self, early):
         """The early raise must change the estimate against a no-change report."""
         for d, epoch, _ in early:
@@ -477,10 +596,10 @@ class Checker:
 
     # Targets
 
-    def closed_loop(self, step):
+    def closed_loop(self, step, end=None):
         limit_long = self.regs.at(step * EPOCH)["LIM_LONG_MW"][0]
         limit_fast = self.regs.at(step * EPOCH)["LIM_FAST_MW"][0]
-        epochs = [e for e in self.epochs if e >= step]
+        epochs = [e for e in self.epochs if e >= step and (end is None or e < end)]
         long_avg = [self.result(e, "AVG_LONG_MW") for e in epochs]
         fast = [self.result(e, "AVG_FAST_MW") for e in epochs]
         plant = self.log.plant_power
@@ -519,6 +638,40 @@ class Checker:
             self.fail(f"long-window settling {settle_text} misses the target")
         if not ok_over:
             self.fail(f"fast-window overshoot {100 * overshoot:.2f}% misses the target")
+        return settle, overshoot
+
+    def limit_steps(self, planned):
+        """Settling and overshoot of the long window after each long-limit step.
+
+        The figures are measured, not judged. The test fails only when a step
+        was not in force on its planned boundary or the run is too short to
+        follow it.
+        """
+        limit = {e: self.regs.at(e * EPOCH + CAP_START)["LIM_LONG_MW"][0]
+                 for e in self.epochs}
+        steps = [e for e in self.epochs if e - 1 in limit and limit[e] != limit[e - 1]]
+        self.compare("epochs of the long-limit steps", steps, planned)
+        figures = []
+        for number, at in enumerate(steps):
+            end = steps[number + 1] if number + 1 < len(steps) else max(self.epochs) + 1
+            epochs = [e for e in self.epochs if at <= e < end]
+            before, after = limit[at - 1], limit[at]
+            long_avg = [self.result(e, "AVG_LONG_MW") for e in epochs]
+            binding = sum(1 for e in epochs if self.result(e, "CAP_STATUS") & 0x1F == 2)
+            last_out = None
+            for i, value in enumerate(long_avg):
+                if abs(value - after) > SETTLE_BAND * after:
+                    last_out = i
+            if last_out == len(long_avg) - 1:
+                self.fail(f"the long window is still outside the band at the end of "
+                          f"the {before} to {after} mW step")
+                settle = None
+            else:
+                settle = 0 if last_out is None else epochs[last_out + 1] - at
+            excursion = after - min(long_avg) if after < before else max(long_avg) - after
+            figures.append((before, after, at, settle,
+                            max(excursion, 0) / abs(after - before), binding, len(epochs)))
+        return figures
 
     def fast_bound(self, step):
         limit = self.meta["fast_limit"]
@@ -571,6 +724,7 @@ def main():
         checker.fail("no epoch results in the log")
     else:
         checker.check_result_status()
+        checker.check_reset_status()
         changes = checker.check_estimator()
         checker.check_averager()
         flags = checker.check_cap()
@@ -603,6 +757,22 @@ def main():
                     checker.fail("no raise was acknowledged early in an epoch")
         if "fast_bound" in checks:
             checker.fast_bound(checks["fast_bound"])
+        if checks.get("floor_recovery"):
+            checker.check_floor_recovery(meta["load_drop_epoch"])
+        if checks.get("sibling_ceiling"):
+            checker.check_sibling_ceiling()
+        if checks.get("limit_step"):
+            planned = meta["limit_epochs"]
+            settle, overshoot = checker.closed_loop(meta["step_epoch"], planned[0])
+            print(f"ep_check: activity step: long window settles in {settle} epochs, "
+                  f"fast-window overshoot {100 * overshoot:+.2f}%", flush=True)
+            for before, after, at, lsettle, lover, binding, runs in \
+                    checker.limit_steps(planned):
+                text = "not inside the run" if lsettle is None else f"{lsettle} epochs"
+                print(f"ep_check: long limit {before} to {after} mW at epoch {at}: long "
+                      f"window within {SETTLE_BAND:.0%} of the limit in {text}, overshoot "
+                      f"{100 * lover:.1f}% of the step, long limit binding in {binding} of "
+                      f"{runs} runs (measured, no target)", flush=True)
         if checks.get("closed_loop"):
             checker.closed_loop(meta["step_epoch"])
             print("ep_check: running the SciPy check of the shipped gains", flush=True)

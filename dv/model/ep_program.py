@@ -382,6 +382,131 @@ def prog_closed_loop(prog):
     prog.meta["step_epoch"] = step
 
 
+def prog_limit_step(prog):
+    """The activity step, then the long limit stepped down and back up."""
+    case = plant_model.load_case()
+    step = case["limit_step"]
+    setup_tables(prog)
+    prog.activity(-1, int(1000 * case["activity_before"]))
+    long_len = prog.hdr.reset("WIN_LONG_LEN")
+
+    def hook(p, epoch):
+        if epoch == case["step_epoch"]:
+            p.at(epoch * EPOCH + 1)
+            p.activity(-1, int(1000 * case["activity_after"]))
+        # commit one long window ahead so the limit changes on the boundary
+        for at, value in zip(step["epochs"], step["long_mw"]):
+            if epoch == at - long_len + 2:
+                p.at(epoch * EPOCH + HOOK_CYCLE)
+                p.write("LIM_LONG_MW", value)
+                p.commit()
+
+    run_epochs(prog, 1, step["end"] - 1, hook)
+    prog.meta["check"] = {"chain": True, "limit_step": True}
+    prog.meta["step_epoch"] = case["step_epoch"]
+    prog.meta["limit_epochs"] = step["epochs"]
+
+
+def prog_floor_clamp_recovery(prog):
+    """Every domain at its floor with the short limit exceeded, then the load falls."""
+    floor_each = 120000 // prog.na
+    setup_tables(prog, {"LIM_SHORT_MW": 80000})
+    prog.activity(-1, 1000)
+
+    def hook(p, epoch):
+        p.at(epoch * EPOCH + HOOK_CYCLE)
+        if epoch == 3:
+            for k in range(p.na):
+                p.write("ALLOC_FLOOR_MW", floor_each, k)
+            p.commit()
+        if epoch == 12:
+            p.activity(-1, 100)
+
+    run_epochs(prog, 1, 22, hook)
+    prog.meta["check"] = {"chain": True, "floor_recovery": True}
+    prog.meta["load_drop_epoch"] = 12
+
+
+def rail_sibling_over(variant, info, n, price, eff_ceil):
+    """Clusters pushed over their ceiling by a promotion that raised their rail.
+
+    Each entry is (rail, cluster, rail index before, after). Only a cluster
+    inside its ceiling at the rail voltage before promotion counts.
+    """
+    over = []
+    if variant != "rail" or "lowered" not in info:
+        return over
+    before = info["lowered"]
+    after = info["target"]
+    for g in range(ref.NRAIL):
+        members = [k for k in range(4 * g, 4 * g + 4) if n[k]]
+        if not members:
+            continue
+        r_before = max(before[k] for k in members)
+        r_after = max(after[k] for k in members)
+        if r_after <= r_before:
+            continue
+        for k in members:
+            if n[k] * price[after[k]][r_before] <= eff_ceil[k] < \
+                    n[k] * price[after[k]][r_after]:
+                over.append((g, k, r_before, r_after))
+    return over
+
+
+def sibling_settings(cal):
+    """Ceilings and weights where a promotion can lift a sibling over its ceiling."""
+    price = ref.price_table(cal["pcoef"], cal["vsq"])
+    ceilings = [4 * price[8][8] + 1 if k % 4 == 1 else 0xFFFF for k in range(16)]
+    return {"ceil_mw": ceilings, "weight": [128] * 16, "price": price}
+
+
+def sibling_budget(pointer, cal, settings):
+    """A budget whose allocation, by the rule of the unfixed design, lifts a sibling."""
+    present = [True] * ref.NCORE
+    n = ref.domain_cores("rail", present)
+    eff = settings["ceil_mw"]
+    cfg = {"manual": False, "manual_target": [0] * 16, "weight": settings["weight"],
+           "floor_mw": [0] * 16, "ceil_mw": settings["ceil_mw"],
+           "pcoef": cal["pcoef"], "vsq": cal["vsq"]}
+    for budget in range(60000, 200001, 250):
+        alloc = ref.Allocator("rail")
+        alloc.pointer = pointer
+        info = alloc.run(budget, present, cfg)
+        if rail_sibling_over("rail", info, n, settings["price"], eff):
+            return budget
+    return None
+
+
+def prog_rail_sibling_ceiling(prog):
+    """Budgets at which promotion raises a rail past a sibling's ceiling."""
+    case = plant_model.load_case()
+    plant = plant_model.Plant(case, plant_model.vf_reset(prog.hdr))
+    cal = plant_model.calibration(plant)
+    settings = sibling_settings(cal)
+    first = 200000
+    setup_tables(prog, {"ALLOC_CEIL_MW": settings["ceil_mw"],
+                        "ALLOC_WEIGHT": settings["weight"],
+                        "CAP_MIN_MW": first, "CAP_MAX_MW": first})
+    prog.activity(-1, 700)
+    budgets = {}
+
+    def hook(p, epoch):
+        # the budget written here is the grant of the next epoch's run
+        pointer = epoch % p.na
+        budget = sibling_budget(pointer, cal, settings)
+        budgets[epoch + 1] = budget
+        if budget is None:
+            return
+        p.at(epoch * EPOCH + HOOK_CYCLE)
+        p.write("CAP_MIN_MW", budget)
+        p.write("CAP_MAX_MW", budget)
+        p.commit()
+
+    run_epochs(prog, 1, 20, hook)
+    print(f"ep_program: budgets by epoch {budgets}")
+    prog.meta["check"] = {"chain": True, "sibling_ceiling": True}
+
+
 def prog_random(prog, faults=False):
     """Random epoch-group settings, limits, gating and activity every epoch.
 
@@ -493,6 +618,9 @@ PROGRAMS = {
     "ep_rail_mixed": prog_rail_mixed,
     "ep_vrep_return": prog_vrep_return,
     "ep_closed_loop": prog_closed_loop,
+    "ep_limit_step": prog_limit_step,
+    "ep_floor_clamp_recovery": prog_floor_clamp_recovery,
+    "ep_rail_sibling_ceiling": prog_rail_sibling_ceiling,
 }
 
 

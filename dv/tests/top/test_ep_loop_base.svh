@@ -137,6 +137,25 @@ virtual class test_ep_loop_base extends lat_test_base;
             "results of epoch %0d read until cycle %0d, past the next update", epoch, env.cycle));
   endtask
 
+  // Read every result and status word before the first result arrives
+  task read_probe();
+    read_log("RESULT_STATUS");
+    read_log("EST_TOTAL_MW");
+    read_log("EST_DYN_MW");
+    read_log("EST_LEAK_MW");
+    read_log("AVG_FAST_MW");
+    read_log("AVG_SHORT_MW");
+    read_log("AVG_LONG_MW");
+    read_log("CAP_GRANT_MW");
+    read_log("CAP_INTEG_LO");
+    read_log("CAP_INTEG_HI");
+    read_log("CAP_HEADROOM");
+    read_log("CAP_STATUS");
+    read_log("ALLOC_FLOOR_SUM_MW");
+    read_log("ALLOC_STATUS");
+    read_status();
+  endtask
+
   // Read the status words of the telemetry checks
   task read_status();
     read_log("IRQ_STATUS");
@@ -227,10 +246,7 @@ virtual class test_ep_loop_base extends lat_test_base;
       end
       "RESULTS": read_results(longint'(a));
       "STATUS": read_status();
-      "PROBE": begin
-        read_log("RESULT_STATUS");
-        read_log("EST_TOTAL_MW");
-      end
+      "PROBE": read_probe();
       "WINDOWS": read_windows();
       "END": ;
       default: error($sformatf("program line %0d has unknown command %s", line_number, command));
