@@ -547,7 +547,11 @@ class Checker:
             n = ref.domain_cores(self.variant, present)
             price = ref.price_table(cfg["pcoef"], cfg["vsq"])
             eff = [max(f, c) for f, c in zip(cfg["floor_mw"], cfg["ceil_mw"])]
-            if ep_program.rail_sibling_over(self.variant, info, n, price, eff):
+            # the own-ceiling rule shows that the run offered such a promotion
+            own_rule = ref.Allocator(self.variant, rail_ceiling=False)
+            own_rule.pointer = info["pointer"]
+            own = own_rule.run(self.result(epoch, "CAP_GRANT_MW"), present, cfg)
+            if ep_program.rail_sibling_over(self.variant, own, n, price, eff):
                 covered += 1
             seen = dict(info)
             seen["target"] = [self.result(epoch, "ALLOC_TARGET", k) for k in range(self.na)]
@@ -557,9 +561,10 @@ class Checker:
                 self.fail(f"epoch {epoch}: promotion raised rail {g} from P{r_before} to "
                           f"P{r_after} and put cluster {k} at {n[k] * price[seen['target'][k]][r_after]}"
                           f" mW over its ceiling {eff[k]} mW")
-        print(f"ep_check: {covered} runs in which the model's promotion lifts a sibling "
-              f"over its ceiling, {lifted} such lifts in the design's targets", flush=True)
-        if covered == 0 and lifted == 0:
+        print(f"ep_check: {covered} runs in which comparing only the promoted cluster "
+              f"would lift a sibling over its ceiling, {lifted} such lifts in the design's "
+              f"targets", flush=True)
+        if covered == 0:
             self.fail("no run offered a promotion that raises a rail past a sibling's "
                       "ceiling")
 

@@ -461,7 +461,7 @@ def sibling_settings(cal):
 
 
 def sibling_budget(pointer, cal, settings):
-    """A budget whose allocation, by the rule of the unfixed design, lifts a sibling."""
+    """A budget at which the own-ceiling rule alone would lift a sibling."""
     present = [True] * ref.NCORE
     n = ref.domain_cores("rail", present)
     eff = settings["ceil_mw"]
@@ -469,7 +469,7 @@ def sibling_budget(pointer, cal, settings):
            "floor_mw": [0] * 16, "ceil_mw": settings["ceil_mw"],
            "pcoef": cal["pcoef"], "vsq": cal["vsq"]}
     for budget in range(60000, 200001, 250):
-        alloc = ref.Allocator("rail")
+        alloc = ref.Allocator("rail", rail_ceiling=False)
         alloc.pointer = pointer
         info = alloc.run(budget, present, cfg)
         if rail_sibling_over("rail", info, n, settings["price"], eff):

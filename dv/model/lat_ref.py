@@ -277,10 +277,17 @@ def rail_cost(q, n, rail, price):
 
 
 class Allocator:
-    """Water level, quantization, rail lowering and remainder promotion."""
+    """Water level, quantization, rail lowering and remainder promotion.
 
-    def __init__(self, variant):
+    With rail_ceiling cleared, a rail-build promotion compares only the
+    promoted cluster with its ceiling, as the design did before every
+    cluster of a raised rail was held to its own. The tests use that rule
+    only to find stimulus.
+    """
+
+    def __init__(self, variant, rail_ceiling=True):
         self.variant = variant
+        self.rail_ceiling = rail_ceiling
         _, _, self.na = build_sizes(variant)
         self.pointer = 0
         self.target = [0] * self.na
@@ -349,16 +356,22 @@ class Allocator:
                     members = list(range(4 * g, 4 * g + 4))
                     members.sort(key=lambda k: (k - pointer) % na)
                     s = list(q)
-                    cost = rail_cost(s, n, g, price)[1]
+                    r, cost = rail_cost(s, n, g, price)
                     for k in members:
                         if n[k] and s[k] < 15:
                             trial = list(s)
                             trial[k] += 1
                             r_new, cost_new = rail_cost(trial, n, g, price)
-                            if n[k] * price[s[k] + 1][r_new] <= eff_ceil[k]:
+                            own_fits = n[k] * price[s[k] + 1][r_new] <= eff_ceil[k]
+                            # a trial that raises the rail must keep every cluster in its ceiling
+                            rail_fits = (not self.rail_ceiling or r_new == r or all(
+                                n[j] * price[trial[j]][r_new] <= eff_ceil[j]
+                                for j in members if n[j]))
+                            if own_fits and rail_fits:
                                 cand[k] = True
                                 inc[k] = max(0, cost_new - cost)
                                 s = trial
+                                r = r_new
                                 cost = cost_new
             else:
                 for k in live:

@@ -189,7 +189,7 @@ def limit_step_figures(records, case):
         after = records[at]["long_limit_mw"]
         window = long_avg[at:end]
         settle = settling_epoch(window, after, SETTLE_BAND)
-        # the linear study's band, 2% of the step instead of the limit
+        # band of the linear figures, 2% of the step rather than of the limit
         band = SETTLE_BAND * abs(after - before) / after
         settle_step = settling_epoch(window, after, band)
         if after < before:

@@ -320,6 +320,24 @@ def alloc_rail_pricing():
     assert info["target"][4:] == [0] * 12 and info["final_total"] == 8000
 
 
+@check
+def alloc_rail_sibling_ceiling():
+    present = [c < 16 for c in range(64)]
+    # P(q, r) = 100 (r + 1) per core, every cluster at its 800 mW floor is P1
+    cfg = alloc_cfg(16, weight=[0] * 16, floor_mw=[800] * 4 + [0] * 12,
+                    ceil_mw=[0xFFFF, 800] + [0xFFFF] * 14, pcoef=[32768] * 16,
+                    vsq=[200 * (r + 1) for r in range(16)])
+    # raising the rail to P2 would price cluster 1 at 1200 mW over its 800
+    info = ref.Allocator("rail").run(4800, present, cfg)
+    assert info["lowered"][:4] == [1, 1, 1, 1] and info["remainder"] == 1600
+    assert info["candidate"][:4] == [False] * 4
+    assert info["target"][:4] == [1, 1, 1, 1]
+    # the rule that compares only the promoted cluster lifts cluster 1 over
+    info = ref.Allocator("rail", rail_ceiling=False).run(4800, present, cfg)
+    assert info["increment"][:4] == [1600, 0, 0, 0]
+    assert info["target"][:4] == [2, 1, 2, 2]
+
+
 def main():
     failed = 0
     for func in CHECKS:

@@ -271,6 +271,22 @@ Every test with `post=dv/model/droop_model.py` has each throttle event at
 the ports checked by the droop model, and every test runs the DVFS safety
 monitor and the handshake checks.
 
+## Corner-case tests
+
+Each corner case of the requirements has one directed test, named after the
+case where a new test was written. The new tests that are not epoch-loop
+tests are listed in `dv/tests/top/corner.tests`.
+
+| Corner case | Test | Checks |
+|---|---|---|
+| Droop during a voltage ramp | `droop_during_vramp` | Four crossings, each in a cycle in which a regulator is mid-slew under an open request and a PLL request waits for its lock. Every group is at level 2 exactly 6 cycles after the crossing and unchanged at 5, the droop model checks every port, the handshakes finish at their targets with no domain error, and the safety monitor runs throughout |
+| Commit on a boundary | `commit_on_boundary` | `LIM_COMMIT` with its access phase one cycle before, on and one cycle after a short-window boundary. `LIM_FAST_MW` and `LIM_SHORT_MW` switch at the boundaries the commit rules give, and `LIM_PENDING` follows them. A commit on the boundary of a pending group clears the group and leaves it clear. `commit_window` covers the on-boundary case of the long window |
+| Core gated mid-epoch | `ep_tlm_gating` | Core 9 is gated at epoch cycle 700, outside its slot, and core 20 inside its own slot. The estimator is compared with the model on every epoch, and a valid from a gated core in its own slot must be ignored |
+| Regulator acknowledge timing out twice | `dvfs_reg_timeout_twice` | A regulator that never acknowledges times out, retries and times out again, which sets its error flag and the interrupt. After the repair and the clear the domain reaches its targets |
+| Floor clamp and recovery | `ep_floor_clamp_recovery` | Floors summing to 120,000 mW with the short limit at 80,000 mW and full activity, so the grant sits at the floor sum with low saturation for at least three epochs and the integrator never winds below it. After the load falls to 10% the first epoch with a positive headroom must lift the grant off the clamp |
+| VF write during a domain error | `vf_write_domain_error` | With the sequencer disabled and idle and one regulator in error, every `DVFS_VF` write answers `PSLVERR` and the table is unchanged. After the repair, the clear and a fresh handshake the new table is written with every domain at P0 and the domains are moved again. Every PLL then runs at the new table's frequency for its P-state, and the safety monitor checks the new table in every cycle |
+| Rail promotion against sibling ceilings (rail build) | `ep_rail_sibling_ceiling` | The grant is pinned with `CAP_MIN_MW = CAP_MAX_MW` to a budget at which promoting one cluster raises its rail voltage past a sibling's ceiling. No target may put a cluster that was inside its ceiling at the old rail voltage over it at the new one |
+
 ## Droop model
 
 `dv/model/droop_model.py` replays a `bench.log` through a cycle model of the

@@ -39,8 +39,14 @@ unless the line says otherwise.
 | `ep_rail_mixed` | Rail build only: one cluster per rail at P12 and three at P4 with the table total at the fast limit, then a step from 50 to 100 percent activity. The fast window must stay within the fast limit plus 5 percent |
 | `ep_vrep_return` | A raise acknowledged early in an epoch with a return targeted in the same epoch: at most one voltage change per regulator and epoch at the ports, and an estimate that differs from a no-change report |
 | `ep_closed_loop` | Step from 50 to 100 percent activity with the loop closed. Prints the long-window settling and the fast-window overshoot beside the targets, then runs `pi_check.py` |
+| `ep_limit_step` | The same activity step, then `LIM_LONG_MW` stepped from 160,000 to 120,000 mW at the long boundary of epoch 80 and back at epoch 128. The activity step is judged against the targets. The settling and overshoot of the limit steps are printed beside it as measured figures, and the test fails only when a step is not in force on its planned boundary or has not settled by the end of the run |
+| `ep_floor_clamp_recovery` | Every domain at its floor with the short limit exceeded, then a load drop. The grant must leave the floor clamp on the first epoch with a positive headroom |
+| `ep_rail_sibling_ceiling` | Rail build only. A pinned grant at which promotion raises a rail past a sibling's ceiling. No design target may lift a sibling over its ceiling |
 
-Every test also checks, on every epoch with results, the estimator (total,
+Every test reads every result and status word at epoch cycle 1000 of epoch
+0, before the first estimate, and compares each with the model's reset
+state (for example `CAP_STATUS` reads 0x1F, the binding index 31 with both
+saturation flags clear). Every test also checks, on every epoch with results, the estimator (total,
 dynamic and leakage), the averager, the capping controller (grant,
 integrator, headroom, binding limit and flags) and the allocator (every
 target, floor sum and floor-limit flag) against the model, and every PLL
@@ -64,6 +70,7 @@ earlier than its cycle.
 | `OOS <core> <cycle>` | Send a beat outside the core's slot |
 | `VFAULT`, `PFAULT <domain> <kind> <extra>` | Regulator or PLL fault |
 | `RESULTS <epoch>` | Read every epoch result from epoch cycle 700 |
+| `PROBE` | Read every result and status word before the first result |
 | `STATUS`, `WINDOWS` | Read the telemetry status words, or the window registers |
 
 ### Log lines
@@ -80,7 +87,8 @@ which ties the sampled cycles to the timebase.
 
 `dv/tests/cases/closed_loop.json` holds the plant constants copied from the
 bench's core, regulator and PLL models, the temperature at which the
-allocator's P-state table is priced, and the activity step. `plant.py`
+allocator's P-state table is priced, the activity step and the long-limit
+steps. `plant.py`
 derives from them the estimator weights and leakage table and the
 allocator's price table that both the closed-loop test and `pi_check.py`
 use.
@@ -90,6 +98,21 @@ in the register header. It prints the closed-loop poles of the linearized
 loop for each window and plant gain, then simulates the step with the
 model's integer controller chain, the floating-point plant, the P-state
 quantization and the DVFS timing, and prints the settling and the overshoot
-beside the targets. It exits 1 when a pole lies on or outside the unit
-circle and 2 when a target is missed, and it lists gain pairs that also
-settle a step of the limit itself inside 40 epochs.
+beside the targets. It then runs the same activity step followed by the
+long-limit steps of `closed_loop.json` and prints, for each step, the
+epochs until the long window stays within 2% of the new limit, the epochs
+until it stays within 2% of the step (the band of the linear figures), the
+overshoot as a fraction of the step and the number of runs in which the
+long limit binds. It exits 1 when a pole lies on or outside the unit
+circle, 2 when a target is missed and 3 when a limit step does not settle
+within 2% of the limit inside 40 epochs. Unless `--no-search` is given it
+lists the gain pairs that meet the targets and settle both steps in both
+builds, best first.
+
+The shipped gains are Kp 0x1400 and Ki 0x0600. They were chosen from that
+list. They settle the activity step in 20 epochs in both builds, and each
+limit step of 40,000 mW within 2% of the limit in 20 epochs. A unit step of
+the limit in the linear loop settles in at most 36 epochs. With the fast
+window binding and a plant gain of 1 the linear loop rings (pole radius
+0.903, 27% overshoot of a step of the fast limit). The grant is clamped to
+the fast limit, so that ringing cannot take the grant above it.
