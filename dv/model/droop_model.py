@@ -15,6 +15,23 @@ NCORE = 64
 MAX_REPORT = 20
 ZERO_PORTS = "0" * NCORE
 
+# Event log and its registers
+EVENT_DEPTH = 32
+DROP_MAX = 0xFFFF
+EVENT_VALID = 1 << 31
+EVENT_CLUSTER_SHIFT = 16
+EVENT_REGS = {
+    "DRP_EVENT_LOG": 0xEC0,
+    "DRP_EVENT_TS_LO": 0xEC4,
+    "DRP_EVENT_TS_HI": 0xEC8,
+    "DRP_EVENT_DROPPED": 0xECC,
+    "DRP_EVENT_COUNT": 0xED0,
+    "IRQ_STATUS": 0x040,
+    "IRQ_ENABLE": 0x044,
+}
+EVT_OVERFLOW = 1 << 10
+IRQ_BITS = 0x7FF
+
 
 class Settings:
     """Register copies that the droop path and the limiter read."""
@@ -96,8 +113,10 @@ class DroopPath:
         self.tripped = [0] * NCLUSTER
         self.below_1 = [0] * NCLUSTER
         self.below_2 = [0] * NCLUSTER
-        # Front-end outputs of the last two samples: (cross, tripped, severity, scope)
+        # Front-end outputs of the last two samples:
+        # (cross, tripped, severity, scope, timebase, [(cluster, code)])
         self.fe_pipe = [None, None]
+        self.logged = None
         self.level = [0] * NGROUP
         self.dwell_count = [0] * NGROUP
         self.hold = [0] * NRAIL
@@ -119,7 +138,7 @@ class DroopPath:
                 return False
         return all(codes[k] > cfg.trip[k] for k in range(NCLUSTER))
 
-    def step(self, codes, cfg, cur_sample):
+    def step(self, codes, cfg, cur_sample, timebase=0):
         """Advance one cycle. cur_sample maps rail to the sample of this cycle."""
         # Front end on the sample of this cycle
         cross = [0] * NCLUSTER
@@ -147,7 +166,8 @@ class DroopPath:
             severity[k] = level if self.tripped[k] else 0
             self.below_2[k] = self.below_1[k]
             self.below_1[k] = below
-        fe_now = (cross, list(self.tripped), severity, cfg.scope_group)
+        entries = [(k, codes[k] & 0x3F) for k in range(NCLUSTER) if cross[k]]
+        fe_now = (cross, list(self.tripped), severity, cfg.scope_group, timebase, entries)
 
         # Current limiter on the samples of this cycle
         cur_trip = [0] * NRAIL
@@ -179,8 +199,11 @@ class DroopPath:
         # Sequencer on the front-end outputs of two cycles ago
         fe = self.fe_pipe[0]
         if fe is None:
-            fe = ([0] * NCLUSTER, [0] * NCLUSTER, [0] * NCLUSTER, 0)
-        f_cross, f_tripped, f_sev, f_scope = fe
+            fe = ([0] * NCLUSTER, [0] * NCLUSTER, [0] * NCLUSTER, 0, 0, [])
+        f_cross, f_tripped, f_sev, f_scope, f_time, f_entries = fe
+
+        # Crossings leave the front end together with their log entries
+        self.logged = (f_time, f_entries) if f_entries else None
         dwell = max(cfg.dwell, 1)
         new_level = list(self.level)
         for g in range(NGROUP):
@@ -237,7 +260,7 @@ def read_log(path):
         try:
             if kind == "END":
                 end_tick = int(fields[1])
-            elif kind in ("RST", "DRP", "WR", "CUR", "THR", "PS", "PLL"):
+            elif kind in ("RST", "DRP", "WR", "CUR", "THR", "PS", "PLL", "EVR", "IRQ"):
                 events.append((int(fields[1]), kind, fields[2:]))
             elif kind in ("MARK", "ERROR", "RD", "EP", "VREG", "THM", "TLM", "ABORT"):
                 continue
@@ -276,6 +299,8 @@ def main():
     ps_events = []
     pll_events = []
     for tick, kind, fields in events:
+        if kind in ("EVR", "IRQ"):
+            continue
         if kind == "THR":
             observed[tick] = fields[0]
         elif kind == "PS":
@@ -297,6 +322,8 @@ def main():
     steps = 0
     raises = 0
     last_tick = end_tick - 1
+    release_tick = 0
+    log_pushes = {}
 
     while tick <= last_tick:
         # Writes completed in the previous tick are in force from this one
@@ -328,6 +355,7 @@ def main():
             pending_writes = []
         elif reset_now == 1:
             in_reset = False
+            release_tick = tick
             model.reset()
             cfg.reset()
             last_ports = None
@@ -335,7 +363,9 @@ def main():
             tick = input_ticks[next_input] if next_input < len(input_ticks) else last_tick + 1
             continue
 
-        ports = model.step(codes, cfg, cur_sample)
+        ports = model.step(codes, cfg, cur_sample, tick - release_tick)
+        if model.logged:
+            log_pushes[tick] = model.logged
         steps += 1
         if trace and trace[0] <= tick <= trace[1]:
             print(f"trace {tick}: codes {codes} dwell {cfg.dwell} level {model.level} n {model.dwell_count} ports {ports}")
@@ -376,10 +406,16 @@ def main():
     problems = check_pstates(args.variant, events, registers, last_tick)
     for text in problems[:MAX_REPORT]:
         print(text)
+    log_problems = check_event_log(events, log_pushes, registers, last_tick)
+    for text in log_problems[:MAX_REPORT]:
+        print(text)
+    if log_problems:
+        print(f"droop model: {len(log_problems)} event-log mismatches")
+    problems += log_problems
     if mismatches or problems:
         print("droop model: FAILED")
         return 1
-    print("droop model: every throttle event and P-state landing matches")
+    print("droop model: every throttle event, P-state landing and event-log read matches")
     return 0
 
 
@@ -457,6 +493,178 @@ def check_pstates(variant, events, registers, last_tick):
             if ack_tick + 6 + nf + 4 <= last_tick:
                 problems.append(f"PSTATE: PLL {domain} locked at tick {ack_tick} and no P-state landed")
     print(f"droop model: {landings} P-state landings checked" + ("" if have_pll else " for addressing only (no PLL log)"))
+    return problems
+
+
+class EventLog:
+    """Event log, drop count, holding register and the overflow interrupt."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.entries = []
+        self.dropped = 0
+        self.holding = (0, 0, 0)
+        self.overflow = 0
+        self.enable = 0
+
+    def irq(self):
+        """Predicted o_irq, or None while a source other than the overflow is enabled."""
+        if self.enable & ~EVT_OVERFLOW & IRQ_BITS:
+            return None
+        return 1 if self.overflow and self.enable & EVT_OVERFLOW else 0
+
+    def end_cycle(self, pop, pushed, writes):
+        """Apply the pop, the crossings and the writes at the edge that ends a cycle."""
+        free = EVENT_DEPTH - len(self.entries)
+        if pop:
+            self.holding = self.entries.pop(0)
+        written = pushed[:free]
+        drops = len(pushed) - len(written)
+        self.entries += written
+        for name, data, strb in writes:
+            if name == "DRP_EVENT_DROPPED":
+                self.dropped = 0
+            elif name == "IRQ_STATUS" and strb >> 1 & 1 and data & EVT_OVERFLOW:
+                self.overflow = 0
+            elif name == "IRQ_ENABLE":
+                lanes = 0
+                for lane in range(4):
+                    if strb >> lane & 1:
+                        lanes |= 0xFF << (8 * lane)
+                mask = lanes & IRQ_BITS
+                self.enable = (self.enable & ~mask) | (data & mask)
+        self.dropped = min(DROP_MAX, self.dropped + drops)
+        if drops:
+            self.overflow = 1
+        return len(written), drops
+
+
+def check_event_log(events, log_pushes, registers, last_tick):
+    """Replay the event log and compare every logged read and o_irq with it."""
+    problems = []
+    for name, addr in EVENT_REGS.items():
+        if name in registers and registers[name]["addr"] != addr:
+            problems.append(f"EVTLOG: header puts {name} at 0x{registers[name]['addr']:03x}, the specification at 0x{addr:03x}")
+    if problems:
+        return problems
+    names = {addr: name for name, addr in EVENT_REGS.items()}
+
+    # Gather the reads, writes, resets and o_irq changes by tick
+    reads = {}
+    writes = {}
+    resets = {}
+    irq_seen = {}
+    for tick, kind, fields in events:
+        if kind == "EVR":
+            addr = int(fields[0], 16) & ~3
+            if addr in names:
+                reads.setdefault(tick, []).append((names[addr], int(fields[1], 16), int(fields[2])))
+        elif kind == "WR":
+            addr = int(fields[0], 16) & ~3
+            if addr in names and int(fields[4]) == 0:
+                writes.setdefault(tick, []).append((names[addr], int(fields[1], 16), int(fields[2], 16)))
+        elif kind == "RST":
+            resets[tick] = int(fields[0])
+        elif kind == "IRQ":
+            irq_seen[tick] = int(fields[0])
+    ticks = set(reads) | set(writes) | set(log_pushes) | set(resets) | set(irq_seen)
+    ticks |= {t + 1 for t in set(writes) | set(log_pushes)}
+
+    log = EventLog()
+    in_reset = True
+    irq_now = None
+    compared = 0
+    irq_compared = 0
+    logged = 0
+    dropped = 0
+    pops = 0
+    overflows = 0
+    irq_rises = [0, 0]
+    irq_want_prev = 0
+    for tick in sorted(t for t in ticks if t <= last_tick):
+        if tick in resets:
+            in_reset = resets[tick] == 0
+            log.reset()
+        if tick in irq_seen:
+            if irq_now is not None and irq_seen[tick] and not irq_now:
+                irq_rises[1] += 1
+            irq_now = irq_seen[tick]
+        if in_reset:
+            for name, data, err in reads.get(tick, []):
+                compared += 1
+                if not err:
+                    problems.append(f"EVTLOG tick {tick}: read of {name} with its setup phase in reset answered without PSLVERR")
+            irq_now = None
+            continue
+
+        # Interrupt in this cycle
+        irq_want = log.irq()
+        if irq_want is not None:
+            if irq_want and not irq_want_prev:
+                irq_rises[0] += 1
+            irq_want_prev = irq_want
+            if irq_now is None:
+                if irq_seen:
+                    problems.append(f"EVTLOG tick {tick}: o_irq was not logged in this cycle")
+            else:
+                irq_compared += 1
+                if irq_now != irq_want:
+                    problems.append(f"EVTLOG tick {tick}: o_irq expected {irq_want}, seen {irq_now}")
+        else:
+            irq_want_prev = 0
+
+        # Reads whose setup phase is this cycle
+        pop = False
+        for name, data, err in reads.get(tick, []):
+            compared += 1
+            if name == "DRP_EVENT_LOG":
+                if log.entries and not err:
+                    _, cluster, code = log.entries[0]
+                    want = EVENT_VALID | cluster << EVENT_CLUSTER_SHIFT | code
+                    pop = True
+                elif log.entries:
+                    want = EVENT_VALID | log.entries[0][1] << EVENT_CLUSTER_SHIFT | log.entries[0][2]
+                else:
+                    want = 0
+            elif name == "DRP_EVENT_TS_LO":
+                want = log.holding[0] & 0xFFFFFFFF
+            elif name == "DRP_EVENT_TS_HI":
+                want = log.holding[0] >> 32 & 0xFFFFFFFF
+            elif name == "DRP_EVENT_DROPPED":
+                want = log.dropped
+            elif name == "DRP_EVENT_COUNT":
+                want = len(log.entries)
+            elif name == "IRQ_STATUS":
+                want = EVT_OVERFLOW if log.overflow else 0
+                data &= EVT_OVERFLOW
+            else:
+                continue
+            if err:
+                problems.append(f"EVTLOG tick {tick}: read of {name} answered PSLVERR")
+            elif data != want:
+                problems.append(f"EVTLOG tick {tick}: {name} expected 0x{want:08x}, seen 0x{data:08x}")
+        if pop:
+            pops += 1
+
+        # Edge that ends this cycle
+        pushed = []
+        if tick in log_pushes:
+            timebase, entries = log_pushes[tick]
+            pushed = [(timebase, k, code) for k, code in entries]
+        written, drops = log.end_cycle(pop, pushed, writes.get(tick, []))
+        logged += written
+        dropped += drops
+        if drops:
+            overflows += 1
+
+    print(
+        f"droop model: event log {logged} entries written, {dropped} crossings dropped in {overflows} cycles, "
+        f"{pops} pops, {compared} reads compared, o_irq compared in {irq_compared} cycles "
+        f"({irq_rises[0]} rises expected, {irq_rises[1]} seen)",
+        flush=True,
+    )
     return problems
 
 

@@ -170,6 +170,7 @@ package lat_tb_pkg;
     apb_xfer_t history[$];
     bit keep_history;
     longint unsigned last_tick;
+    longint unsigned last_setup_tick;
     bit last_aborted;
 
     function new(virtual lat_pmc_if vif, lat_env env);
@@ -204,6 +205,7 @@ package lat_tb_pkg;
       if (setup_tick != 0 && env.tick != setup_tick)
         env.log.error(env.tick, $sformatf("APB transfer meant for tick %0d started late", setup_tick
                       ));
+      last_setup_tick = env.tick;
       vif.psel = 1'b1;
       vif.penable = 1'b0;
       vif.pwrite = write;
@@ -305,6 +307,7 @@ package lat_tb_pkg;
         env.log.line(
             $sformatf(
             "RD %0d %03x %08x %0d %0d", env.tick, addr, vif.prdata, default_prot, vif.pslverr));
+        env.log_event_read(setups[i], addr, vif.prdata, vif.pslverr === 1'b1);
         @(negedge vif.clk);
         #1;
       end
@@ -939,10 +942,12 @@ package lat_tb_pkg;
                  xfer.prot,
                  xfer.slverr
                  ));
-      else
+      else begin
         log.line($sformatf(
                  "RD %0d %03x %08x %0d %0d", xfer.tick, xfer.addr, xfer.data, xfer.prot, xfer.slverr
                  ));
+        log_event_read(apb.last_setup_tick, xfer.addr, xfer.data, xfer.slverr);
+      end
       if (!xfer.write || xfer.slverr || xfer.strb != 4'hf) return;
       index = reg_index("DVFS_VF");
       if (index < 0) return;
@@ -952,6 +957,27 @@ package lat_tb_pkg;
         element = (xfer.addr - info.addr) / info.stride;
         safety.vf[element] = vf_from_word(xfer.data);
         safety.dirty = 1;
+      end
+    endfunction
+
+    // Log event-log and IRQ_STATUS reads with the tick of their setup phase
+    function void log_event_read(longint unsigned setup_tick, logic [11:0] addr,
+                                 logic [31:0] data, bit slverr);
+      string names[6] = '{
+          "DRP_EVENT_LOG",
+          "DRP_EVENT_TS_LO",
+          "DRP_EVENT_TS_HI",
+          "DRP_EVENT_DROPPED",
+          "DRP_EVENT_COUNT",
+          "IRQ_STATUS"
+      };
+      int index;
+      foreach (names[i]) begin
+        index = reg_index(names[i]);
+        if (index >= 0 && int'(addr) == int'(reg_info(index).addr)) begin
+          log.line($sformatf("EVR %0d %03x %08x %0d", setup_tick, addr, data, slverr));
+          return;
+        end
       end
     endfunction
 
@@ -1453,6 +1479,19 @@ package lat_tb_pkg;
       while (position > 0 && cores.oos_tick[position-1] > at_tick) position--;
       cores.oos_tick.insert(position, at_tick);
       cores.oos_core.insert(position, core);
+    endfunction
+  endclass
+
+  // Log o_irq when it changes, and in cycle 0
+  class lat_irq_logger extends lat_hook;
+    logic last;
+
+    virtual function void cycle(lat_env env);
+      if (env.in_reset) return;
+      if ($isunknown(env.vif.irq)) env.log.error(env.tick, "o_irq is X");
+      if (env.first_cycle || env.vif.irq !== last)
+        env.log.line($sformatf("IRQ %0d %0d", env.tick, env.vif.irq));
+      last = env.vif.irq;
     endfunction
   endclass
 
