@@ -4,6 +4,7 @@ class test_long_run extends test_drp_base;
   longint unsigned cycles = 10000000;
   int events = 10000;
   lat_rng pick;
+  lat_rng drain_pick;
   longint unsigned short_next;
   longint unsigned long_next;
   int short_len;
@@ -13,6 +14,8 @@ class test_long_run extends test_drp_base;
   bit commit_pending;
   longint unsigned boundaries_checked;
   longint unsigned events_seen;
+  longint unsigned entries_drained;
+  longint unsigned drains;
 
   virtual function void configure();
     droop_t droop;
@@ -22,11 +25,11 @@ class test_long_run extends test_drp_base;
     void'($value$plusargs("CYCLES=%d", cycles));
     void'($value$plusargs("EVENTS=%d", events));
     pick = new(env.seed ^ 64'h10);
+    drain_pick = new(env.seed ^ 64'h20);
     env.max_ticks = cycles + 100000;
     env.detector.noise_amp = 0;
     env.adc.enable = 0;
     env.therm_enable = 0;
-    env.log_plant = 0;
 
     // Spread the droops evenly with random jitter, some package-wide
     spacing = (cycles - 20000) / longint'(events);
@@ -92,6 +95,29 @@ class test_long_run extends test_drp_base;
     note($sformatf("committed window lengths %0d and %0d", short_pending_len, long_pending_len));
   endtask
 
+  // Read the event log until VALID is low, then the drop count and the overflow bit
+  task drain_log();
+    logic [31:0] value;
+    logic [31:0] stamp;
+    int entries;
+    entries = 0;
+    do begin
+      read("DRP_EVENT_LOG", value);
+      if (value[31]) begin
+        entries++;
+        read("DRP_EVENT_TS_LO", stamp);
+        read("DRP_EVENT_TS_HI", stamp);
+      end
+    end while (value[31] && entries <= 40);
+    if (entries > 32) error($sformatf("drained %0d entries from a 32-entry log", entries));
+    entries_drained += longint'(entries);
+    drains++;
+    read("DRP_EVENT_DROPPED", value);
+    if (value != 0 && drain_pick.chance(200)) write("DRP_EVENT_DROPPED", 0);
+    read("IRQ_STATUS", value);
+    if (value[10]) write("IRQ_STATUS", 32'h400);
+  endtask
+
   // Settings writes and DVFS targets in the background
   task traffic();
     write("DVFS_CTRL", 1);
@@ -148,26 +174,31 @@ class test_long_run extends test_drp_base;
         long_next = boundary + 1024 * longint'(long_len);
       end
       if (commit_pending && short_pending_len == 0 && long_pending_len == 0) commit_pending = 0;
+      if (drain_pick.chance(500)) drain_log();
       if (env.cycle + 3000 < short_next && env.cycle + 3000 < long_next) maybe_commit();
 
       if (env.cycle >= next_report) begin
         note($sformatf(
-             "cycle %0d: %0d droops started, %0d throttle changes, %0d boundaries checked, %0d safety checks",
+             "cycle %0d: %0d droops started, %0d throttle changes, %0d boundaries checked, %0d safety checks, %0d log entries drained",
              env.cycle,
              env.detector.events_started,
              env.ports.thr_changes,
              boundaries_checked,
-             env.safety.checks
+             env.safety.checks,
+             entries_drained
              ));
         next_report += 1000000;
       end
     end
     env.wait_tick(tick_of(cycles));
+    drain_log();
     note($sformatf(
-         "done: %0d droops, %0d throttle changes, %0d window boundaries on their cycles",
+         "done: %0d droops, %0d throttle changes, %0d window boundaries on their cycles, %0d log entries in %0d drains",
          env.detector.events_started,
          env.ports.thr_changes,
-         boundaries_checked
+         boundaries_checked,
+         entries_drained,
+         drains
          ));
     if (env.detector.events_started < longint'(events)) error("not every planned droop ran");
   endtask

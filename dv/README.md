@@ -247,6 +247,8 @@ that complete without `PSLVERR`.
 | `VREG <tick> <d> <req> <code> <ack> <volt>` | Regulator port change, with the plant voltage code |
 | `PLL <tick> <f> <req> <code> <ack> <freq>` | PLL port change, with the highest frequency code it may run at |
 | `ABORT <tick> <addr>` | APB transfer dropped because reset rose in its access phase |
+| `EVR <tick> <addr> <data> <err>` | Read of an event-log register or `IRQ_STATUS`, with the tick of its setup phase |
+| `IRQ <tick> <0/1>` | `o_irq` in cycle 0 and at every change (when a test adds a `lat_irq_logger` hook) |
 | `MARK <tick> <text>` | Test progress |
 | `END <tick>` | Last tick of the test |
 | `ERROR <tick> <text>` | A failed check |
@@ -265,7 +267,19 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `droop_rand_*` | Seeded droop waveforms with threshold writes around crossings, current trips and DVFS traffic, filter and scope fixed or changing |
 | `cur_limit` | Throttle 4 cycles after the Nth over-limit sample, release through the ramp, a droop on a held rail |
 | `dvfs_*` | Normal operation with a droop during a voltage ramp, both timeouts then error, interrupt, clear and recovery, acknowledges after each withdrawal, held through reset, stuck high, PLL lock timeout, a late acknowledge after reset, a VF-table write while busy |
-| `long_run` | 10,000 seeded droops in 10^7 cycles with traffic, every window boundary on its computed cycle (rail only, about 25 minutes) |
+| `long_run` | 10,000 seeded droops in 10^7 cycles with traffic, every window boundary on its computed cycle, the event log drained at random boundaries and the PLL ports logged (rail only, about 25 minutes) |
+| `evt_log_single` | One crossing at a time on every cluster, a pop in the third cycle after the crossing and an empty read in the second |
+| `evt_log_burst_ringing` | All 16 clusters crossing in one cycle and re-tripping two and four cycles later, with no pop, a pop in the third cycle and a drain as the burst arrives |
+| `evt_log_overflow` | 40 crossings with slow pops, the exact drop count and one overflow interrupt, a drop in the cycle of a drop-count clear or of an `IRQ_STATUS` clear, and the count saturating at 0xFFFF |
+| `evt_log_pop_push_full` | A pop and a crossing in the same cycle at a full log, a pop one cycle before the write of two crossings, back-to-back pops racing crossings |
+| `evt_log_empty_read` | Reads of the empty log after reset and after a pop, with the holding register kept, back to back and racing a crossing |
+| `evt_log_reset_traffic` | Reset with crossings in flight and in reset, a crossing held through reset logged at cycle 0, a pop aborted by reset, reads in cycle 0 and set up in reset |
+| `lock_groups` | Each of the 7 groups locked and written at its first and last element (`PSLVERR`, no change, reads served), the other groups still writable, `LIM_COMMIT` refused under `LOCK.LIM` only, refused shadow writes absent after a commit |
+| `lock_commit` | A commit pending when `LOCK.LIM` and `LOCK.CAP` are set still lands at its epoch and long boundaries, a locked `CAP` shadow applied by an unlocked commit, a lock written in the boundary cycle |
+| `lock_write_zero` | Writing 0 or a set bit leaves `LOCK` unchanged, bits accumulate, lane 0 strobe, unprivileged write, unimplemented bits |
+| `lock_status_usable` | `IRQ_ENABLE`, every W1C register, `LOCK` and the event log usable while all 7 bits are set |
+| `lock_reset` | Reset clears every bit, with a locked-group write and a `LOCK` read in cycle 0 and a `LOCK` write set up in reset |
+| `lock_vf_domain_error` | `DVFS_VF` writes refused while a regulator is in error with DVFS disabled and idle, and served after the clear |
 
 Every test with `post=dv/model/droop_model.py` has each throttle event at
 the ports checked by the droop model, and every test runs the DVFS safety
@@ -276,7 +290,12 @@ monitor and the handshake checks.
 `dv/model/droop_model.py` replays a `bench.log` through a cycle model of the
 droop front end, the sequencer, the current limiter and the throttle tree,
 written from the interface specification, and compares every `THR` line
-with its prediction. Use it as a post script. It skips cycles in which
+with its prediction. It also keeps the droop event log: every crossing that
+leaves the front end is written with its timestamp, cluster and code, and
+every `EVR` read of the log, its timestamp, drop count, entry count and
+`IRQ_STATUS.EVT_OVERFLOW` is compared with the model. Where `IRQ` lines are
+logged and no interrupt but the overflow is enabled, `o_irq` is compared in
+every cycle. Use it as a post script. It skips cycles in which
 nothing can change, so long runs replay quickly.
 
 ## Unit benches
