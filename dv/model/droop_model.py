@@ -364,8 +364,10 @@ def main():
             continue
 
         ports = model.step(codes, cfg, cur_sample, tick - release_tick)
+
+        # The log's own flop stage puts the write one cycle after the sequencer sees the crossing
         if model.logged:
-            log_pushes[tick] = model.logged
+            log_pushes[tick + 1] = model.logged
         steps += 1
         if trace and trace[0] <= tick <= trace[1]:
             print(f"trace {tick}: codes {codes} dwell {cfg.dwell} level {model.level} n {model.dwell_count} ports {ports}")

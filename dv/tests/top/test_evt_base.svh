@@ -118,8 +118,8 @@ virtual class test_evt_base extends test_drp_base;
             ));
   endtask
 
-  // Read until VALID is low and return the number of entries
-  task drain(output int entries);
+  // Read until VALID is low and return the number of entries, at most a given number
+  task drain(output int entries, input int most = 32);
     bit valid;
     int cluster;
     int code;
@@ -128,8 +128,8 @@ virtual class test_evt_base extends test_drp_base;
     do begin
       pop(valid, cluster, code, stamp);
       if (valid) entries++;
-    end while (valid && entries <= 64);
-    if (entries > 32) error($sformatf("drained %0d entries from a 32-entry log", entries));
+    end while (valid && entries <= most);
+    if (entries > most) error($sformatf("drained more than %0d entries", most));
   endtask
 
   task expect_reg(string name, logic [31:0] expected);

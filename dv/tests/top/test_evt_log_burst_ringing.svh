@@ -38,12 +38,12 @@ class test_evt_log_burst_ringing extends test_evt_base;
     write("IRQ_STATUS", 32'h400);
     check_eq("o_irq rises after the first burst", irq_rises, 1);
 
-    // Same burst with a pop in the third cycle: one slot frees for cluster 0 of the third wave
-    note("same burst with a pop in the third cycle");
+    // Same burst with a pop in the fourth cycle: one slot frees for cluster 0 of the third wave
+    note("same burst with a pop in the fourth cycle");
     t = env.tick + 10;
     ring_all(t);
-    read_at("DRP_EVENT_LOG", t + 3, value);
-    check_eq("pop in the third cycle", value, 32'h8000_0000 | 30);
+    read_at("DRP_EVENT_LOG", t + 4, value);
+    check_eq("pop in the fourth cycle", value, 32'h8000_0000 | 30);
     env.wait_tick(t + 12);
     expect_reg("DRP_EVENT_COUNT", 32);
     expect_reg("DRP_EVENT_DROPPED", 15);
@@ -58,8 +58,8 @@ class test_evt_log_burst_ringing extends test_evt_base;
     note("same burst drained as it arrives");
     t = env.tick + 10;
     ring_all(t);
-    env.wait_tick(t + 2);
-    drain(entries);
+    env.wait_tick(t + 3);
+    drain(entries, 48);
     env.wait_tick(t + 12);
     drain(entries);
     expect_reg("DRP_EVENT_COUNT", 0);

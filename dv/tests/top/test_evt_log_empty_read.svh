@@ -42,16 +42,16 @@ class test_evt_log_empty_read extends test_evt_base;
     expect_reg("DRP_EVENT_DROPPED", 0);
     expect_reg("DRP_EVENT_TS_LO", 32'(timebase(t)));
 
-    // A read in the crossing's second cycle is empty and a burst then pops it
+    // A read in the crossing's write cycle is empty and the next read of the burst pops it
     note("empty read racing a crossing");
     t = env.tick + 10;
     trip_at(t, 15, 0);
     begin
       logic [31:0] values[$];
       longint unsigned setups[$];
-      env.apb.burst_read(12'(reg_addr("DRP_EVENT_LOG")), 3, t + 1, values, setups);
-      check_eq("read in the crossing's first cycle", values[0], 0);
-      check_eq("read in the crossing's third cycle", values[1], 32'h8000_0000 | 15 << 16);
+      env.apb.burst_read(12'(reg_addr("DRP_EVENT_LOG")), 3, t + 2, values, setups);
+      check_eq("read in the crossing's second cycle", values[0], 0);
+      check_eq("read in the crossing's fourth cycle", values[1], 32'h8000_0000 | 15 << 16);
       check_eq("read after the only entry", values[2], 0);
     end
     expect_reg("DRP_EVENT_TS_LO", 32'(timebase(t)));

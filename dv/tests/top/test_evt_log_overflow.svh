@@ -53,14 +53,14 @@ class test_evt_log_overflow extends test_evt_base;
     // Clear with the access phase in the cycle that drops three crossings
     t = env.tick + 10;
     trip_mask(t, 16'h0124);
-    write("DRP_EVENT_DROPPED", 0, 0, 0, t + 1);
+    write("DRP_EVENT_DROPPED", 0, 0, 0, t + 2);
     expect_reg("DRP_EVENT_DROPPED", 3);
     write("IRQ_STATUS", 32'h400);
 
     // Set beats clear: a drop in the cycle of the W1C write keeps the bit
     t = env.tick + 10;
     trip_at(t, 6);
-    write("IRQ_STATUS", 32'h400, 0, 0, t + 1);
+    write("IRQ_STATUS", 32'h400, 0, 0, t + 2);
     read("IRQ_STATUS", value);
     check_eq("EVT_OVERFLOW set in the cycle of its clear", value[10], 1);
     expect_reg("DRP_EVENT_DROPPED", 4);

@@ -36,7 +36,7 @@ class test_evt_log_pop_push_full extends test_evt_base;
     fill();
     t = env.tick + 10;
     trip_at(t, 11, 5);
-    read_at("DRP_EVENT_LOG", t + 2, value);
+    read_at("DRP_EVENT_LOG", t + 3, value);
     check_eq("pop at a full log", value, 32'h8000_0000 | clusters[0] << 16 | 20);
     void'(clusters.pop_front());
     void'(stamps.pop_front());
@@ -48,7 +48,7 @@ class test_evt_log_pop_push_full extends test_evt_base;
     t = env.tick + 10;
     trip_at(t, 4, 20);
     trip_at(t, 13, 20);
-    read_at("DRP_EVENT_COUNT", t + 2, value);
+    read_at("DRP_EVENT_COUNT", t + 3, value);
     check_eq("entries in the write cycle", value, 31);
     env.wait_cycles(4);
     expect_reg("DRP_EVENT_COUNT", 32);
@@ -61,7 +61,7 @@ class test_evt_log_pop_push_full extends test_evt_base;
     t = env.tick + 10;
     trip_at(t, 14, 20);
     trip_at(t, 1, 20);
-    read_at("DRP_EVENT_LOG", t + 1, value);
+    read_at("DRP_EVENT_LOG", t + 2, value);
     check_eq("pop before the write", value, 32'h8000_0000 | clusters[0] << 16 | 20);
     void'(clusters.pop_front());
     void'(stamps.pop_front());
@@ -71,20 +71,20 @@ class test_evt_log_pop_push_full extends test_evt_base;
     clusters.push_back(1);
     stamps.push_back(timebase(t));
 
-    // Back-to-back pops while crossings arrive every other cycle
+    // Pop in every write cycle: the first crossing is dropped, the rest replace the pops
     note("back-to-back pops racing crossings");
     t = env.tick + 10;
     for (int i = 0; i < 8; i++) trip_at(t + 2 * longint'(i), 8 + i % 8, 20);
     begin
       logic [31:0] values[$];
       longint unsigned setups[$];
-      env.apb.burst_read(12'(reg_addr("DRP_EVENT_LOG")), 8, t + 2, values, setups);
+      env.apb.burst_read(12'(reg_addr("DRP_EVENT_LOG")), 8, t + 3, values, setups);
       foreach (values[i]) check_eq("VALID of a pop at a full log", values[i][31], 1);
     end
     env.wait_cycles(4);
-    expect_reg("DRP_EVENT_COUNT", 32);
+    expect_reg("DRP_EVENT_COUNT", 31);
     drain(entries);
-    check_eq("entries drained", entries, 32);
+    check_eq("entries drained", entries, 31);
     read("DRP_EVENT_DROPPED", value);
     note($sformatf("%0d crossings dropped", value));
   endtask

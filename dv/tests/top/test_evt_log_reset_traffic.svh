@@ -18,8 +18,9 @@ class test_evt_log_reset_traffic extends test_evt_base;
     read("DRP_EVENT_DROPPED", value);
     if (value == 0) error("no crossing dropped before the reset");
 
-    // Cross in the two cycles before reset and during it, then read in cycle 0
+    // Cross in the three cycles before reset and during it, then read in cycle 0
     t = env.tick + 10;
+    trip_at(t - 1, 2);
     trip_at(t, 3);
     trip_at(t + 1, 4);
     env.reset_at(t + 2, 4);
@@ -66,7 +67,9 @@ class test_evt_log_reset_traffic extends test_evt_base;
     read_at("DRP_EVENT_LOG", cycle_zero, value);
     check_eq("DRP_EVENT_LOG in cycle 0", value, 0);
     read_at("DRP_EVENT_LOG", cycle_zero + 3, value);
-    check_eq("DRP_EVENT_LOG in cycle 3", value, 32'h8000_0000 | 2 << 16 | 30);
+    check_eq("DRP_EVENT_LOG in cycle 3", value, 0);
+    read_at("DRP_EVENT_LOG", cycle_zero + 6, value);
+    check_eq("DRP_EVENT_LOG in cycle 6", value, 32'h8000_0000 | 2 << 16 | 30);
     pop_expect(10, 30, 1);
     pop_expect(12, 30, 2);
 

@@ -47,8 +47,9 @@ class test_lock_vf_domain_error extends test_lock_base;
     write("DVFS_VREG_ERR_LO", 32'h1 << domain);
     read("DVFS_VREG_ERR_LO", value);
     check_eq("error flag after the clear", value[domain], 0);
-    read("DVFS_STATUS", value);
-    check_eq("DVFS_STATUS.BUSY after the clear", value[0], 0);
+
+    // The clear sends the engine through its request gap, so wait for idle first
+    wait_dvfs_idle(400);
     write("DVFS_VF", entry, 7);
     read("DVFS_VF", value, 7);
     check_eq("DVFS_VF[7]", value, entry);
