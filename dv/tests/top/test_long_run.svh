@@ -108,8 +108,10 @@ class test_long_run extends test_drp_base;
         read("DRP_EVENT_TS_LO", stamp);
         read("DRP_EVENT_TS_HI", stamp);
       end
-    end while (value[31] && entries <= 40);
-    if (entries > 32) error($sformatf("drained %0d entries from a 32-entry log", entries));
+    end while (value[31] && entries <= 200);
+
+    // Crossings keep arriving during a drain, so only a drain that never ends is an error
+    if (entries > 200) error("event log drain did not end");
     entries_drained += longint'(entries);
     drains++;
     read("DRP_EVENT_DROPPED", value);
