@@ -36,7 +36,15 @@ VERILATOR_COMMON = [
     "1ps/1ps",
     "--error-limit",
     "50",
+    # Build the runtime library at -O3: its assertion-control lookups run for every assertion
+    # in every cycle and at the default -Os took about 40 percent of the simulation time
+    "-MAKEFLAGS",
+    "OPT_GLOBAL=-O3",
 ]
+
+# Coverage builds count RTL lines and branches and the cover points bound in from dv/cover
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/coverage.vlt"]
+COVERAGE = False
 
 DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
@@ -501,6 +509,8 @@ def build_top(build_dir, variant, filelist=None):
         "dv/tb/lat_tb_pkg.sv",
         "dv/tb/lat_tb_top.sv",
     ]
+    if COVERAGE:
+        tb_files += [str(p.relative_to(ROOT)) for p in sorted((DV / "cover").glob("*.sv"))]
     command = VERILATOR_COMMON + [
         "--top-module",
         "lat_tb_top",
@@ -514,6 +524,7 @@ def build_top(build_dir, variant, filelist=None):
         "+incdir+dv/tb",
         "+incdir+dv/tests/top",
         "rtl/lint_waivers.vlt",
+    ] + (COVERAGE_FLAGS if COVERAGE else []) + [
         "-f",
         str(filelist),
     ] + tb_files
@@ -553,7 +564,7 @@ def build_unit(build_dir, variant, unit):
         "rtl",
         f"+incdir+dv/unit/{unit}",
         "rtl/lint_waivers.vlt",
-    ] + defines + PACKAGES + files + [f"dv/unit/{unit}/tb_{unit}.sv"]
+    ] + (COVERAGE_FLAGS if COVERAGE else []) + defines + PACKAGES + files + [f"dv/unit/{unit}/tb_{unit}.sv"]
     code, _ = run_logged(command, log, BUILD_TIMEOUT)
     return code == 0 and (out / f"tb_{unit}").exists(), log
 
@@ -629,6 +640,8 @@ def run_test(test, build_dir, built):
     ]
     if test.kind == "top":
         command.append(f"+TEST={test.klass}")
+    if COVERAGE:
+        command.append(f"+verilator+coverage+file+{case_dir / 'coverage.dat'}")
     command += test.plusargs
     sim_log = case_dir / "sim.log"
     code, _ = run_logged(command, sim_log, test.timeout, cwd=case_dir)
@@ -657,7 +670,10 @@ def main():
     parser.add_argument("--no-build", action="store_true", help="reuse the binaries already built")
     parser.add_argument("--build-jobs", type=int, default=2, help="Verilator build threads per bench (default 2)")
     parser.add_argument("--rtl-filelist", default=None, help="file list of the design instead of rtl/lat_pmc_<variant>.f")
+    parser.add_argument("--coverage", action="store_true", help="build with coverage and write coverage.dat in every case folder")
     args = parser.parse_args()
+    global COVERAGE
+    COVERAGE = args.coverage
 
     build_dir = Path(args.build_dir).resolve() if args.build_dir else ROOT / "build" / args.variant
     build_dir.mkdir(parents=True, exist_ok=True)
