@@ -1,0 +1,452 @@
+// Test plan cover points
+
+// Droop levels, ramps and trip sources
+module lat_droop_seq_cover
+  import lat_pkg::*;
+(
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input drp_cfg_t                   i_drp_cfg,
+    input logic        [NCLUSTER-1:0] i_cross,
+    input logic        [   NRAIL-1:0] i_cur_trip,
+    input thr_lane_t                  i_level,
+    input logic        [  NGROUP-1:0] i_trip,
+    input logic        [  NGROUP-1:0] i_escalate,
+    input logic        [  NGROUP-1:0] i_hold,
+    input logic        [  NGROUP-1:0] i_step_down,
+    input logic        [NGROUP-1:0][15:0] i_count
+);
+  logic [7:0] level_seen;
+  logic       release_step;
+  logic       release_to_zero;
+  logic       escalate_raised;
+  logic       trip_in_ramp;
+
+  // Summarize the four channels
+  always_comb begin
+    level_seen      = '0;
+    release_step    = 1'b0;
+    release_to_zero = 1'b0;
+    escalate_raised = 1'b0;
+    trip_in_ramp    = 1'b0;
+    for (int g = 0; g < NGROUP; g++) begin
+      level_seen[i_level[g]] = 1'b1;
+      if (!i_trip[g] && !i_escalate[g] && !i_hold[g] && i_level[g] != '0 && i_step_down[g]) begin
+        release_step = 1'b1;
+        if (i_level[g] == thr_level_t'(1)) release_to_zero = 1'b1;
+      end
+      if (i_escalate[g] && !i_trip[g] && i_level[g] != '0) escalate_raised = 1'b1;
+      if (i_trip[g] && i_count[g] != '0) trip_in_ramp = 1'b1;
+    end
+  end
+
+  c_level_1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) level_seen[1]);
+  c_level_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) level_seen[2]);
+  c_level_3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) level_seen[3]);
+  c_level_4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) level_seen[4]);
+  c_level_5 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) level_seen[5]);
+  c_level_6 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) level_seen[6]);
+  c_level_7 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) level_seen[7]);
+  c_release_step :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) release_step);
+  c_release_to_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) release_to_zero);
+  c_release_zero_dwell :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_step && i_drp_cfg.release_dwell == '0);
+  c_escalate :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) escalate_raised);
+  c_trip_in_ramp :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) trip_in_ramp);
+  c_trip_droop_only :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cross != '0 && i_cur_trip == '0);
+  c_trip_current_only :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cross == '0 && i_cur_trip != '0);
+  c_trip_both :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cross != '0 && i_cur_trip != '0);
+  c_scope_group :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cross != '0 && i_drp_cfg.scope_group);
+endmodule
+
+// Current hold and thermal limits
+module lat_cur_therm_cover
+  import lat_pkg::*;
+(
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic [   NRAIL-1:0] i_cur_hold,
+    input logic [NCLUSTER-1:0] i_therm_over
+);
+  c_cur_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cur_hold != '0);
+  c_cur_release :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cur_hold != '0 ##1 i_cur_hold == '0);
+  c_therm_over :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_therm_over != '0);
+endmodule
+
+// Throttle tree command modes
+module lat_thr_tree_cover
+  import lat_pkg::*;
+#(
+    parameter int NREQ = 16
+) (
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic    [ NREQ-1:0] i_ps_req,
+    input logic                i_gnt_any,
+    input ps_cmd_t             i_gnt_cmd,
+    input logic    [NCORE-1:0] i_thr_update,
+    input logic    [NCORE-1:0] i_ps_update
+);
+  c_mode_core :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_gnt_any && i_gnt_cmd.mode == PS_MODE_CORE);
+  c_mode_cluster :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_gnt_any && i_gnt_cmd.mode == PS_MODE_CLUSTER);
+  c_mode_group :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_gnt_any && i_gnt_cmd.mode == PS_MODE_GROUP);
+  c_mode_bcast :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_gnt_any && i_gnt_cmd.mode == PS_MODE_BCAST);
+  c_contention :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !$onehot0(i_ps_req));
+  c_throttle_with_pstate :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_thr_update & i_ps_update) != '0);
+endmodule
+
+// Telemetry slot absence and errors
+module lat_tlm_tree_cover
+  import lat_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input tlm_beat_t              i_beat,
+    input logic       [NCORE-1:0] i_missing,
+    input logic       [NCORE-1:0] i_oos
+);
+  c_beat_absent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_beat.valid && i_beat.absent);
+  c_beat_missing :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_missing != '0);
+  c_beat_out_of_slot :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_oos != '0);
+endmodule
+
+// Capping clamps and saturation
+module lat_cap_ctrl_cover
+  import lat_pkg::*;
+(
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_publish,
+    input logic       i_sat_hi,
+    input logic       i_sat_lo,
+    input logic       i_hold,
+    input logic       i_integ_above,
+    input logic       i_integ_below,
+    input logic [4:0] i_bind,
+    input logic       i_range_empty
+);
+  c_sat_hi :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_publish && i_sat_hi);
+  c_sat_lo :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_publish && i_sat_lo);
+  c_antiwindup_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_publish && i_hold);
+  c_integ_clamp_hi :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_publish && i_integ_above);
+  c_integ_clamp_lo :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_publish && i_integ_below);
+  c_no_limit_bound :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_publish && i_bind == 5'd31);
+  c_floor_above_max :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_publish && i_range_empty);
+endmodule
+
+// Allocator floors and ceilings
+module lat_alloc_level_cover #(
+    parameter int N = 16
+) (
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_done,
+    input logic [N-1:0]       i_present,
+    input logic [N-1:0][15:0] i_floor,
+    input logic [N-1:0][15:0] i_ceil,
+    input logic [N-1:0][15:0] i_alloc
+);
+  logic floor_held;
+  logic ceil_held;
+
+  // Find domains pinned to a bound
+  always_comb begin
+    floor_held = 1'b0;
+    ceil_held  = 1'b0;
+    for (int k = 0; k < N; k++) begin
+      if (i_present[k] && i_floor[k] != '0 && i_alloc[k] == i_floor[k]) floor_held = 1'b1;
+      if (i_present[k] && i_ceil[k] != '1 && i_alloc[k] == i_ceil[k] && i_ceil[k] > i_floor[k])
+        ceil_held = 1'b1;
+    end
+  end
+
+  c_floor_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_done && floor_held);
+  c_ceiling_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_done && ceil_held);
+  c_domain_absent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_done && i_present != '1);
+endmodule
+
+// Allocator floor limit
+module lat_alloc_top_cover (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_floor_limit
+);
+  c_floor_limit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_floor_limit);
+endmodule
+
+// Allocator remainder promotion
+module lat_alloc_promote_cover
+  import lat_alloc_pkg::*;
+#(
+    parameter int N = 16,
+    parameter int PREFIX_W = 16
+) (
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input logic                          i_done,
+    input logic                          i_enable,
+    input logic        [      N-1:0]     i_cand,
+    input logic        [      N-1:0]     i_fits,
+    input logic        [      N-1:0]     i_promote,
+    input logic signed [ALLOC_SUM_W:0]   i_remain,
+    input logic        [N-1:0][PREFIX_W-1:0] i_acc
+);
+  logic exact_fit;
+
+  // Spot a prefix that meets the remainder exactly
+  always_comb begin
+    exact_fit = 1'b0;
+    for (int j = 0; j < N; j++) begin
+      if (i_fits[j] && i_acc[j] == PREFIX_W'(i_remain[ALLOC_SUM_W-1:0])) exact_fit = 1'b1;
+    end
+  end
+
+  c_promote_some :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_done && i_promote != '0 && i_promote != i_cand);
+  c_promote_all :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_done && i_cand != '0 && i_promote == i_cand);
+  c_promote_none :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done && i_enable && i_cand != '0 && i_promote == '0);
+  c_promote_exact :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_done && exact_fit);
+  c_promote_negative :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_done && i_remain[ALLOC_SUM_W]);
+endmodule
+
+// DVFS handshake states and faults
+module lat_dvfs_hs_cover (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic [2:0] i_state,
+    input logic       i_start,
+    input logic       i_ack,
+    input logic       i_timeout,
+    input logic       i_retry,
+    input logic       i_err_clr,
+    input logic       i_unexpected
+);
+  localparam logic [2:0] ST_GAP = 3'd0;
+  localparam logic [2:0] ST_LOW = 3'd1;
+  localparam logic [2:0] ST_IDLE = 3'd2;
+  localparam logic [2:0] ST_RISE = 3'd3;
+  localparam logic [2:0] ST_FALL = 3'd4;
+  localparam logic [2:0] ST_ERR = 3'd5;
+
+  c_state_gap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_GAP);
+  c_state_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_LOW);
+  c_state_idle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_IDLE);
+  c_state_rise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_RISE);
+  c_state_fall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_FALL);
+  c_state_err :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_ERR);
+  c_start_ack_high :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_IDLE && i_start && i_ack);
+  c_timeout_rise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_state == ST_RISE);
+  c_timeout_fall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_state == ST_FALL);
+  c_timeout_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_state == ST_LOW);
+  c_retry :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && !i_retry);
+  c_retry_fails :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_retry);
+  c_error_cleared :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_ERR && i_err_clr);
+  c_unexpected_ack :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_unexpected);
+endmodule
+
+// Commit timing against the window boundaries
+module lat_regs_cover (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_commit,
+    input logic [2:0] i_boundary,
+    input logic [2:0] i_pending
+);
+  c_commit_before_epoch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit ##1 i_boundary[0]);
+  c_commit_on_epoch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit && i_boundary[0]);
+  c_commit_after_epoch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_boundary[0] ##1 i_commit);
+  c_commit_before_short :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit ##1 i_boundary[1]);
+  c_commit_on_short :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit && i_boundary[1]);
+  c_commit_after_short :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_boundary[1] ##1 i_commit);
+  c_commit_before_long :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit ##1 i_boundary[2]);
+  c_commit_on_long :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit && i_boundary[2]);
+  c_commit_after_long :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_boundary[2] ##1 i_commit);
+  c_commit_while_pending :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit && i_pending != '0);
+endmodule
+
+// Attach the cover modules
+bind lat_droop_seq lat_droop_seq_cover u_cover (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_drp_cfg  (i_drp_cfg),
+    .i_cross    (i_cross),
+    .i_cur_trip (i_cur_trip),
+    .i_level    (level_r),
+    .i_trip     (trip),
+    .i_escalate (escalate),
+    .i_hold     (hold),
+    .i_step_down(step_down),
+    .i_count    (count_r)
+);
+
+bind lat_cur_therm lat_cur_therm_cover u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_cur_hold  (hold_r),
+    .i_therm_over(o_therm_over)
+);
+
+bind lat_thr_tree lat_thr_tree_cover #(
+    .NREQ(NREQ)
+) u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_ps_req    (i_ps_req),
+    .i_gnt_any   (gnt_any),
+    .i_gnt_cmd   (gnt_cmd),
+    .i_thr_update(o_core_thr_update),
+    .i_ps_update (o_core_pstate_update)
+);
+
+bind lat_tlm_tree lat_tlm_tree_cover u_cover (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_beat   (o_beat),
+    .i_missing(o_missing),
+    .i_oos    (o_oos)
+);
+
+bind lat_cap_ctrl lat_cap_ctrl_cover u_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_publish    (publish),
+    .i_sat_hi     (sat_hi_r),
+    .i_sat_lo     (sat_lo_r),
+    .i_hold       (hold_r),
+    .i_integ_above(integ_next > integ_hi),
+    .i_integ_below(integ_next < integ_lo),
+    .i_bind       (bind_r),
+    .i_range_empty(lo_raw > hi_raw)
+);
+
+bind lat_alloc_level lat_alloc_level_cover #(
+    .N(N)
+) u_cover (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_done   (o_done),
+    .i_present(i_present),
+    .i_floor  (i_floor),
+    .i_ceil   (i_ceil),
+    .i_alloc  (o_alloc)
+);
+
+bind lat_alloc_promote lat_alloc_promote_cover #(
+    .N       (N),
+    .PREFIX_W($bits(acc_r[0]))
+) u_cover (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_done   (done_r),
+    .i_enable (enable_r),
+    .i_cand   (cand_r),
+    .i_fits   (fits),
+    .i_promote(o_promote),
+    .i_remain (remain_r),
+    .i_acc    (acc_r)
+);
+
+bind lat_dvfs_hs lat_dvfs_hs_cover u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_state     (state_r),
+    .i_start     (i_start),
+    .i_ack       (i_ack),
+    .i_timeout   (timeout),
+    .i_retry     (retry_r),
+    .i_err_clr   (i_err_clr),
+    .i_unexpected(o_unexpected)
+);
+
+bind lat_regs lat_regs_cover u_cover (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_commit  (commit_write),
+    .i_boundary(group_boundary),
+    .i_pending (pending_r)
+);
+
+`ifdef LAT_VARIANT_IVR
+bind lat_alloc_ivr lat_alloc_top_cover u_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_floor_limit(o_floor_limit)
+);
+`else
+bind lat_alloc_rail lat_alloc_top_cover u_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_floor_limit(o_floor_limit)
+);
+`endif
