@@ -28,6 +28,14 @@ elab:
 test:
 	python3 dv/run_tests.py --variant $(VARIANT) --jobs $(JOBS) --build-jobs $(BUILD_JOBS)
 
+# Run every test with line, branch and cover-point counting, then check the figures
+.PHONY: coverage
+coverage:
+	@status=0; \
+	python3 dv/run_tests.py --variant $(VARIANT) --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --coverage --build-dir $(BUILD)_cov || status=1; \
+	python3 dv/coverage/cov_report.py --variant $(VARIANT) --build-dir $(BUILD)_cov || status=1; \
+	exit $$status
+
 formal:
 	python3 dv/formal/run_formal.py --variant $(VARIANT)
 
