@@ -9,6 +9,7 @@ that build, runs their tests in parallel and prints one line per test.
 ```
 python3 dv/run_tests.py --variant rail|ivr [--jobs N] [--filter REGEX]
                         [--build-dir DIR] [--build-jobs N] [--list] [--no-build]
+                        [--coverage]
 ```
 
 | Option | Meaning |
@@ -21,6 +22,7 @@ python3 dv/run_tests.py --variant rail|ivr [--jobs N] [--filter REGEX]
 | `--list` | Print the selected tests and stop |
 | `--no-build` | Reuse the binaries already in the build folder |
 | `--rtl-filelist` | Design file list instead of `rtl/lat_pmc_<variant>.f` |
+| `--coverage` | Build with coverage and the cover points, and write `coverage.dat` per test |
 
 Each test prints `PASS`, `FAIL` or `KNOWN` with its name, build, seed and
 run time. The line before the last gives the number of known issues that
@@ -43,6 +45,48 @@ Logs are kept in the build folder:
 | `cases/<test>/bench.log` | Event log of the bench (see below) |
 | `cases/<test>/pre.log`, `post.log` | Output of the test's scripts |
 | `unit/<unit>/cases/<test>/sim.log` | Simulation output of a unit test |
+
+## Coverage
+
+`make coverage VARIANT=rail` (or `ivr`) builds every bench with Verilator line
+and user coverage into `build/<variant>_cov`, runs the whole test list there
+with `--coverage`, and then calls `dv/coverage/cov_report.py` on the result.
+Every test writes `coverage.dat` into its case folder. The report adds up the
+design's own points (files under `rtl/`) over all tests and prints one line
+per unit and three closing figures:
+
+| Figure | Counted over |
+|---|---|
+| `line` | Source lines of the RTL with at least one executed block |
+| `branch` | Arms of every `if`, `else` and `case` item in the RTL |
+| `cover` | Cover properties of `dv/cover/lat_cover_bind.sv` |
+
+Each figure must be at least 90 percent. The target also fails when a test of
+the list left no coverage file, when a line of a coverage file cannot be
+parsed, and when an exclusion no longer matches the RTL. The test verdicts
+are printed as in `make test`, and a failing test fails the target as well.
+The uncovered lines and branches and the cover points that were never hit
+are written to `build/<variant>_cov/holes.txt`. A cover point that was never
+hit is a hole in the tests. To see the counts beside the source, you can run
+`verilator_coverage --annotate <dir> <coverage.dat files>`.
+
+The bench, test and generated files are left out of the count by
+`dv/coverage/coverage.vlt`. Exclusions of RTL lines are kept in
+`dv/coverage/exclusions.txt`, one a line with its reason:
+
+```
+<file or pattern> | <line number or block> | <source text> | <reason>
+```
+
+A numbered entry must still hold the source text on that line, so an edit
+that moves the line makes the target fail until the entry is updated. A
+`block` entry takes each line equal to the source text through its matching
+`` `endif ``. Exclude only code that cannot be reached, such as the checker
+code under `` `ifndef SYNTHESIS `` or the default arm of a full case.
+
+The cover points are written as cover properties in modules that are bound
+to the RTL modules from `dv/cover/lat_cover_bind.sv`, so no RTL file carries
+them. They are built into the top-level bench only.
 
 ## Known issues
 
