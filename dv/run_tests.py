@@ -565,6 +565,8 @@ def build_unit(build_dir, variant, unit):
         f"+incdir+dv/unit/{unit}",
         "rtl/lint_waivers.vlt",
     ] + (COVERAGE_FLAGS if COVERAGE else []) + defines + PACKAGES + files + [f"dv/unit/{unit}/tb_{unit}.sv"]
+    if COVERAGE:
+        command += [str(p.relative_to(ROOT)) for p in sorted((DV / "cover").glob("*.sv"))]
     code, _ = run_logged(command, log, BUILD_TIMEOUT)
     return code == 0 and (out / f"tb_{unit}").exists(), log
 

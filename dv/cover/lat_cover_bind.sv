@@ -217,20 +217,19 @@ module lat_alloc_top_cover (
 endmodule
 
 // Allocator remainder promotion
-module lat_alloc_promote_cover
-  import lat_alloc_pkg::*;
-#(
+module lat_alloc_promote_cover #(
     parameter int N = 16,
-    parameter int PREFIX_W = 16
+    parameter int PREFIX_W = 16,
+    parameter int REMAIN_W = 23
 ) (
-    input logic                          i_clk,
-    input logic                          i_rst_n,
-    input logic                          i_done,
-    input logic                          i_enable,
-    input logic        [      N-1:0]     i_cand,
-    input logic        [      N-1:0]     i_fits,
-    input logic        [      N-1:0]     i_promote,
-    input logic signed [ALLOC_SUM_W:0]   i_remain,
+    input logic                            i_clk,
+    input logic                            i_rst_n,
+    input logic                            i_done,
+    input logic                            i_enable,
+    input logic        [      N-1:0]       i_cand,
+    input logic        [      N-1:0]       i_fits,
+    input logic        [      N-1:0]       i_promote,
+    input logic signed [ REMAIN_W-1:0]     i_remain,
     input logic        [N-1:0][PREFIX_W-1:0] i_acc
 );
   logic exact_fit;
@@ -239,7 +238,7 @@ module lat_alloc_promote_cover
   always_comb begin
     exact_fit = 1'b0;
     for (int j = 0; j < N; j++) begin
-      if (i_fits[j] && i_acc[j] == PREFIX_W'(i_remain[ALLOC_SUM_W-1:0])) exact_fit = 1'b1;
+      if (i_fits[j] && i_acc[j] == PREFIX_W'(i_remain[REMAIN_W-2:0])) exact_fit = 1'b1;
     end
   end
 
@@ -253,7 +252,7 @@ module lat_alloc_promote_cover
   c_promote_exact :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_done && exact_fit);
   c_promote_negative :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_done && i_remain[ALLOC_SUM_W]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_done && i_remain[REMAIN_W-1]);
 endmodule
 
 // DVFS handshake states and faults
@@ -404,7 +403,8 @@ bind lat_alloc_level lat_alloc_level_cover #(
 
 bind lat_alloc_promote lat_alloc_promote_cover #(
     .N       (N),
-    .PREFIX_W($bits(acc_r[0]))
+    .PREFIX_W($bits(acc_r[0])),
+    .REMAIN_W($bits(remain_r))
 ) u_cover (
     .i_clk    (i_clk),
     .i_rst_n  (i_rst_n),

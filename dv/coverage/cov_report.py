@@ -61,7 +61,11 @@ def read_dat(path, points, problems):
             continue
         name = fields["h"].rsplit(".", 1)[-1] if fields["t"] == "user" and "h" in fields else fields["o"]
         key = (fields["t"], fields["f"], int(fields["l"]), fields.get("n", ""), name)
-        entry = points.setdefault(key, {"count": 0, "span": span, "module": fields["page"].split("/", 1)[-1]})
+        # Drop the parameter suffix that Verilator gives each specialized module
+        module = re.sub(r"__\w+$", "", fields["page"].split("/", 1)[-1])
+        if fields["t"] == "user":
+            key = ("user", fields["f"], 0, "", f"{module}.{name}")
+        entry = points.setdefault(key, {"count": 0, "span": span, "module": module})
         entry["count"] += int(match.group(2))
 
 
@@ -84,25 +88,30 @@ def rtl_file(name):
 
 
 def block_lines(lines, start):
-    """Line numbers from an `ifdef or `ifndef at start through its matching `endif."""
+    """Line numbers from a `ifdef, `ifndef or function at start through its matching end."""
+    if lines[start].strip().startswith("`"):
+        opening, closing = r"`(ifdef|ifndef)\b", r"`endif\b"
+    else:
+        opening, closing = r"(.*\s)?function\b", r"endfunction\b"
     depth = 0
     for index in range(start, len(lines)):
         text = lines[index].strip()
-        if re.match(r"`(ifdef|ifndef)\b", text):
+        if re.match(opening, text):
             depth += 1
-        elif text.startswith("`endif"):
+        elif re.match(closing, text):
             depth -= 1
             if depth == 0:
                 return set(range(start + 1, index + 2))
     return None
 
 
-def read_exclusions(problems):
+def read_exclusions(variant, problems):
     """Read the exclusion file into rules of one file and a set of line numbers.
 
-    A line is 'file | line | source text | reason'. The line field is a number, or
-    'block' to take every line from each line that holds the text through its `endif,
-    in every file that matches the file pattern.
+    A line is 'file | line | source text | build | reason'. The line field is a number, or
+    'block' to take every line from each line equal to the text through its `endif
+    or endfunction, in every file that matches the file pattern. The build is rail, ivr
+    or any.
     """
     rules = []
     if not EXCLUSIONS.exists():
@@ -113,8 +122,16 @@ def read_exclusions(problems):
             continue
         fields = [f.strip() for f in line.split("|")]
         where = f"{EXCLUSIONS.relative_to(ROOT)}:{number}"
-        if len(fields) != 4 or not (fields[1].isdigit() or fields[1] == "block") or not fields[2] or not fields[3]:
-            problems.append(f"{where}: expected 'file | line or block | source text | reason'")
+        if (
+            len(fields) != 5
+            or not (fields[1].isdigit() or fields[1] == "block")
+            or not fields[2]
+            or fields[3] not in ("rail", "ivr", "any")
+            or not fields[4]
+        ):
+            problems.append(f"{where}: expected 'file | line or block | source text | rail, ivr or any | reason'")
+            continue
+        if fields[3] not in (variant, "any"):
             continue
         sources = sorted(p for p in ROOT.glob(fields[0]) if p.is_file())
         if not sources:
@@ -129,7 +146,7 @@ def read_exclusions(problems):
                     if text.strip() == fields[2]:
                         block = block_lines(lines, index)
                         if block is None:
-                            problems.append(f"{where}: no `endif closes line {index + 1} of {source.relative_to(ROOT)}")
+                            problems.append(f"{where}: nothing closes line {index + 1} of {source.relative_to(ROOT)}")
                             continue
                         chosen |= block
             else:
@@ -180,30 +197,34 @@ def main():
     print(f"coverage {args.variant}: {files} of {len(tests)} coverage files read", flush=True)
 
     # Keep the design's own points and apply the exclusions
-    rules = read_exclusions(problems)
+    rules = read_exclusions(args.variant, problems)
     lines = defaultdict(int)
     branches = {}
     covers = {}
     excluded = 0
+    excluded_lines = defaultdict(set)
+    for rule in rules:
+        excluded_lines[rule["file"]] |= rule["lines"]
     for (kind, name, line, column, comment), entry in points.items():
         path = rtl_file(name)
         if kind == "user":
             if path is None and "dv/cover/" in name:
-                covers[(Path(name).name, line, comment, entry["module"])] = entry["count"]
+                covers[comment] = covers.get(comment, 0) + entry["count"]
             continue
-        if kind != "line" or path is None:
+        if kind not in ("line", "branch") or path is None:
             continue
-        skip = False
-        for rule in rules:
-            if rule["file"] == path and line in rule["lines"]:
-                rule["used"] = True
-                skip = True
+        # A point is excluded when the lines it stands for, from its own line on, are all excluded
+        own = {number for number in entry["span"] if number >= line} or {line}
+        skip = own <= excluded_lines[path]
         if skip:
+            for rule in rules:
+                if rule["file"] == path and own & rule["lines"]:
+                    rule["used"] = True
             excluded += 1
             continue
         for number in entry["span"]:
             lines[(path, number)] += entry["count"]
-        if comment in BRANCH_KINDS:
+        if kind == "branch" or comment in BRANCH_KINDS:
             branch_key = (path, line, column, comment)
             branches[branch_key] = branches.get(branch_key, 0) + entry["count"]
     used = {rule["where"] for rule in rules if rule["used"]}
@@ -246,10 +267,10 @@ def main():
             handle.write(f"line   {path}:{number}  {text}\n")
         for path, number, _, comment in sorted(k for k, c in branches.items() if c == 0):
             handle.write(f"branch {path}:{number}  {comment}\n")
-        for (file_name, number, name, module), count in sorted(covers.items()):
+        for name, count in sorted(covers.items()):
             if count == 0:
-                handle.write(f"cover  {module}.{name}  dv/cover/{file_name}:{number}\n")
-    never = sorted(f"{module}.{name}" for (_, _, name, module), count in covers.items() if count == 0)
+                handle.write(f"cover  {name}\n")
+    never = sorted(name for name, count in covers.items() if count == 0)
     if never:
         print(f"cover points never hit ({len(never)}):")
         for name in never:

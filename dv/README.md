@@ -58,7 +58,7 @@ per unit and three closing figures:
 | Figure | Counted over |
 |---|---|
 | `line` | Source lines of the RTL with at least one executed block |
-| `branch` | Arms of every `if`, `else` and `case` item in the RTL |
+| `branch` | Arms of every `if` (taken or not), `case` item and `?:` in the RTL |
 | `cover` | Cover properties of `dv/cover/lat_cover_bind.sv` |
 
 Each figure must be at least 90 percent. The target also fails when a test of
@@ -75,14 +75,18 @@ The bench, test and generated files are left out of the count by
 `dv/coverage/exclusions.txt`, one a line with its reason:
 
 ```
-<file or pattern> | <line number or block> | <source text> | <reason>
+<file or pattern> | <line number or block> | <source text> | <rail, ivr or any> | <reason>
 ```
 
 A numbered entry must still hold the source text on that line, so an edit
 that moves the line makes the target fail until the entry is updated. A
 `block` entry takes each line equal to the source text through its matching
-`` `endif ``. Exclude only code that cannot be reached, such as the checker
-code under `` `ifndef SYNTHESIS `` or the default arm of a full case.
+`` `endif `` or `endfunction`. A coverage point is excluded when every line
+it stands for is excluded, so naming the lines of one `else` arm leaves its
+`if` arm counted. An entry that excludes nothing fails the target. Exclude
+only code that cannot be reached, such as the checker code under
+`` `ifndef SYNTHESIS ``, a constant function or the default arm of a full
+case.
 
 The cover points are written as cover properties in modules that are bound
 to the RTL modules from `dv/cover/lat_cover_bind.sv`, so no RTL file carries
