@@ -32,7 +32,7 @@ formal:
 	python3 dv/formal/run_formal.py --variant $(VARIANT)
 
 mutants:
-	python3 dv/mutants/run_mutants.py --variant $(VARIANT) --jobs $(JOBS)
+	python3 dv/mutants/run_mutants.py --variant $(VARIANT) --jobs $(JOBS) $(if $(UNITS),--units "$(UNITS)")
 
 clean:
 	rm -rf build

@@ -16,8 +16,35 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 DV = ROOT / "dv"
 TABLE = DV / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
+PROOFS = DV / "mutants" / "proofs"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "variant", "waiver"]
 RESULT_LINE = re.compile(r"^(PASS|FAIL|KNOWN)\s+(\S+)\s+(rail|ivr)\s+seed=\S+\s+\S+s(.*)$")
+
+
+def run_measured(command, cwd, log, limit, env=None):
+    """Run a command with its output in log, and return (exit code or None on time-out, CPU seconds)."""
+    with open(log, "a") as handle:
+        try:
+            proc = subprocess.Popen(
+                command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, env=env, start_new_session=True
+            )
+        except OSError as err:
+            handle.write(f"RUNNER: {command[0]} did not run: {err}\n")
+            return "error", 0.0
+    deadline = time.time() + limit
+
+    # Reap the child with wait4, whose usage includes every process it waited for
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid == proc.pid:
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            return proc.returncode, usage.ru_utime + usage.ru_stime
+        if time.time() > deadline:
+            os.killpg(proc.pid, signal.SIGKILL)
+            _, _, usage = os.wait4(proc.pid, 0)
+            proc.returncode = -signal.SIGKILL
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
 
 
 def read_table(path):
@@ -121,39 +148,28 @@ def run_inner(case, arguments):
 
 
 def run_one(key, row, test, variant, jobs_inside, build_jobs, limit, keep):
-    """Run one test against one copy and return (key, verdict, reason, seconds)."""
+    """Run one test against one copy and return (key, verdict, reason, seconds, CPU seconds)."""
     start = time.time()
     case = WORK / key
     try:
         problem = make_copy(case, row)
     except OSError as err:
-        return key, "ERROR", f"cannot copy: {err}", time.time() - start
+        return key, "ERROR", f"cannot copy: {err}", time.time() - start, 0.0
     if problem:
-        return key, "NO-APPLY", problem, time.time() - start
+        return key, "NO-APPLY", problem, time.time() - start, 0.0
     filelist = write_filelist(case, variant)
 
     # Refuse a copy that is not legal SystemVerilog, because Verilator builds some of those with a warning
     lint_log = case / "slang.log"
-    with open(lint_log, "w") as handle:
-        try:
-            lint = subprocess.run(
-                ["slang", "--top", "lat_pmc", "-q", "-f", filelist.name],
-                cwd=case,
-                stdout=handle,
-                stderr=subprocess.STDOUT,
-                timeout=600,
-            )
-            lint_code = lint.returncode
-        except (OSError, subprocess.TimeoutExpired) as err:
-            handle.write(f"RUNNER: slang did not run: {err}\n")
-            lint_code = "error"
+    lint_code, cpu = run_measured(["slang", "--top", "lat_pmc", "-q", "-f", filelist.name], case, lint_log, 600)
     if lint_code != 0:
         first = next((line for line in lint_log.read_text().splitlines() if "error" in line), "no error line")
-        return key, "NO-BUILD", f"slang rejects the copy: {first.strip()[:140]}", time.time() - start
+        return key, "NO-BUILD", f"slang rejects the copy: {first.strip()[:140]}", time.time() - start, cpu
 
     # Prove a row marked equivalent instead of running its test
     if row is not None and row["waiver"].strip() == "equivalent":
-        return prove_equivalent(key, row, limit)
+        key, state, reason, _, proof_cpu = prove_equivalent(key, row, limit - (time.time() - start), build_jobs)
+        return key, state, reason, time.time() - start, cpu + proof_cpu
 
     # Run only the test of this row
     arguments = [
@@ -171,42 +187,34 @@ def run_one(key, row, test, variant, jobs_inside, build_jobs, limit, keep):
     if ":" not in test:
         arguments += ["--rtl-filelist", str(filelist)]
     log = case / "run.log"
-    with open(log, "w") as handle:
-        proc = subprocess.Popen(
-            [sys.executable, str(Path(__file__).resolve()), "--inner", str(case), "--"] + arguments,
-            cwd=case,
-            stdout=handle,
-            stderr=subprocess.STDOUT,
-            start_new_session=True,
-        )
-        try:
-            proc.wait(timeout=limit)
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            return key, "TIMEOUT", f"no verdict within {limit} s", time.time() - start
+    log.write_text("")
+    command = [sys.executable, str(Path(__file__).resolve()), "--inner", str(case), "--"] + arguments
+    code, test_cpu = run_measured(command, case, log, max(1, limit - (time.time() - start)))
+    cpu += test_cpu
+    if code is None:
+        return key, "TIMEOUT", f"no verdict within {limit} s", time.time() - start, cpu
     text = log.read_text(errors="replace")
     if not keep:
         for obj in (case / "build").glob("**/obj"):
             shutil.rmtree(obj, ignore_errors=True)
-    return (key,) + verdict_of(text, test) + (time.time() - start,)
+    return (key,) + verdict_of(text, test) + (time.time() - start, cpu)
 
 
-def prove_equivalent(key, row, limit):
-    """Prove with eqy that the mutated module matches the shipped one, and return (key, verdict, reason, seconds)."""
-    start = time.time()
-    case = WORK / key
+def eqy_script(row, proof):
+    """Return the eqy script of a row, from its own proof setup when it has one."""
+    setup = PROOFS / f"{row['id']}.eqy"
+    if setup.exists():
+        text = setup.read_text()
+        for token, value in (
+            ("@GOLD_LIST@", proof / "gold.f"),
+            ("@GATE_LIST@", proof / "gate.f"),
+            ("@PROOFS@", PROOFS),
+        ):
+            text = text.replace(token, str(value))
+        return text
+
+    # Compare the changed module alone, with its registers matched by name
     module = Path(row["file"]).stem
-    proof = case / "eqy"
-    proof.mkdir()
-
-    # Read each design with every file of its build, from its own tree
-    for side, tree in (("gold", ROOT), ("gate", case)):
-        lines = []
-        for line in (ROOT / "rtl" / f"lat_pmc_{row['variant']}.f").read_text().splitlines():
-            text = line.strip()
-            lines.append(str(tree / text) if text.startswith("rtl/") else text)
-        (proof / f"{side}.f").write_text("\n".join(lines) + "\n")
     script = []
     for side in ("gold", "gate"):
         script += [
@@ -218,28 +226,45 @@ def prove_equivalent(key, row, limit):
             "",
         ]
     script += ["[strategy sby]", "use sby", "depth 2", "engine smtbmc bitwuzla", ""]
-    (proof / "mutant.eqy").write_text("\n".join(script))
+    return "\n".join(script)
+
+
+def prove_equivalent(key, row, limit, jobs):
+    """Prove with eqy that the changed design matches the shipped one, and return (key, verdict, reason, seconds, CPU seconds)."""
+    start = time.time()
+    case = WORK / key
+    proof = case / "eqy"
+    proof.mkdir()
+
+    # Read each design with every file of its build, from its own tree
+    for side, tree in (("gold", ROOT), ("gate", case)):
+        lines = []
+        for line in (ROOT / "rtl" / f"lat_pmc_{row['variant']}.f").read_text().splitlines():
+            text = line.strip()
+            lines.append(str(tree / text) if text.startswith("rtl/") else text)
+        (proof / f"{side}.f").write_text("\n".join(lines) + "\n")
+    (proof / "mutant.eqy").write_text(eqy_script(row, proof))
+
+    # Run eqy, and take only a finished proof of every partition as equivalence
     log = proof / "eqy.log"
+    log.write_text("")
     env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
-    with open(log, "w") as handle:
-        try:
-            code = subprocess.run(
-                ["eqy", "-f", "mutant.eqy"],
-                cwd=proof,
-                stdout=handle,
-                stderr=subprocess.STDOUT,
-                timeout=limit,
-                env=env,
-                start_new_session=True,
-            ).returncode
-        except subprocess.TimeoutExpired:
-            return key, "TIMEOUT", f"eqy undecided within {limit} s", time.time() - start
-        except OSError as err:
-            return key, "ERROR", f"eqy did not run: {err}", time.time() - start
+    code, cpu = run_measured(["eqy", "-j", str(max(1, jobs)), "-f", "mutant.eqy"], proof, log, max(1, limit), env)
+    seconds = time.time() - start
+    if code is None:
+        return key, "TIMEOUT", f"eqy undecided within {limit:.0f} s", seconds, cpu
+    if code == "error":
+        return key, "ERROR", "eqy did not run", seconds, cpu
     text = log.read_text(errors="replace")
-    if code == 0 and "Successfully proved designs equivalent" in text:
-        return key, "PROVED", f"eqy proves {module} equivalent", time.time() - start
-    return key, "NOT-EQUIVALENT", f"eqy exit {code} (see build/mutants/{key}/eqy/eqy.log)", time.time() - start
+    proved = len(re.findall(r"Successfully proved equivalence of partition", text))
+    differ = len(re.findall(r"partitions not equivalent", text))
+    open_parts = len(re.findall(r"Could not prove equivalence of partition", text))
+    where = f"build/mutants/{key}/eqy/eqy.log"
+    if code == 0 and proved > 0 and open_parts == 0 and "Successfully proved designs equivalent" in text:
+        return key, "PROVED", f"eqy proves all {proved} partitions equivalent", seconds, cpu
+    if differ:
+        return key, "NOT-EQUIVALENT", f"eqy finds {differ} partition(s) not equivalent (see {where})", seconds, cpu
+    return key, "UNDECIDED", f"eqy exit {code}, {open_parts} partition(s) undecided (see {where})", seconds, cpu
 
 
 def verdict_of(text, test):
@@ -269,8 +294,9 @@ def main():
 
     parser = argparse.ArgumentParser(description="Run the Latina-PMC mutants")
     parser.add_argument("--variant", choices=["rail", "ivr", "all"], default="all", help="rows of this build")
+    parser.add_argument("--units", default="", help="rows of these units only, separated by spaces or commas")
     parser.add_argument("--jobs", type=int, default=4, help="mutants run at once (default 4)")
-    parser.add_argument("--build-jobs", type=int, default=1, help="Verilator build threads per mutant (default 1)")
+    parser.add_argument("--build-jobs", type=int, default=1, help="Verilator build threads and eqy jobs per mutant (default 1)")
     parser.add_argument("--filter", default=None, help="regular expression on mutant ids")
     parser.add_argument("--timeout", type=int, default=2400, help="wall-clock limit of one mutant in seconds")
     parser.add_argument("--keep", action="store_true", help="keep the Verilator object folders")
@@ -286,6 +312,16 @@ def main():
         print(f"mutants: cannot read the table: {err}")
         print("0 passed, 1 failed")
         return 1
+
+    # Select the rows
+    units = [name for name in re.split(r"[\s,]+", args.units) if name]
+    unknown = sorted(set(units) - {row["unit"] for row in rows})
+    if unknown:
+        print(f"mutants: no row belongs to unit(s) {' '.join(unknown)}")
+        print("0 passed, 1 failed")
+        return 1
+    if units:
+        rows = [row for row in rows if row["unit"] in units]
     if args.variant != "all":
         rows = [row for row in rows if row["variant"] == args.variant]
     if args.filter:
@@ -315,22 +351,24 @@ def main():
             futures[pool.submit(run_one, row["id"], row, row["test"], row["variant"], 1, args.build_jobs, args.timeout, args.keep)] = row["id"]
         for future in concurrent.futures.as_completed(futures):
             try:
-                key, state, reason, seconds = future.result()
+                key, state, reason, seconds, cpu = future.result()
             except Exception as err:  # noqa: BLE001
-                key, state, reason, seconds = futures[future], "ERROR", f"runner error: {err}", 0.0
-            outcomes[key] = (state, reason, seconds)
+                key, state, reason, seconds, cpu = futures[future], "ERROR", f"runner error: {err}", 0.0, 0.0
+            outcomes[key] = (state, reason, seconds, cpu)
             if key.startswith("base_"):
                 word = "BASE-OK" if state == "PASS" else "BASE-BAD"
-                print(f"{word:9} {key} {seconds:.0f}s {reason}".rstrip(), flush=True)
+                print(f"{word:9} {key} {seconds:.0f}s cpu {cpu:.0f}s {reason}".rstrip(), flush=True)
             else:
-                print(f"  done {key} {state} {seconds:.0f}s", flush=True)
+                print(f"  done {key} {state} {seconds:.0f}s cpu {cpu:.0f}s", flush=True)
 
     # Report one line per mutant
     passed = failed = waived = proved = 0
+    unit_cpu = {}
+    unit_bad = {}
     for row in rows:
-        state, reason, seconds = outcomes[row["id"]]
+        state, reason, seconds, cpu = outcomes[row["id"]]
         base_key = baselines.get((row["test"], row["variant"]))
-        base_state, base_reason, _ = outcomes[base_key] if base_key else ("PASS", "", 0)
+        base_state, base_reason, _, _ = outcomes[base_key] if base_key else ("PASS", "", 0, 0)
         note = ""
         if state == "PROVED":
             verdict, note = "EQUIVALENT", reason
@@ -352,12 +390,30 @@ def main():
             waived += 1
         else:
             failed += 1
+            unit_bad.setdefault(row["unit"], []).append(f"{row['id']} {verdict}")
+        unit_cpu[row["unit"]] = unit_cpu.get(row["unit"], 0.0) + cpu
         print(
             f"{verdict:9} {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']} "
-            f"{row['test']} {row['variant']} {seconds:.0f}s {note}".rstrip(),
+            f"{row['test']} {row['variant']} {seconds:.0f}s cpu {cpu:.0f}s {note}".rstrip(),
             flush=True,
         )
-    print(f"{proved} survivor(s) proved equivalent, {waived} waived, wall time {time.time() - begin:.0f}s")
+
+    # Charge each baseline to the units whose rows use it
+    for (test, variant), key in baselines.items():
+        users = sorted({row["unit"] for row in rows if row["test"] == test and row["variant"] == variant})
+        for unit in users:
+            unit_cpu[unit] += outcomes[key][3] / len(users)
+            if outcomes[key][0] != "PASS":
+                unit_bad.setdefault(unit, []).append(f"{key} {outcomes[key][0]}")
+
+    # Report the units whose rows all pass, and the time spent
+    for unit in sorted(unit_cpu):
+        state = "FAIL " + ", ".join(unit_bad[unit]) if unit in unit_bad else "PASS"
+        print(f"unit {unit:10} cpu {unit_cpu[unit]:.0f}s {state}", flush=True)
+    clean = [unit for unit in sorted(unit_cpu) if unit not in unit_bad]
+    print(f"units whose rows all pass: {' '.join(clean) if clean else 'none'}")
+    print(f"{proved} survivor(s) proved equivalent, {waived} waived")
+    print(f"cpu time {sum(unit_cpu.values()):.0f}s, wall time {time.time() - begin:.0f}s")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

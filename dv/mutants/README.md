@@ -9,12 +9,14 @@ in data paths.
 ## Running the mutants
 
 ```
-make mutants VARIANT=rail
-python3 dv/mutants/run_mutants.py [--variant rail|ivr|all] [--jobs N] [--filter REGEX]
-                                  [--build-jobs N] [--timeout S] [--keep] [--table FILE]
+make mutants VARIANT=rail [UNITS="droop dvfs"] [JOBS=2]
+python3 dv/mutants/run_mutants.py [--variant rail|ivr|all] [--units "UNIT ..."] [--jobs N]
+                                  [--filter REGEX] [--build-jobs N] [--timeout S] [--keep]
+                                  [--table FILE]
 ```
 
-`make mutants` calls `run_mutants.py` with the rows of that build. For every
+`make mutants` calls `run_mutants.py` with the rows of that build, and of the
+units in `UNITS` when it is given. For every
 row the runner copies `rtl/` to `build/mutants/<id>/rtl`, checks that the
 line still holds the old text, replaces it with the new text and writes a
 design file list of the copy (`files_<variant>.f`). It then runs only the
@@ -35,27 +37,36 @@ a failing test can never pass for a kill.
 | Option | Meaning |
 |---|---|
 | `--variant` | Rows of this build only (default all rows) |
+| `--units` | Rows of these units only, separated by spaces or commas (a name that no row uses is an error) |
 | `--jobs` | Mutants run at once (default 4) |
-| `--build-jobs` | Verilator build threads per mutant (default 1) |
+| `--build-jobs` | Verilator build threads and eqy jobs per mutant (default 1) |
 | `--filter` | Regular expression on the mutant id |
 | `--timeout` | Wall-clock limit of one mutant, build included (default 2400 s) |
 | `--keep` | Keep the Verilator object folders, which are otherwise removed |
 | `--table` | Another table in the same format, for a trial run |
 
-The runner prints one line per mutant and ends with exactly
-`N passed, M failed`, where N counts the killed mutants. The exit status is
-non-zero when M is above zero. The line before it gives the number of
-survivors proved equivalent and waived.
+The runner prints one line per mutant with its verdict, its wall-clock time
+and its CPU time. The CPU time is read with `wait4` from every process the
+row started (slang, the test runner with its Verilator build and simulation,
+or eqy), so it stays correct when rows run side by side. It then prints one
+line per unit with the CPU time of its rows and baselines and `PASS` when
+every row of the unit was killed, proved equivalent or waived, the list of
+those units, the number of survivors proved equivalent and waived, and the
+total CPU and wall-clock time. The last line is exactly `N passed, M failed`,
+where N counts the killed mutants. The exit status is non-zero when M is above
+zero, so a run restricted with `--units` passes when the selected units are
+clean even while another unit still has a survivor.
 
 | Verdict | Meaning | Counted as |
 |---|---|---|
 | `KILLED` | The test failed (a check, an assertion or the bench's cycle watchdog) | passed |
-| `EQUIVALENT` | eqy proves the changed module equivalent to the shipped one | neither |
+| `EQUIVALENT` | eqy finished and proved every partition equivalent | neither |
 | `SURVIVED` | The test passed with the mutant | failed |
 | `WAIVED` | The test passed, and the row gives a waiver reason | neither |
-| `NOT-EQUIVALENT` | A row marked `equivalent` that eqy does not prove | failed |
+| `NOT-EQUIVALENT` | A row marked `equivalent` in which eqy finds a partition that differs | failed |
+| `UNDECIDED` | eqy ended without proving every partition, for example an unknown induction result | failed |
 | `NO-BUILD` | slang rejects the copy, or the bench did not build with the mutant | failed |
-| `TIMEOUT` | The test or the build hit its wall-clock limit | failed |
+| `TIMEOUT` | The test, the build or the proof hit its wall-clock limit | failed |
 | `NO-APPLY` | The line no longer holds the old text | failed |
 | `ERROR` | No verdict could be read, or the test also fails without the mutant | failed |
 
@@ -65,12 +76,25 @@ it, or a proof with eqy or mcy that it is equivalent to the shipped line. At
 most two rows can be waived, each with its reason in the `waiver` column.
 
 A row whose `waiver` column holds exactly `equivalent` is not simulated.
-The runner writes an eqy script in `build/mutants/<id>/eqy/` that reads the
-shipped build and the changed copy with `read_slang`, takes the module of the
-changed file as the top on both sides, and proves the two equivalent with the
-`sby` strategy. Such a row is not a waiver. Note that eqy matches registers by
-name, so it cannot prove a changed reset value unobservable. That needs a
-miter of the two modules that starts in reset and is proved with SymbiYosys.
+The runner writes an eqy script in `build/mutants/<id>/eqy/` and runs eqy on
+the shipped build (gold) and the changed copy (gate). Only an eqy run that
+ends with every partition proved gives `EQUIVALENT`. Such a row is not a
+waiver.
+
+By default the script reads both builds with `read_slang -DSYNTHESIS`, takes
+the module of the changed file as the top on both sides, and proves the two
+equivalent with the `sby` strategy. eqy matches registers by name and cuts
+the design at every match, so this default cannot prove a changed reset value
+or a change that only the surrounding logic hides.
+
+Such a row gets its own eqy setup in `proofs/<id>.eqy`, which the runner uses
+instead. In it `@GOLD_LIST@` and `@GATE_LIST@` stand for the file lists of
+the two builds and `@PROOFS@` for the `proofs/` folder, which also holds any
+wrapper the proof reads.
+
+| Row | Setup | Why the default cannot prove it |
+|---|---|---|
+| M02 | `lat_droop_pair` (front end and sequencer as the top level connects them), flattened, both sides started from the state after one reset cycle with `sim -w`, the sequencer and the front-end `cross` and `tripped` registers left unmatched, PDR (`abc pdr`) | The scope register is read in the first cycle after reset, and the sequencer alone is not equivalent. The front end holds its cross and trip outputs low in that cycle, which only a proof that contains both modules can use |
 
 Logs are kept in `build/mutants/<id>/`: `run.log` holds the runner output,
 and `build/` holds the build and simulation logs of the test. The baselines
