@@ -7,8 +7,9 @@ module lat_dvfs_freq_fv
     input logic i_clk,
     input logic i_rst_n,
 
-    // Free settings, the frequency codes held constant after the first cycle
+    // Free settings, and table writes that carry a new set of frequency codes
     input logic                 i_enable,
+    input logic                 i_vf_write,
     input fcode_t [NPSTATE-1:0] i_fcode,
 
     // Free epoch position and targets
@@ -29,6 +30,15 @@ module lat_dvfs_freq_fv
   logic rst_n;
   fcode_t [NPSTATE-1:0] fcode_r;
   vf_entry_t [NPSTATE-1:0] vf;
+
+  // Table writes as the register block answers them
+  logic any_err;
+  logic vf_busy;
+  logic vf_accept;
+  logic vf_refused_err;
+  logic [FPV_FV:0] err_prev_r;
+  logic refused_r;
+  logic cleared_r;
 
   // Regulator to PLL links
   fcode_t ceiling;
@@ -62,18 +72,46 @@ module lat_dvfs_freq_fv
   // Force reset in the first cycle, free afterwards
   always_ff @(posedge i_clk) begin
     init_r <= 1'b1;
-    if (!init_r) begin
-      fcode_r <= i_fcode;
-    end
   end
 
   assign rst_n = init_r && i_rst_n;
 
-  // Table with fixed voltage codes and free frequency codes
+  // Refuse a table write while enabled, busy or in error
+  // This wrapper stands in for the register block, so it applies the DVFS_VF rule itself: a write
+  // is taken only with the enable low, no domain busy and no regulator or PLL error flag set.
+  assign any_err = vreg_err || (|pll_err);
+  assign vf_busy = vbusy || (|fbusy);
+  assign vf_accept = i_vf_write && !i_enable && !vf_busy && !any_err;
+  assign vf_refused_err = i_vf_write && any_err;
+
+  always_ff @(posedge i_clk) begin
+    if (!init_r || vf_accept) begin
+      fcode_r <= i_fcode;
+    end
+  end
+
+  // Table with fixed voltage codes and the written frequency codes
   always_comb begin
     for (int q = 0; q < NPSTATE; q++) begin
       vf[q].vcode = vcode_t'(q * 8);
-      vf[q].fcode = i_fcode[q];
+      vf[q].fcode = fcode_r[q];
+    end
+  end
+
+  // Track an error, a refused write and the clear, for the cover
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      err_prev_r <= '0;
+      refused_r  <= 1'b0;
+      cleared_r  <= 1'b0;
+    end else begin
+      err_prev_r <= {vreg_err, pll_err};
+      if (vf_refused_err) begin
+        refused_r <= 1'b1;
+      end
+      if (refused_r && !any_err && (err_prev_r != '0)) begin
+        cleared_r <= 1'b1;
+      end
     end
   end
 
@@ -151,19 +189,55 @@ module lat_dvfs_freq_fv
     a_request_ceiling :
     assert property (@(posedge i_clk) disable iff (!rst_n) !pll_req[f] || (pll_code[f] <= ceiling));
 
+    // Tie the recorded lock to the domain's own record, for k-induction
+    a_lock_record :
+    assert property (@(posedge i_clk) disable iff (!rst_n)
+        (locked_r[f] == u_fdom.locked_once_r) && (locked_code_r[f] == u_fdom.locked_code_r));
+
+    // A locked frequency fits the acknowledged voltage
+    a_locked_fits :
+    assert property (@(posedge i_clk) disable iff (!rst_n)
+        !(vnormal && locked_r[f]) || (locked_code_r[f] <= vf[vidx].fcode));
+
     // A raise above the lowest entry is reached
     c_raise :
     cover property (@(posedge i_clk) disable iff (!rst_n)
         locked_r[f] && (locked_code_r[f] > vf[0].fcode) && (fidx[f] > 4'd1));
+
+    // A lock follows an error, a refused table write and the clear
+    c_lock_after_clear :
+    cover property (@(posedge i_clk) disable iff (!rst_n) cleared_r && pll_req[f] && i_pll_ack[f]);
   end
 
-  // Environment: a constant table whose frequency codes do not decrease
+  // A written table changes the frequency codes
+  c_table_written :
+  cover property (@(posedge i_clk) disable iff (!rst_n) vf_accept && (i_fcode != fcode_r));
+
+  // Keep the held table in order, which k-induction needs as a fact
   always_comb begin
     if (init_r) begin
-      assume (i_fcode == fcode_r);
+      for (int q = 1; q < NPSTATE; q++) begin
+        assert (fcode_r[q-1] <= fcode_r[q]);
+      end
     end
+  end
+
+  // Environment: frequency codes that do not decrease
+  always_comb begin
     for (int q = 1; q < NPSTATE; q++) begin
       assume (i_fcode[q-1] <= i_fcode[q]);
+    end
+  end
+
+  // Environment: software writes only a table that is safe for the bounds in force
+  // A taken write keeps entry 0, which a PLL in boot mode may hold, and keeps the ceiling at or
+  // above every PLL high bound, so the bounds stay valid under the new table.
+  always_comb begin
+    if (init_r && vf_accept) begin
+      assume (i_fcode[0] == fcode_r[0]);
+      for (int f = 0; f < FPV_FV; f++) begin
+        assume (fhb[f] <= i_fcode[u_vdom.vlb_r]);
+      end
     end
   end
 
