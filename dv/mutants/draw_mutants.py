@@ -41,6 +41,9 @@ UNITS = {
     "lat_regs": "regs",
     "lat_regs_direct": "regs",
     "lat_regs_tables": "regs",
+    "lat_regs_limits": "regs",
+    "lat_regs_evt": "regs",
+    "lat_evt_log": "evt_log",
     "lat_timebase": "regs",
     "lat_sync": "top",
     "lat_pmc": "top",
@@ -86,9 +89,15 @@ def test_of(stem, unit, variant, text):
         if re.search(r"timeout|retry|err|fault", lower):
             return f"dvfs:{variant}_faults"
         return f"dvfs:{variant}_random"
+    if unit == "evt_log":
+        return "regs:evtlog"
     if unit == "regs":
         if stem == "lat_timebase":
             return "regs:commit"
+        if "lock" in lower:
+            return "regs:lock"
+        if stem == "lat_regs_evt":
+            return "regs:evtlog"
         if "irq" in lower:
             return "regs:irq"
         if "err" in lower:
@@ -325,8 +334,8 @@ def make_row(number, key, info):
             test_of(stem, unit, variant, text), variant, ""]
 
 
-def add_rows(pool, info, kind, count):
-    """Append rows drawn from lines that no row has used, seeded by the table length."""
+def add_rows(pool, info, kind, count, files, match):
+    """Append rows drawn from lines that no row has used, seeded by the highest id."""
     if kind not in pool or count < 1:
         raise SystemExit("draw: --add takes control or data and a positive count")
     if not TABLE.exists():
@@ -344,6 +353,12 @@ def add_rows(pool, info, kind, count):
     # Ids and the seed follow the highest id ever given, so a removed row is never reused
     last = max(numbers) if numbers else 0
     left = [key for key in pool[kind] if key not in used]
+    if files:
+        left = [key for key in left if key.split(":")[0] in files]
+    if match:
+        left = [key for key in left if re.search(match, info[key][2])]
+    if len(left) < count:
+        raise SystemExit(f"draw: only {len(left)} unused {kind} lines to draw from")
     WORK.mkdir(parents=True, exist_ok=True)
     source = WORK / f"random_source_{last}.bin"
     random_source(source, f"{SEED}:{last}")
@@ -374,6 +389,8 @@ def main():
     parser = argparse.ArgumentParser(description="Draw the Latina-PMC mutant table once")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     parser.add_argument("--add", nargs=2, metavar=("CLASS", "COUNT"), help="append COUNT new rows of CLASS to the table")
+    parser.add_argument("--files", nargs="+", default=[], help="draw added rows only from these RTL files")
+    parser.add_argument("--match", default=None, help="draw added rows only from lines that match this regular expression")
     args = parser.parse_args()
 
     # List the candidate lines
@@ -394,7 +411,11 @@ def main():
                 print(f"{kind:8} {key:28} {info[key][2].strip()}")
         return 0
     if args.add:
-        return add_rows(pool, info, args.add[0], int(args.add[1]))
+        files = {Path(name).name for name in args.files}
+        missing = sorted(name for name in files if not (RTL / name).exists())
+        if missing:
+            raise SystemExit(f"draw: {' '.join(missing)} not in rtl/")
+        return add_rows(pool, info, args.add[0], int(args.add[1]), files, args.match)
     if TABLE.exists():
         print(f"draw: {TABLE.relative_to(ROOT)} exists, and these rows are never drawn again")
         return 1

@@ -15,16 +15,16 @@ python3 dv/mutants/run_mutants.py [--variant rail|ivr|all] [--units "UNIT ..."] 
                                   [--table FILE]
 ```
 
-`make mutants` calls `run_mutants.py` with the rows of that build, and of the
-units in `UNITS` when it is given. For every
-row the runner copies `rtl/` to `build/mutants/<id>/rtl`, checks that the
+`make mutants` calls `run_mutants.py` with the rows of that build, and of
+the units in `UNITS` when it is given. For every row the runner copies `rtl/` to `build/mutants/<id>/rtl`, checks that the
 line still holds the old text, replaces it with the new text and writes a
 design file list of the copy (`files_<variant>.f`). It then runs only the
 row's test through `dv/run_tests.py`, with the runner's root moved to the
 copy, so a unit bench and its `-y rtl` search both read the changed files.
 A top-level test also gets `--rtl-filelist` with the file list of the copy.
-Each mutant runs with `--jobs 1` inside, and four mutants run at once unless
-`--jobs` says otherwise.
+Each mutant runs with `--jobs 1` inside. The runner itself runs four mutants
+at once unless `--jobs` says otherwise, and `make mutants` passes `JOBS`,
+which defaults to the number of cores.
 
 Before the test runs, slang reads the whole build of the copy. A mutant that
 is not legal SystemVerilog (a reversed part-select, for example) is reported
@@ -128,11 +128,16 @@ only add rows:
 
 ```
 python3 dv/mutants/draw_mutants.py --add control 1
+python3 dv/mutants/draw_mutants.py --add data 2 --files lat_evt_log.sv
+python3 dv/mutants/draw_mutants.py --add control 4 --match lock
 ```
 
 This appends rows of the given class with ids after the highest id in the
 table, drawn from lines that no row uses, with a random source seeded by that
-id. Commit the table before the new rows are run.
+id. `--files` limits the draw to the named files of `rtl/`, and `--match` to
+lines whose text matches a regular expression, so that new logic can be
+given rows of its own. The script stops when fewer unused lines are left
+than were asked for. Commit the table before the new rows are run.
 
 The candidate lines are the lines of `rtl/*.sv` outside the packages that
 carry logic. Blank lines, comments, declarations, enum members, port lists,
