@@ -1,10 +1,14 @@
 # Frequency ceiling of the DVFS sequencer on one regulator with two PLLs: a
 # PLL code that is requested, and the code of every lock, is at most the
-# table frequency of the regulator's voltage low bound, vf[vlb].fcode.
-# Targets, acknowledges, clears, grants, enable, reset and the epoch position
-# are free. The frequency codes are any constant non-decreasing table, the
-# boot P-state is 0, and the timeouts are 3 (regulator) and 2 (PLL) cycles
-# with a gap of 2.
+# table frequency of the regulator's voltage low bound, vf[vlb].fcode, and a
+# lock is at most vf[o_vidx].fcode while the regulator is in normal mode.
+# Targets, acknowledges, clears, grants, enable, reset, the epoch position and
+# table writes are free. The wrapper applies the DVFS_VF rule of the register
+# block: a write is taken only with the enable low, nothing busy and no
+# domain error flag set. A taken write is a non-decreasing table that keeps
+# entry 0 and keeps vf[vlb].fcode at or above every PLL high bound. The boot
+# P-state is 0, and the timeouts are 3 (regulator) and 2 (PLL) cycles with a
+# gap of 2.
 # variants: rail ivr
 # The invariants under the FORMAL define in the voltage and frequency domain
 # modules make the properties inductive.

@@ -1,6 +1,7 @@
 # Reachability of the frequency ceiling proof: each PLL locks above the
-# table's lowest frequency at a P-state above 1, so the proof's assumptions
-# leave raises possible.
+# table's lowest frequency at a P-state above 1, a table write is taken, and
+# each PLL locks again after an error, a table write refused during it and
+# the clear, so the proof's assumptions leave these paths open.
 # variants: rail ivr
 # cover: bounded, depth 60 (smtbmc yices)
 
