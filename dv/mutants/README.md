@@ -3,8 +3,10 @@
 A mutant is a deliberate test bug: one line of the shipped RTL changed in a
 copy under `build/mutants/`, never in `rtl/` itself. Each mutant names the
 test that must catch it, and the test must fail against the changed copy.
-The 30 mutants are listed in `mutants.tsv`, half in control logic and half
-in data paths.
+The mutants are listed in `mutants.tsv`. The first 30 rows were drawn half
+in control logic and half in data paths, and later rows were added for new
+logic (M32 to M35 in the droop event log, M36 to M39 in the register lock
+bits, which have only control lines).
 
 ## Running the mutants
 
