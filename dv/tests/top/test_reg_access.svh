@@ -15,8 +15,10 @@ class test_reg_access extends lat_test_base;
     pick = new(env.seed ^ 64'h77);
   endfunction
 
+  // Skip registers whose write is an action rather than a stored value
   function bit skipped(string name);
-    return name == "DVFS_CTRL" || name == "LIM_COMMIT";
+    return name == "DVFS_CTRL" || name == "LIM_COMMIT" || name == "LOCK"
+        || name == "DRP_EVENT_DROPPED";
   endfunction
 
   // Fill the mirror from the header
@@ -137,7 +139,7 @@ class test_reg_access extends lat_test_base;
 
     // Refused transfers change nothing
     note("refused transfers");
-    unmapped = '{12'h00C, 12'h038, 12'h03C, 12'h064, 12'h0FC, 12'hEC0, 12'hEC4, 12'hEC8, 12'hECC};
+    unmapped = '{12'h038, 12'h03C, 12'h064, 12'h0FC, 12'hED4, 12'hEFC};
     if (NA < 64) begin
       unmapped.push_back(reg_addr("ALLOC_WEIGHT", 0) + 4 * NA);
       unmapped.push_back(reg_addr("ALLOC_TARGET", 0) + 4 * NA);
