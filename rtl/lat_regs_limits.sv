@@ -2,8 +2,8 @@
 module lat_regs_limits
   import lat_pkg::*;
 #(
-    parameter logic [15:0] CAP_KP_RESET = 16'h0800,
-    parameter logic [15:0] CAP_KI_RESET = 16'h0400
+    parameter logic [15:0] CAP_KP_RESET = 16'h1400,
+    parameter logic [15:0] CAP_KI_RESET = 16'h0600
 ) (
     input logic i_clk,
     input logic i_rst_n,
