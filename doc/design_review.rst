@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before any RTL was written, by reviewers who had no
 part in it and who worked concrete cases through it. A second review of the
-plan added five cases. Each row below is a case that held for the plan,
+plan added five cases, and rows 18 to 20 are faults found later in the
+design itself. Each row below is a case that held for the plan,
 its severity, the change that fixed it, and the test or run that covers it
 now. Test names are those of ``make test`` (top-level tests without a
 prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
@@ -69,9 +70,8 @@ prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
      - High
      - A flop log that takes every trip of a cycle in cluster order, with the
        excess dropped and counted in the same cycle.
-     - Not covered. The event log is not built yet, so the front end carries
-       each crossing's cluster, code and timestamp to the top level and
-       stops there.
+     - ``evt_log_burst_ringing``, ``evt_log_pop_push_full``,
+       ``evt_log_overflow``, ``long_run``, ``unit/regs/evtlog``
    * - 6
      - Severity was taken only at the crossing, which on a real slope is
        shallow, so the upper throttle levels were never used.
@@ -168,3 +168,29 @@ prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
        registers is refused with ``PSLVERR``, so exactly the committed set is
        loaded at the boundary.
      - ``commit_window``, ``unit/regs/commit``
+   * - 18
+     - A domain in error is not busy, so the VF table can be rewritten while
+       that domain still holds bounds taken from the old table. After the
+       error clear its frequency can exceed the new table's entry for the
+       acknowledged voltage.
+     - High
+     - ``DVFS_VF`` writes are refused with ``PSLVERR`` while any regulator
+       or PLL domain error flag is set.
+     - ``vf_write_domain_error``, ``lock_vf_domain_error``,
+       ``unit/regs/errors``, proof ``dvfs_freq`` and its cover
+   * - 19
+     - In the rail build a promotion that raises a rail's voltage was checked
+       only against the promoted cluster's ceiling, so a sibling on the same
+       rail, priced at the higher voltage, could pass its own ceiling.
+     - Medium
+     - A trial that raises its rail is accepted only if every present
+       cluster of that rail stays within its ceiling at the new voltage.
+     - ``ep_rail_sibling_ceiling``, ``unit/alloc/rail_ceiling``
+   * - 20
+     - With Kp 0x0800 and Ki 0x0400 a step of the long limit itself took 44
+       to 45 epochs to settle, with 14 to 27 percent overshoot, although
+       firmware changes limits far more often than workloads double.
+     - Medium
+     - The shipped gains are Kp 0x1400 and Ki 0x0600, checked by the SciPy
+       model for both the activity step and long-limit steps down and up.
+     - ``ep_limit_step``, ``ep_closed_loop``
