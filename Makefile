@@ -25,16 +25,22 @@ elab:
 	@mkdir -p $(BUILD)
 	ELAB_DIR=$(BUILD) yosys -q -l $(BUILD)/elab.log -p "read_slang -f $(FILELIST) --top lat_pmc; tcl syn/elab_check.tcl"
 
-test:
-	python3 dv/run_tests.py --variant $(VARIANT) --jobs $(JOBS) --build-jobs $(BUILD_JOBS)
+# Run every test, and with COVERAGE=1 count lines, branches and cover points and check the figures
+COVERAGE ?= 0
 
-# Run every test with line, branch and cover-point counting, then check the figures
-.PHONY: coverage
-coverage:
+test:
+ifeq ($(COVERAGE),1)
 	@status=0; \
 	python3 dv/run_tests.py --variant $(VARIANT) --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --coverage --build-dir $(BUILD)_cov || status=1; \
 	python3 dv/coverage/cov_report.py --variant $(VARIANT) --build-dir $(BUILD)_cov || status=1; \
 	exit $$status
+else
+	python3 dv/run_tests.py --variant $(VARIANT) --jobs $(JOBS) --build-jobs $(BUILD_JOBS)
+endif
+
+.PHONY: coverage
+coverage:
+	$(MAKE) test COVERAGE=1
 
 formal:
 	python3 dv/formal/run_formal.py --variant $(VARIANT)

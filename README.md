@@ -10,11 +10,13 @@ granted budget out among the cores and moves their voltage and frequency in
 a safe order. It runs on one 400 MHz clock and is written in SystemVerilog.
 
 ```
-  APB4 ---> lat_regs ----------------- settings to every unit ---------------+
-  o_irq <--   (shadows, commits,                                            |
-              interrupts)      lat_timebase (64-bit timebase, epoch and     |
-                                             window boundaries)             |
-                                                                             v
+  APB4 ---> lat_regs ------------------ settings to every unit --------------+
+  o_irq <--   (shadows, commits, locks,                                      |
+              interrupts)                                                    |
+                  ^ pops          lat_timebase (64-bit timebase, epoch       |
+                  |                             and window boundaries)       |
+             lat_evt_log                                                     v
+                  ^ crossings
   i_drp_code --> lat_droop_fe --> lat_droop_seq --> lat_thr_tree --> 64 core ports
                  (R1, R2)         (R3, 4 groups)    (S1, S2, S3)     throttle level,
   i_cur_sample -> lat_cur_therm --trip-^               ^             P-state, epoch
@@ -62,9 +64,11 @@ Only the allocator and the DVFS sequencer differ.
 - Current and thermal limiter feeding the droop channels.
 - APB4 register block with shadow registers committed at window boundaries,
   interrupts and a C register header (`sw/lat_pmc_regs.h`).
-
-The droop event log and the lock bits are not built yet. Their registers are
-reserved.
+- Droop event log of 32 entries in flops that takes every crossing of a
+  cycle in that cycle, in cluster order, with its timestamp and detector
+  code, and counts the crossings it has no room for.
+- Seven set-only lock bits, one per group of settings, that refuse writes
+  with `PSLVERR` until reset.
 
 ## Running
 
@@ -72,16 +76,23 @@ reserved.
 |---|---|
 | `make test VARIANT=rail` | Builds and runs every unit and top-level test of the rail build under Verilator |
 | `make test VARIANT=ivr` | The same for the ivr build |
+| `make test VARIANT=rail COVERAGE=1` | Runs the same test list with line, branch and cover-point coverage and fails below 90 percent of any of them (`make coverage` is the same) |
 | `make lint VARIANT=rail` | Verilator `-Wall` and slang `-Weverything` on the whole build |
 | `make elab VARIANT=rail` | Yosys reads the whole build and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal VARIANT=ivr` | Runs the SymbiYosys proofs |
-| `make mutants VARIANT=rail` | Applies each row of the mutant table (`dv/mutants/mutants.tsv`) to a copy of the RTL and runs its test (outside CI, see the known issues) |
+| `make mutants VARIANT=rail UNITS="droop dvfs"` | Applies each mutant row of the named units (`dv/mutants/mutants.tsv`) to a copy of the RTL and runs its test or its eqy proof |
+| `make synth VARIANT=rail` | Synthesizes the full build with the OpenROAD flow on ASAP7 (`syn/config.mk`, `syn/lat_pmc.sdc`) and prints cells, area, worst setup slack and the ten worst paths at the slow corner |
 
-`.ci/run` installs SciPy and runs lint, elab, formal and test for both
-builds. The flows expect Verilator 5.052, slang, Yosys 0.69 with
-`read_slang`, SymbiYosys with yices and Python 3.11 with NumPy and SciPy. The
-testbench and the reference model are described in `dv/README.md` and
-`dv/model/README.md`. The ports and registers are specified in
+`.ci/run` installs SciPy and runs lint, elab and formal, `make test
+COVERAGE=1` for both builds (the instrumented run is the test run) and the
+mutants of the units whose rows all pass. `make synth` runs outside CI. `make pnr` is
+not provided yet. Both builds are far past the 40,000 cells that the flow
+takes whole, so a layout will have to run at reduced size or unit by unit.
+The flows expect Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
+SymbiYosys and eqy with yices, OpenROAD-flow-scripts with the ASAP7 platform
+and Python 3.11 with NumPy and SciPy. The testbench and the reference model
+are described in `dv/README.md` and `dv/model/README.md`, and the mutants in
+`dv/mutants/README.md`. The ports and registers are specified in
 `doc/interface.rst`, and `doc/design_review.rst` lists the cases found in
 the reviews of the plan and the tests that cover them.
 
