@@ -48,9 +48,9 @@ Logs are kept in the build folder:
 
 ## Coverage
 
-`make coverage VARIANT=rail` (or `ivr`) builds every bench with Verilator line
-and user coverage into `build/<variant>_cov`, runs the whole test list there
-with `--coverage`, and then calls `dv/coverage/cov_report.py` on the result.
+`make test VARIANT=rail COVERAGE=1` (or `make coverage VARIANT=rail`, and
+`ivr` likewise) builds every bench with Verilator line and user coverage into
+`build/<variant>_cov`, runs the whole test list there with `--coverage`, and then calls `dv/coverage/cov_report.py` on the result.
 Every test writes `coverage.dat` into its case folder. The report adds up the
 design's own points (files under `rtl/`) over all tests and prints one line
 per unit and three closing figures:
