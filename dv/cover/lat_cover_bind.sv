@@ -304,13 +304,70 @@ module lat_dvfs_hs_cover (
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_unexpected);
 endmodule
 
+// Event log fill, drops and pops
+module lat_evt_log_cover
+  import lat_pkg::*;
+(
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input evt_fill_t                   i_fill,
+    input evt_fill_t                   i_written,
+    input logic                        i_overflow,
+    input logic                        i_pop,
+    input logic       [EVT_DROP_W-1:0] i_dropped
+);
+  c_evt_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fill == evt_fill_t'(EVT_LOG_DEPTH));
+  c_evt_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_overflow);
+  c_evt_drop_with_pop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_overflow && i_pop);
+  c_evt_drop_saturated :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_dropped == '1);
+  c_evt_multi_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_written > evt_fill_t'(1));
+  c_evt_pop_last :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop && i_fill == evt_fill_t'(1) && i_written == '0);
+endmodule
+
+// Lock bits and event log reads
+module lat_regs_evt_cover
+  import lat_pkg::*;
+(
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic [NLOCK-1:0] i_lock,
+    input logic             i_read_empty
+);
+  c_lock_drp :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_lock[LOCK_DRP]);
+  c_lock_ct :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_lock[LOCK_CT]);
+  c_lock_lim :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_lock[LOCK_LIM]);
+  c_lock_cap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_lock[LOCK_CAP]);
+  c_lock_est :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_lock[LOCK_EST]);
+  c_lock_alloc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_lock[LOCK_ALLOC]);
+  c_lock_dvfs :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_lock[LOCK_DVFS]);
+  c_evt_read_empty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_read_empty);
+endmodule
+
 // Commit timing against the window boundaries
 module lat_regs_cover (
     input logic       i_clk,
     input logic       i_rst_n,
     input logic       i_commit,
     input logic [2:0] i_boundary,
-    input logic [2:0] i_pending
+    input logic [2:0] i_pending,
+    input logic       i_locked_write,
+    input logic       i_locked_commit,
+    input logic       i_vf_error_write
 );
   c_commit_before_epoch :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit ##1 i_boundary[0]);
@@ -332,6 +389,12 @@ module lat_regs_cover (
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_boundary[2] ##1 i_commit);
   c_commit_while_pending :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit && i_pending != '0);
+  c_write_locked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_locked_write);
+  c_commit_locked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_locked_commit);
+  c_vf_write_domain_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_vf_error_write);
 endmodule
 
 // Attach the cover modules
@@ -430,11 +493,33 @@ bind lat_dvfs_hs lat_dvfs_hs_cover u_cover (
 );
 
 bind lat_regs lat_regs_cover u_cover (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_commit        (commit_write),
+    .i_boundary      (group_boundary),
+    .i_pending       (pending_r),
+    .i_locked_write  (access && i_pwrite && setup_ok_r && decode_r.mapped && group_locked),
+    .i_locked_commit (access && i_pwrite && setup_ok_r && group_locked
+        && paddr_word == ADDR_LIM_COMMIT[11:2]),
+    .i_vf_error_write(access && i_pwrite && setup_ok_r && decode_r.vf_entry && domain_error
+        && !o_dvfs_cfg.enable && !i_dvfs_busy)
+);
+
+bind lat_evt_log lat_evt_log_cover u_cover (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
-    .i_commit  (commit_write),
-    .i_boundary(group_boundary),
-    .i_pending (pending_r)
+    .i_fill    (fill_r),
+    .i_written (written),
+    .i_overflow(o_overflow),
+    .i_pop     (i_pop),
+    .i_dropped (drop_count_r)
+);
+
+bind lat_regs_evt lat_regs_evt_cover u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_lock      (lock_r),
+    .i_read_empty(i_read_setup && !evt_held && i_addr == ADDR_DRP_EVENT_LOG[11:2])
 );
 
 `ifdef LAT_VARIANT_IVR
