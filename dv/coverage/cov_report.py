@@ -260,7 +260,7 @@ def main():
     ]
 
     # List the holes for the designers and verifiers
-    holes = Path(args.holes) if args.holes else build_dir / "holes.txt"
+    holes = Path(args.holes).resolve() if args.holes else build_dir / "holes.txt"
     with open(holes, "w") as handle:
         for path, number in sorted(k for k, c in lines.items() if c == 0):
             text = (ROOT / path).read_text().splitlines()[number - 1].strip() if (ROOT / path).exists() else ""
