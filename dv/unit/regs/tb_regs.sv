@@ -929,6 +929,71 @@ module tb_regs;
     expect_reg("LOCK after reset", LOCK, 0);
     write_reg(DRP_RELEASE_DWELL, 99);
     expect_reg("dwell written after reset", DRP_RELEASE_DWELL, 99);
+
+    // Sweep every register of every group
+    build_map();
+    for (int bit_index = 0; bit_index < NLOCK; bit_index++) lock_sweep(bit_index);
+  endtask
+
+  // Lock bit of a writable register, or -1 when no bit locks it
+  function automatic int lock_bit(input logic [11:0] addr);
+    if (addr == LIM_COMMIT || (addr >= LIM_FAST_MW && addr <= AVG_LONG_SHIFT)) return LOCK_LIM;
+    if ((addr >= CAP_KP && addr <= CAP_MAX_MW) || (addr >= CAP_GAIN && addr < EST_WEIGHT)) begin
+      return LOCK_CAP;
+    end
+    if (addr == 12'h130 || addr == 12'h134 || (addr >= EST_WEIGHT && addr < ALLOC_WEIGHT)) begin
+      return LOCK_EST;
+    end
+    if (addr == ALLOC_MANUAL || (addr >= ALLOC_WEIGHT && addr < DVFS_VF)) return LOCK_ALLOC;
+    if (addr >= DVFS_VF && addr <= DVFS_REQ_GAP) return LOCK_DVFS;
+    if (addr >= DRP_THRESH && addr < DRP_EVENT_LOG) return LOCK_DRP;
+    if (addr >= CT_CUR_LIMIT) return LOCK_CT;
+    return -1;
+  endfunction
+
+  // Lock one group on its own and write all of its registers
+  task automatic lock_sweep(input int bit_index);
+    logic [31:0] old_value[$];
+    logic [31:0] data;
+    int          count;
+    do_reset();
+    write_reg(LOCK, 32'(1) << bit_index);
+    expect_reg($sformatf("LOCK bit %0d alone", bit_index), LOCK, 32'(1) << bit_index);
+
+    // Write the inverted implemented bits, which keep a length nonzero
+    count = 0;
+    foreach (map[i]) begin
+      old_value.push_back('0);
+      if (lock_bit(map[i].addr) != bit_index) continue;
+      read_reg(map[i].addr, old_value[i]);
+      write_reg(map[i].addr, ~old_value[i] & map[i].bits, 1'b1);
+      read_reg(map[i].addr, data);
+      check($sformatf("0x%03h kept under lock bit %0d", map[i].addr, bit_index), data,
+            old_value[i]);
+      count++;
+    end
+
+    // Refuse the commit under LOCK.LIM
+    if (bit_index == LOCK_LIM) begin
+      write_reg(LIM_COMMIT, 1, 1'b1);
+      expect_reg("nothing pending after a refused commit", LIM_PENDING, 0);
+      count++;
+    end
+
+    // Commit other groups and check that their shadows were not written
+    if (bit_index == LOCK_CAP || bit_index == LOCK_EST || bit_index == LOCK_ALLOC) begin
+      write_reg(LIM_COMMIT, 1);
+      wait_cycle((cycle / 1024 + 1) * 1024 + 1);
+      expect_reg("epoch group applied", LIM_PENDING, 32'b110);
+      foreach (map[i]) begin
+        if (lock_bit(map[i].addr) != bit_index) continue;
+        read_reg(map[i].addr, data);
+        check($sformatf("0x%03h after a commit under lock bit %0d", map[i].addr, bit_index),
+              data, old_value[i]);
+      end
+    end
+    $display("[%0d] lock bit %0d refused %0d registers", cycle, bit_index, count);
+    if (count == 0) fail($sformatf("lock bit %0d has no register", bit_index));
   endtask
 
   // Drive one cycle of crossings at the log inputs, from a falling edge
