@@ -251,6 +251,20 @@ module lat_alloc_publish
   a_total_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && !i_manual && !out_floor_limit_r && !remain_neg_r |-> check_ok_r);
+
+  // The check phase samples the priced total CHECK_READY cycles after it starts
+  a_check_enter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r == PH_PROMOTE && promote_done |=> phase_r == PH_CHECK && cnt_r == '0);
+
+  a_check_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r == PH_CHECK && cnt_r != CHECK_END
+      |=> phase_r == PH_CHECK && cnt_r == $past(cnt_r) + 1'b1);
+
+  a_check_leave :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r == PH_CHECK && cnt_r == CHECK_END |=> phase_r == PH_HOLD);
 `endif
 
 endmodule
