@@ -98,27 +98,36 @@ the reviews of the plan and the tests that cover them.
 
 ## Measured results
 
-Every figure below was measured by `make test` on the named test, or by
-`make formal`, on the current RTL. None of the flows that would give area,
-timing or power figures (`make synth`, `make pnr`) exists yet.
+Every figure below was measured on the current RTL by the make target named
+beside it. `make test` figures come from the named test, and the flows that
+would give layout, post-placement timing or power figures (`make pnr`) do
+not exist yet.
 
 | Target (specification) | Measured | Where |
 |---|---|---|
-| Droop latency exactly 6 cycles from the crossing to the throttle at every affected port, all ports on the same cycle, over 10,000 droops with traffic | 10,000 droops over 10^7 cycles gave 27,821 crossings and 33,853 throttle changes, every one at its expected cycle at every port, with DVFS, telemetry and settings writes running | `make test VARIANT=rail`, `long_run` |
+| Droop latency exactly 6 cycles from the crossing to the throttle at every affected port, all ports on the same cycle, over 10,000 droops with traffic | 10,000 droops over 10^7 cycles gave 27,821 crossings and 33,947 throttle changes, every one at its expected cycle at every port, with DVFS, telemetry, settings writes and event-log reads running | `make test VARIANT=rail`, `long_run` |
 | Every window boundary on its computed cycle over 10^7 cycles | 7,465 boundaries, all on their cycles, with window lengths recommitted during the run | `make test VARIANT=rail`, `long_run` |
-| Estimator bit-exact against the reference model on every epoch | 237 epochs (rail) and 215 epochs (ivr) compared, no mismatch | `make test`, `ep_*` tests |
-| Long-window average within 2% of the limit inside 40 epochs after a 50 to 100% activity step | 26 epochs in both builds | `make test`, `ep_closed_loop` |
-| Fast-window overshoot of at most 5% after the same step | Peak 191,933 mW against a 200,000 mW fast limit (-4.0%) in both builds | `make test`, `ep_closed_loop` |
-| Closed-loop stability of the shipped gains (SciPy, floating-point plant with two epochs of dead time, regulator and PLL times and P-state quantization) | Stable, pole radius at most 0.933, settling 24 (rail) and 23 (ivr) epochs, overshoot -1.85% | `make test`, `ep_closed_loop` (runs `dv/model/pi_check.py`) |
+| Estimator bit-exact against the reference model on every epoch | 466 epochs (rail) and 424 epochs (ivr) compared, no mismatch | `make test`, `ep_*` tests |
+| Long-window average within 2% of the limit inside 40 epochs after a 50 to 100% activity step | 22 epochs in both builds | `make test`, `ep_closed_loop` |
+| Fast-window overshoot of at most 5% after the same step | Peak 191,933 mW (rail) and 191,963 mW (ivr) against a 200,000 mW fast limit (-4.0%) | `make test`, `ep_closed_loop` |
+| Closed-loop stability of the shipped gains Kp 0x1400, Ki 0x0600 (SciPy, floating-point plant with two epochs of dead time, regulator and PLL times and P-state quantization) | Stable, pole radius at most 0.911, activity step settling in 20 epochs in both builds | `make test`, `ep_closed_loop` (runs `dv/model/pi_check.py`) |
 | A command that enters the throttle tree at t is at every addressed port at t+3 and at no other | Proved, k-induction depth 6, both builds | `make formal`, `thr_tree` |
 | The release ramp never skips a level or leaves a level before its dwell | Proved, unbounded (abc pdr), dwell 0 to 4 | `make formal`, `droop_ramp` |
-| Frequency never exceeds the VF-table entry for the acknowledged voltage | Proved against the bounds, k-induction depth 4, one regulator and two PLLs | `make formal`, `dvfs_freq` |
+| Frequency never exceeds the VF-table entry for the acknowledged voltage | Proved against the bounds, k-induction depth 4, one regulator and two PLLs, with VF-table writes under the register rule | `make formal`, `dvfs_freq` |
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4 | `make formal`, `tlm_slot` |
+| One 400 MHz clock on ASAP7 | rail: 267,771 cells, 32,643 um2, worst setup slack +423.6 ps. ivr: 617,669 cells, 71,781 um2, worst setup slack +369.2 ps. Slow corner, before placement, reset fan-out left out | `make synth` |
+| 90% of lines and branches, and the test plan's cover points | rail: lines 1,891 of 1,891, branches 680 of 680, cover points 85 of 85. ivr: lines 1,797 of 1,797, branches 660 of 660, cover points 85 of 85. 43 (rail) and 41 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
 
-`make test` ran 75 tests in the rail build and 71 in the ivr build, all
-passing. The rail run takes about 20 minutes on 4 cores, most of it in
-`long_run`.
+The step of the long limit itself has no target. `ep_limit_step` measures
+it: from 160,000 to 120,000 mW the long window is within 2% of the limit in
+20 epochs (rail and ivr), and back up in 21 (rail) and 20 (ivr) epochs, with
+overshoots of 19.8% and 13.8% of the step in the rail build.
+
+`make test COVERAGE=1` in `.ci/run` ran 100 tests in the rail build and 94
+in the ivr build, all passing. `.ci/run` took 28 minutes 35 seconds on 8 cores (7,255 CPU
+seconds) on a fresh clone, most of it in the rail build's `long_run` under
+coverage (907 s). Its time on 2 cores has not been measured.
 
 ## Known issues
 
