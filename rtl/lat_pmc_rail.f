@@ -21,6 +21,7 @@ rtl/lat_dvfs_vdom.sv
 rtl/lat_estimator.sv
 rtl/lat_evt_log.sv
 rtl/lat_limit_avg.sv
+rtl/lat_regmap_pkg.sv
 rtl/lat_regs.sv
 rtl/lat_regs_direct.sv
 rtl/lat_regs_evt.sv

@@ -2,6 +2,7 @@
 module lat_regs
   import lat_cfg_pkg::*;
   import lat_pkg::*;
+  import lat_regmap_pkg::*;
 #(
     // Shipped PI gains in Q4.12, the reset values of CAP_KP and CAP_KI
     parameter logic [15:0] CAP_KP_RESET = 16'h1400,
@@ -100,8 +101,6 @@ module lat_regs
     input  logic                       i_evt_overflow
 );
 
-  typedef logic [11:0] reg_addr_t;
-  typedef logic [9:0] word_t;
   typedef logic [31:0] data_t;
 
   // Control and status

@@ -2,6 +2,7 @@
 module lat_regs_direct
   import lat_cfg_pkg::*;
   import lat_pkg::*;
+  import lat_regmap_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -38,8 +39,6 @@ module lat_regs_direct
     input logic        [      NF-1:0] i_pll_err
 );
 
-  typedef logic [11:0] reg_addr_t;
-  typedef logic [9:0] word_t;
   typedef logic [5:0] entry_t;
 
   // Byte addresses
@@ -89,11 +88,6 @@ module lat_regs_direct
   localparam fcode_t FCODE_STEP = 8'h0C;
   localparam logic [15:0] TIMEOUT_RESET = 16'd2000;
   localparam logic [15:0] REQ_GAP_RESET = 16'd300;
-
-  // Match an entry of a table of count words
-  function automatic logic in_table(word_t addr, word_t base, word_t count);
-    return (addr >= base) && ({1'b0, addr} < {1'b0, base} + {1'b0, count});
-  endfunction
 
   function automatic entry_t table_index(word_t addr, word_t base);
     return entry_t'(addr - base);

@@ -1,6 +1,7 @@
 // Lock and event log registers
 module lat_regs_evt
   import lat_pkg::*;
+  import lat_regmap_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -25,7 +26,6 @@ module lat_regs_evt
     input  logic      [EVT_DROP_W-1:0] i_evt_dropped
 );
 
-  typedef logic [11:0] reg_addr_t;
 
   // Byte addresses
   localparam reg_addr_t ADDR_LOCK = 12'h00C;

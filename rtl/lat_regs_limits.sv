@@ -1,6 +1,7 @@
 // Limit, window and capping registers
 module lat_regs_limits
   import lat_pkg::*;
+  import lat_regmap_pkg::*;
 #(
     parameter logic [15:0] CAP_KP_RESET = 16'h1400,
     parameter logic [15:0] CAP_KI_RESET = 16'h0600
@@ -28,8 +29,6 @@ module lat_regs_limits
     output win_cfg_t o_win_cfg
 );
 
-  typedef logic [11:0] reg_addr_t;
-  typedef logic [9:0] word_t;
   typedef logic [4:0] entry_t;
 
   // Byte addresses
@@ -61,11 +60,6 @@ module lat_regs_limits
   localparam int PEND_EPOCH = 0;
   localparam int PEND_SHORT = 1;
   localparam int PEND_LONG = 2;
-
-  // Match an entry of a table of count words
-  function automatic logic in_table(word_t addr, word_t base, word_t count);
-    return (addr >= base) && ({1'b0, addr} < {1'b0, base} + {1'b0, count});
-  endfunction
 
   function automatic entry_t table_index(word_t addr, word_t base);
     return entry_t'(addr - base);

@@ -2,6 +2,7 @@
 module lat_regs_tables
   import lat_cfg_pkg::*;
   import lat_pkg::*;
+  import lat_regmap_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,8 +24,6 @@ module lat_regs_tables
     input  pstate_t    [NA-1:0] i_alloc_target
 );
 
-  typedef logic [11:0] reg_addr_t;
-  typedef logic [9:0] word_t;
   typedef logic [6:0] entry_t;
 
   // Byte addresses
@@ -44,11 +43,6 @@ module lat_regs_tables
   localparam int NEST = NPSTATE * NEVENT;
   localparam int NLEAK = 16 * 8;
   localparam logic [7:0] WEIGHT_RESET = 8'd128;
-
-  // Match an entry of a table of count words
-  function automatic logic in_table(word_t addr, word_t base, word_t count);
-    return (addr >= base) && ({1'b0, addr} < {1'b0, base} + {1'b0, count});
-  endfunction
 
   function automatic entry_t table_index(word_t addr, word_t base);
     return entry_t'(addr - base);

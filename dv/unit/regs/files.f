@@ -1,3 +1,4 @@
+rtl/lat_regmap_pkg.sv
 rtl/lat_timebase.sv
 rtl/lat_evt_log.sv
 rtl/lat_regs_tables.sv
