@@ -1,0 +1,554 @@
+#!/usr/bin/env python3
+"""Check the DVFS traffic test against the models (post script)."""
+
+import argparse
+import bisect
+import json
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+
+import dvfs_ref as dv  # noqa: E402
+import ep_check  # noqa: E402
+import ep_log  # noqa: E402
+import lat_ref as ref  # noqa: E402
+import regs_header  # noqa: E402
+
+EPOCH = ref.EPOCH_CYCLES
+NCORE = ref.NCORE
+
+# Landings the test must check in each build
+LANDING_FLOOR = {"rail": 300, "ivr": 600}
+
+# The allocator's targets change from the run that starts at the capping
+# controller's grant (ep_check.ALLOC_START) plus its 280 cycles, and the
+# specification has them by epoch cycle 700, so both are accepted in between
+TARGET_FROM = ep_check.ALLOC_START + 280 - 8
+TARGET_TO = 702
+
+# A read or a refusal is compared only where no engine changes this close to it
+MARGIN = 2
+SHOW = 25
+
+
+class DvfsChecker:
+    def __init__(self, log, chain, hdr, variant, case):
+        self.log = log
+        self.chain = chain
+        self.hdr = hdr
+        self.variant = variant
+        self.nf, self.nv, _ = ref.build_sizes(variant)
+        self.f_per_v = self.nf // self.nv
+        self.cores_per_f = NCORE // self.nf
+        self.regs = chain.regs
+        self.end = log.end_cycle if log.end_cycle is not None else 0
+        self.problems = []
+        self.counts = {}
+        self.reads = []
+        self.vf_notes = []
+        self.starts = None
+        self.read_extra(case / "bench.log")
+
+    def fail(self, text):
+        self.problems.append(text)
+        if len(self.problems) <= SHOW:
+            print(f"  MISMATCH {text}", flush=True)
+
+    def count(self, key, amount=1):
+        self.counts[key] = self.counts.get(key, 0) + amount
+
+    def read_extra(self, path):
+        release = None
+        with open(path, errors="replace") as handle:
+            for raw in handle:
+                fields = raw.split()
+                if not fields:
+                    continue
+                if fields[0] == "RST" and fields[2] == "1":
+                    release = int(fields[1])
+                elif fields[0] == "DV_RD":
+                    self.reads.append((int(fields[1]), fields[2], int(fields[3]),
+                                       int(fields[4], 16)))
+                elif fields[0] == "DV_VF":
+                    self.vf_notes.append((int(fields[1]), fields[2], int(fields[3])))
+
+    # Register values in force
+
+    def snapshot(self, cycle):
+        if self.starts is None:
+            self.starts = [start for start, _ in self.regs.history]
+        index = max(bisect.bisect_right(self.starts, cycle) - 1, 0)
+        return self.regs.history[index][1]
+
+    def reg(self, name, cycle, element=0):
+        return self.snapshot(cycle)[name][element]
+
+    def table(self, cycle):
+        return ep_log.vf_table(self.snapshot(cycle))
+
+    def clears(self, name, domain):
+        """Access cycles of the W1C writes that clear a domain's error flag."""
+        word = f"{name}_{'LO' if domain < 32 else 'HI'}"
+        addr = self.hdr.addr(word)
+        bit = domain % 32
+        out = []
+        for write in self.log.writes:
+            if write["addr"] != addr or write["slverr"]:
+                continue
+            lane = bit // 8
+            if write["strb"] >> lane & 1 and write["data"] >> bit & 1:
+                out.append(write["cycle"])
+        return sorted(out)
+
+    # Handshake engines
+
+    def build_engines(self):
+        self.vreg = []
+        self.pll = []
+        for d in range(self.nv):
+            self.vreg.append(dv.Engine(
+                f"regulator {d}", dv.seen_ack(self.log.vack[d]),
+                dv.request_intervals(self.log.vreq[d]), self.clears("DVFS_VREG_ERR", d),
+                lambda c: self.reg("DVFS_VREG_TIMEOUT", c) & 0xFFFF,
+                lambda c: self.reg("DVFS_REQ_GAP", c) & 0xFFFF, self.end))
+        for f in range(self.nf):
+            self.pll.append(dv.Engine(
+                f"PLL {f}", dv.seen_ack(self.log.pack[f]),
+                dv.request_intervals(self.log.preq[f]), self.clears("DVFS_PLL_ERR", f),
+                lambda c: self.reg("DVFS_PLL_TIMEOUT", c) & 0xFFFF,
+                lambda c: self.reg("DVFS_REQ_GAP", c) & 0xFFFF, self.end))
+        for engine in self.vreg + self.pll:
+            for text in engine.problems:
+                self.fail(text)
+            self.count("starts", len(engine.starts))
+            self.count("acknowledges", len(engine.acks))
+            self.count("timeouts", len(engine.timeouts))
+            self.count("retries", engine.retries)
+            self.count("errors", len(engine.errors))
+            self.count("unexpected", len(engine.unexpected))
+        self.vstate = [dv.bounds(e, self.table, 0, 0, min) for e in self.vreg]
+        self.fstate = [dv.bounds(e, self.table, 1, 0xFF, max) for e in self.pll]
+        print(f"dvfs_check: {self.counts['starts']} starts, {self.counts['acknowledges']} "
+              f"acknowledges, {self.counts['timeouts']} timeouts, {self.counts['retries']} "
+              f"retries, {self.counts['errors']} errors, {self.counts['unexpected']} "
+              f"unexpected acknowledges replayed through the handshake engines", flush=True)
+
+    # P-state landings at the core ports
+
+    def check_landings(self):
+        landings = {f: [] for f in range(self.nf)}
+        for cycle, mask, codes in self.log.pstate_landings:
+            cores = [c for c in range(NCORE) if mask >> c & 1]
+            domain = cores[0] // self.cores_per_f if cores else -1
+            want = list(range(domain * self.cores_per_f, (domain + 1) * self.cores_per_f))
+            values = {int(codes[c], 16) for c in cores}
+            if cores != want or len(values) != 1:
+                self.fail(f"P-state landing in cycle {cycle} on mask {mask:016x} is not "
+                          f"one whole domain with one code")
+                continue
+            landings[domain].append((cycle, values.pop()))
+        self.grants = {f: [] for f in range(self.nf)}
+        checked = 0
+        raises = 0
+        lowers = 0
+        for f in range(self.nf):
+            pending = list(landings[f])
+            previous = 0
+            for ack, code, kind in self.pll[f].acks:
+                q = dv.index_of(self.table(ack), code, 1)
+                if q is None:
+                    self.fail(f"PLL {f} locked at code {code:#04x} in cycle {ack}, which "
+                              f"is not in the VF table")
+                    continue
+                first = ack + 4
+                last = ack + 3 + self.nf
+                if first > self.end:
+                    break
+                while pending and pending[0][0] < first:
+                    cycle, value = pending.pop(0)
+                    self.fail(f"domain {f}: P{value} landed in cycle {cycle} with no lock "
+                              f"before it")
+                if not pending or pending[0][0] > last:
+                    if last <= self.end:
+                        self.fail(f"domain {f}: lock at P{q} seen in cycle {ack}, no landing "
+                                  f"in cycles {first} to {last}")
+                    continue
+                cycle, value = pending.pop(0)
+                self.grants[f].append((ack, cycle - 3))
+                if value != q:
+                    self.fail(f"domain {f}: P{value} landed in cycle {cycle}, the PLL "
+                              f"locked at P{q} (code {code:#04x}) in cycle {ack}")
+                    continue
+                checked += 1
+                raises += int(q > previous)
+                lowers += int(q < previous)
+                previous = q
+            for cycle, value in pending:
+                self.fail(f"domain {f}: P{value} landed in cycle {cycle} with no lock "
+                          f"before it")
+        self.count("landings", checked)
+        self.count("landing_raises", raises)
+        self.count("landing_lowers", lowers)
+        print(f"dvfs_check: {checked} P-state landings checked against the PLL locks "
+              f"({raises} raises, {lowers} lowerings), "
+              f"{len(self.log.pstate_landings)} seen at the ports", flush=True)
+
+    def ps_waiting(self, f, cycle):
+        return any(ack < cycle <= grant for ack, grant in self.grants[f])
+
+    # Start rules
+
+    def targets(self):
+        out = {}
+        for epoch, (info, _present, _regs) in self.chain.alloc_runs.items():
+            out[epoch] = info["target"]
+        return out
+
+    def check_starts(self):
+        targets = self.targets()
+        boot_of = lambda c: self.reg("DVFS_BOOT_PSTATE", c) & 0xF  # noqa: E731
+
+        def choices(f, cycle):
+            return [boot_of(cycle) if t is None else t[f]
+                    for t in dv.target_choices(targets, cycle, TARGET_FROM, TARGET_TO)]
+
+        vstarts = {}
+        for d, engine in enumerate(self.vreg):
+            index, bound, mode = self.vstate[d]
+            for start, code in engine.starts:
+                vstarts.setdefault(d, set()).add(start)
+                table = self.table(start)
+                q = dv.index_of(table, code, 0)
+                where = f"regulator {d} start in cycle {start}"
+                if q is None:
+                    self.fail(f"{where}: code {code:#04x} is not in the VF table")
+                    continue
+                self.count("regulator_starts")
+                if not self.reg("DVFS_CTRL", start) & 1:
+                    self.fail(f"{where}: the sequencer is disabled")
+                plls = range(d * self.f_per_v, (d + 1) * self.f_per_v)
+                m = mode.at(start)
+                if m == "boot":
+                    wanted = {boot_of(start)}
+                    if any(self.fstate[f][2].at(start) == "boot" for f in plls):
+                        self.fail(f"{where}: a PLL of the regulator is still in boot mode")
+                elif m == "fresh":
+                    wanted = {bound.at(start)}
+                else:
+                    per_epoch = [choices(f, start) for f in plls]
+                    wanted = {max(column) for column in zip(*per_epoch)}
+                    if q == index.at(start):
+                        self.fail(f"{where}: requests P{q}, which it already holds")
+                if q not in wanted:
+                    self.fail(f"{where} ({m} mode): requests P{q}, expected "
+                              f"{' or '.join(f'P{w}' for w in sorted(wanted))}")
+                for f in plls:
+                    fhb = self.fstate[f][1].at(start)
+                    if fhb > table[q][1]:
+                        self.fail(f"{where}: requests P{q} (frequency {table[q][1]:#04x}) "
+                                  f"while PLL {f} may still run at {fhb:#04x}")
+                if q < index.at(start):
+                    self.count("voltage_lowerings")
+                elif q > index.at(start):
+                    self.count("voltage_raises")
+
+                # one voltage change an epoch, counted where the acknowledge takes effect
+                before = [a for a, _, _ in engine.acks if a < start]
+                if before and (before[-1] + 1) // EPOCH == start // EPOCH:
+                    self.fail(f"{where}: the acknowledge of cycle {before[-1]} holds the "
+                              f"regulator to the end of its epoch")
+
+        for f, engine in enumerate(self.pll):
+            d = f // self.f_per_v
+            vindex, vbound, vmode = self.vstate[d]
+            index, bound, mode = self.fstate[f]
+            for start, code in engine.starts:
+                table = self.table(start)
+                q = dv.index_of(table, code, 1)
+                where = f"PLL {f} start in cycle {start}"
+                if q is None:
+                    self.fail(f"{where}: code {code:#04x} is not in the VF table")
+                    continue
+                self.count("pll_starts")
+                if not self.reg("DVFS_CTRL", start) & 1:
+                    self.fail(f"{where}: the sequencer is disabled")
+                if self.ps_waiting(f, start):
+                    self.fail(f"{where}: its P-state command is still waiting for a grant")
+                if start in vstarts.get(d, set()):
+                    self.fail(f"{where}: regulator {d} starts in the same cycle")
+                m = mode.at(start)
+                ceiling = table[vbound.at(start)][1]
+                held = index.at(start)
+                if m == "boot":
+                    wanted = {boot_of(start)}
+                else:
+                    wanted = set(choices(f, start))
+                    if m == "fresh":
+                        wanted = {min(t, held) for t in wanted}
+                    elif q == held:
+                        self.fail(f"{where}: requests P{q}, which it already holds")
+                    if table[q][1] > ceiling:
+                        self.fail(f"{where}: frequency {table[q][1]:#04x} above the ceiling "
+                                  f"{ceiling:#04x} of regulator {d} (low bound "
+                                  f"P{vbound.at(start)})")
+                    if m == "normal" and q > held and vmode.at(start) != "normal":
+                        self.fail(f"{where}: raises to P{q} with regulator {d} in "
+                                  f"{vmode.at(start)} mode")
+                if q not in wanted:
+                    self.fail(f"{where} ({m} mode): requests P{q}, expected "
+                              f"{' or '.join(f'P{w}' for w in sorted(wanted))}")
+                if q > held:
+                    self.count("frequency_raises")
+                    if vindex.at(start) < q and m != "boot":
+                        self.fail(f"{where}: raises to P{q} before regulator {d} "
+                                  f"acknowledged a voltage for it")
+                elif q < held:
+                    self.count("frequency_lowerings")
+        print(f"dvfs_check: {self.counts.get('regulator_starts', 0)} regulator starts "
+              f"({self.counts.get('voltage_raises', 0)} raises, "
+              f"{self.counts.get('voltage_lowerings', 0)} lowerings) and "
+              f"{self.counts.get('pll_starts', 0)} PLL starts "
+              f"({self.counts.get('frequency_raises', 0)} raises, "
+              f"{self.counts.get('frequency_lowerings', 0)} lowerings) checked against the "
+              f"start rules, the safe bounds and the model's targets", flush=True)
+
+    # Status, interrupt and table refusals
+
+    def error_word(self, engines, word_index, cycle):
+        value = 0
+        for number, engine in enumerate(engines):
+            if number // 32 == word_index and engine.in_error(cycle):
+                value |= 1 << (number % 32)
+        return value
+
+    def irq_timeline(self):
+        """IRQ_STATUS bits 5 and 6 by cycle (Interrupts)."""
+        sets5 = set()
+        for engine in self.vreg + self.pll:
+            for start, _ in engine.errors:
+                sets5.add(start)
+        sets6 = set()
+        for engine in self.vreg + self.pll:
+            for cycle in engine.unexpected:
+                sets6.add(cycle + 1)
+        addr = self.hdr.addr("IRQ_STATUS")
+        clears = [(w["cycle"], w["data"]) for w in self.log.writes
+                  if w["addr"] == addr and not w["slverr"] and w["strb"] & 1]
+        events = sorted([(c, "set", 5) for c in sets5] + [(c, "set", 6) for c in sets6] +
+                        [(c, "clear", data) for c, data in clears])
+        status = {5: dv.Track(0), 6: dv.Track(0)}
+        current = {5: 0, 6: 0}
+        cycles = sorted({c for c, _, _ in events})
+        for cycle in cycles:
+            sets = {bit for c, kind, bit in events if c == cycle and kind == "set"}
+            cleared = {bit for c, kind, data in events if c == cycle and kind == "clear"
+                       for bit in (5, 6) if data >> bit & 1}
+            for bit in (5, 6):
+                if bit in sets:
+                    current[bit] = 1
+                elif bit in cleared:
+                    current[bit] = 0
+                status[bit].set(cycle + 1, current[bit])
+        return status
+
+    def check_status(self):
+        status = self.irq_timeline()
+        compared = 0
+        skipped = 0
+        set_seen = {"DVFS_VREG_ERR": 0, "DVFS_PLL_ERR": 0, "IRQ": 0}
+        for cycle, name, element, value in self.reads:
+            if name.startswith("DVFS_VREG_ERR") or name.startswith("DVFS_PLL_ERR"):
+                engines = self.vreg if name.startswith("DVFS_VREG") else self.pll
+                if any(e.in_error(cycle - MARGIN) != e.in_error(cycle + MARGIN) or
+                       e.in_error(cycle) != e.in_error(cycle + MARGIN) for e in engines):
+                    skipped += 1
+                    continue
+                want = self.error_word(engines, 1 if name.endswith("HI") else 0, cycle)
+                compared += 1
+                if value != want:
+                    self.fail(f"{name} read in cycle {cycle}: {value:#010x}, expected "
+                              f"{want:#010x}")
+                if value:
+                    set_seen[name[:-3]] += 1
+            elif name == "IRQ_STATUS":
+                for bit in (5, 6):
+                    want = status[bit].at(cycle)
+                    near = status[bit].at(cycle - MARGIN) != status[bit].at(cycle + MARGIN)
+                    if near:
+                        skipped += 1
+                        continue
+                    compared += 1
+                    if (value >> bit & 1) != want:
+                        self.fail(f"IRQ_STATUS bit {bit} read in cycle {cycle}: "
+                                  f"{value >> bit & 1}, expected {want}")
+                    if bit == 5 and want:
+                        set_seen["IRQ"] += 1
+            elif name in ("DVFS_VIDX", "DVFS_FIDX"):
+                states = self.vstate if name == "DVFS_VIDX" else self.fstate
+                track = states[element][0]
+                if len({track.at(c) for c in range(cycle - MARGIN, cycle + MARGIN + 1)}) > 1:
+                    skipped += 1
+                    continue
+                compared += 1
+                if value & 0xF != track.at(cycle):
+                    self.fail(f"{name}[{element}] read in cycle {cycle}: P{value & 0xF}, "
+                              f"expected P{track.at(cycle)}")
+
+        # o_irq follows the enabled status bits, and only DVFS_ERR is enabled
+        enable_addr = self.hdr.addr("IRQ_ENABLE")
+        enables = {w["data"] & 0x7FF for w in self.log.writes
+                   if w["addr"] == enable_addr and not w["slverr"]}
+        irq_compared = 0
+        if enables == {0x20}:
+            first = min(w["cycle"] for w in self.log.writes
+                        if w["addr"] == enable_addr) + 1
+            points = sorted(set(self.log.irq.cycles[1:]) | set(status[5].cycles[1:]))
+            for cycle in points:
+                if cycle < first or cycle > self.end:
+                    continue
+                irq_compared += 1
+                if self.log.irq.at(cycle) != status[5].at(cycle):
+                    self.fail(f"o_irq is {self.log.irq.at(cycle)} in cycle {cycle}, "
+                              f"IRQ_STATUS.DVFS_ERR is {status[5].at(cycle)} with only it "
+                              f"enabled")
+        else:
+            self.fail(f"IRQ_ENABLE was written with {sorted(enables)}, the o_irq check "
+                      f"needs exactly 0x20")
+        self.count("status_compared", compared)
+        self.count("status_set", set_seen["DVFS_VREG_ERR"] + set_seen["DVFS_PLL_ERR"])
+        print(f"dvfs_check: {compared} status, index and interrupt reads compared "
+              f"({skipped} left out beside a change), regulator error seen set in "
+              f"{set_seen['DVFS_VREG_ERR']} reads, PLL error in {set_seen['DVFS_PLL_ERR']}, "
+              f"DVFS_ERR in {set_seen['IRQ']}, o_irq compared at {irq_compared} changes",
+              flush=True)
+        return set_seen
+
+    def refusal(self, cycle):
+        """PSLVERR that a DVFS_VF write in an access cycle must answer, with its reasons."""
+        enabled = self.reg("DVFS_CTRL", cycle) & 1
+        engines = self.vreg + self.pll
+        busy = [e.busy(cycle) for e in engines]
+        if None in busy:
+            return None
+        busy = any(busy) or any(self.ps_waiting(f, cycle) for f in range(self.nf))
+        error = any(e.in_error(cycle) for e in engines)
+        return bool(enabled or busy or error), enabled, busy, error
+
+    def check_vf_writes(self):
+        """Every DVFS_VF write refused exactly when the register rules say (APB transfers)."""
+        base = self.hdr.addr("DVFS_VF")
+        kinds = {"enabled": 0, "busy": 0, "error": 0, "served": 0}
+        undecided = 0
+        for write in self.log.writes:
+            if not base <= write["addr"] < base + 4 * ref.NPSTATE:
+                continue
+            cycle = write["cycle"]
+            around = [self.refusal(c) for c in (cycle - 1, cycle, cycle + 1)]
+
+            # an engine that changes state beside the write leaves the cycle of the decision open
+            if None in around or len({r[0] for r in around}) != 1:
+                undecided += 1
+                continue
+            refuse, enabled, busy, error = around[1]
+            if write["slverr"] != int(refuse):
+                self.fail(f"DVFS_VF write in cycle {cycle}: PSLVERR {write['slverr']}, "
+                          f"expected {int(refuse)} (enabled {enabled}, busy {int(busy)}, "
+                          f"domain error {int(error)})")
+            if not refuse:
+                kinds["served"] += 1
+            elif error and not enabled and not busy:
+                kinds["error"] += 1
+            elif busy and not enabled:
+                kinds["busy"] += 1
+            else:
+                kinds["enabled"] += 1
+        attempts = {}
+        for _, why, _ in self.vf_notes:
+            attempts[why] = attempts.get(why, 0) + 1
+        print(f"dvfs_check: DVFS_VF writes decided {kinds}, {undecided} left undecided "
+              f"beside a change of the sequencer, test attempts {attempts}", flush=True)
+        return kinds
+
+    def check_settled(self, meta):
+        """Every domain sits at the model's target after the settle epochs."""
+        targets = self.targets()
+        last = max(targets) if targets else None
+        reads = [(c, e, v) for c, n, e, v in self.reads
+                 if n == "DVFS_FIDX" and c >= meta["epochs"] * EPOCH]
+        if last is None or len(reads) != self.nf:
+            self.fail(f"the final DVFS_FIDX reads are missing ({len(reads)} of {self.nf})")
+            return
+        for cycle, f, value in reads:
+            if value & 0xF != targets[last][f]:
+                self.fail(f"DVFS_FIDX[{f}] reads P{value & 0xF} in cycle {cycle} after "
+                          f"{meta['epochs'] - meta['settle_from'] + 1} settle epochs, the "
+                          f"model's target is P{targets[last][f]}")
+        print(f"dvfs_check: {len(reads)} domains checked at the model's final targets",
+              flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--variant", required=True, choices=["rail", "ivr"])
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--case-dir", required=True)
+    parser.add_argument("--test", required=True)
+    args = parser.parse_args()
+
+    case = Path(args.case_dir)
+    meta = json.loads((case / "program.json").read_text())
+    hdr = regs_header.load(args.variant)
+    print(f"dvfs_check: reading {case / 'bench.log'}", flush=True)
+    log = ep_log.BenchLog(case / "bench.log", args.variant)
+    chain = ep_check.Checker(log, hdr, meta, args.variant)
+
+    # Epoch chain against the reference model, which gives every allocator target
+    chain.check_alignment()
+    if log.errors:
+        chain.fail(f"bench reported {len(log.errors)} errors, first: {log.errors[0]}")
+    if not chain.epochs:
+        chain.fail("no epoch results in the log")
+    else:
+        chain.check_result_status()
+        chain.check_reset_status()
+        chain.check_estimator()
+        chain.check_averager()
+        chain.check_cap()
+        chain.check_alloc()
+        chain.check_dvfs_bounds()
+
+    checker = DvfsChecker(log, chain, hdr, args.variant, case)
+    checker.build_engines()
+    checker.check_landings()
+    checker.check_starts()
+    seen = checker.check_status()
+    kinds = checker.check_vf_writes()
+    checker.check_settled(meta)
+
+    # The stimulus must have reached every case it is written for
+    floor = LANDING_FLOOR[args.variant]
+    landings = checker.counts.get("landings", 0)
+    print(f"dvfs_check: {landings} P-state landings checked, floor {floor}", flush=True)
+    if landings < floor:
+        checker.fail(f"only {landings} P-state landings checked, the floor is {floor}")
+    for key in ("enabled", "busy", "error", "served"):
+        if kinds[key] == 0:
+            checker.fail(f"no DVFS_VF write of the {key} case was made")
+    if seen["DVFS_VREG_ERR"] == 0 or seen["DVFS_PLL_ERR"] == 0 or seen["IRQ"] == 0:
+        checker.fail(f"a domain error was not seen in its status register {seen}")
+    if checker.counts.get("retries", 0) == 0:
+        checker.fail("no handshake was retried after a timeout")
+
+    failures = len(chain.failures) + len(checker.problems)
+    print(f"dvfs_check: {chain.checked} epoch-chain values compared, {failures} failures")
+    if failures:
+        print("dvfs_check: FAIL")
+        return 1
+    print("dvfs_check: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

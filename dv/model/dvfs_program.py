@@ -1,0 +1,227 @@
+#!/usr/bin/env python3
+"""Stimulus program of the DVFS traffic test (pre script)."""
+
+import argparse
+import subprocess
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+
+import ep_program  # noqa: E402
+import lat_ref as ref  # noqa: E402
+
+EPOCH = ref.EPOCH_CYCLES
+
+# Bench fault kinds (fault_e in the bench package)
+FAULT_NONE = 0
+FAULT_LATE = 1
+FAULT_MISSING = 2
+FAULT_STUCK_HIGH = 3
+
+# Timeouts cover the slowest bench move (4 cycles a code over 120 codes) and lock
+VREG_TIMEOUT = 600
+PLL_TIMEOUT = 64
+IRQ_DVFS_ERR = 0x20
+
+# Budget span of the pinned grant, from below the P0 total to above the P15 total
+PIN_LOW_MW = 40000
+PIN_HIGH_MW = 420000
+
+PHASES = ("pin", "loop", "pin", "manual")
+PHASE_EPOCHS = 5
+FIRST_EPISODE = 6
+EPISODE_EPOCHS = 6
+SETTLE_EPOCHS = 5
+
+
+def new_table(rng, hdr):
+    """Random VF table with entry 0 kept and both codes rising strictly."""
+    base = hdr.reset("DVFS_VF", 0)
+    vcode = [(base >> 8) & 0xFF]
+    fcode = [base & 0xFF]
+    for q in range(1, ref.NPSTATE):
+        room_v = 0xC8 - vcode[-1] - (ref.NPSTATE - 1 - q)
+        room_f = 0xFF - fcode[-1] - (ref.NPSTATE - 1 - q)
+        vcode.append(vcode[-1] + rng.randint(1, max(1, min(14, room_v))))
+        fcode.append(fcode[-1] + rng.randint(1, max(1, min(16, room_f))))
+    return [(v << 8) | f for v, f in zip(vcode, fcode)]
+
+
+def clear_errors(prog):
+    for name in ("DVFS_VREG_ERR_LO", "DVFS_VREG_ERR_HI", "DVFS_PLL_ERR_LO", "DVFS_PLL_ERR_HI"):
+        prog.write(name, 0xFFFFFFFF)
+    prog.write("IRQ_STATUS", IRQ_DVFS_ERR)
+
+
+def prog_dvfs_traffic(prog, epochs):
+    rng = prog.rng
+    hdr = prog.hdr
+    nf = prog.na
+    nv = prog.nv
+
+    # Handshake timing and the DVFS interrupt before the first gap ends
+    prog.at(4)
+    prog.write("DVFS_VREG_TIMEOUT", VREG_TIMEOUT)
+    prog.write("DVFS_PLL_TIMEOUT", PLL_TIMEOUT)
+    prog.write("IRQ_ENABLE", IRQ_DVFS_ERR)
+    ep_program.setup_tables(prog, extra={"LIM_FAST_MW": 0xFFFFF})
+
+    last_work = epochs - SETTLE_EPOCHS
+    episodes = {}
+    kinds = ["vmissing", "table", "pmissing", "vlate", "pstuck", "table", "plate"]
+    epoch = FIRST_EPISODE
+    number = 0
+    while epoch + 5 <= last_work:
+        episodes[epoch] = kinds[number % len(kinds)]
+        number += 1
+        epoch += EPISODE_EPOCHS
+    prog.meta["episodes"] = {str(e): k for e, k in episodes.items()}
+    busy_epochs = set(range(5, last_work, 7))
+    plan = {"manual_zero": set(), "table_write": {}, "error_read": {}, "repair": {}}
+    swing = set()
+    for start, kind in episodes.items():
+        if kind != "table":
+            swing.update({start, start + 1, start + 2})
+        if kind == "table":
+            plan["manual_zero"].update({start, start + 1, start + 2})
+            plan["table_write"][start + 3] = new_table(rng, hdr)
+        else:
+            plan["error_read"][start + 4] = kind
+            plan["repair"][start + 4] = kind
+
+    def pinned(p, budget):
+        p.write("CAP_MIN_MW", budget)
+        p.write("CAP_MAX_MW", budget)
+
+    def hook(p, epoch):
+        base = epoch * EPOCH
+
+        # Sequencer checks at the start of an epoch, before the estimator runs
+        p.at(base + 20)
+        if epoch in plan["table_write"]:
+            p.write_refused("DVFS_VF", plan["table_write"][epoch][5], 5)
+            p.write("DVFS_CTRL", 0)
+            p.add("IDLE 400")
+            for q, word in enumerate(plan["table_write"][epoch]):
+                if q > 0:
+                    p.write("DVFS_VF", word, q)
+            p.write("DVFS_CTRL", 1)
+            p.add("IDX")
+        if epoch in plan["error_read"]:
+            kind = plan["error_read"][epoch]
+            p.add("ERRS")
+            if kind in ("vmissing", "pmissing", "pstuck"):
+                # a domain in error refuses the table even when the sequencer is stopped
+                p.write("DVFS_CTRL", 0)
+                p.add("TRY_IDLE 600")
+                p.add("DOMAIN_ERROR_VF 3")
+                p.write("DVFS_CTRL", 1)
+            p.add("REPAIR")
+        if epoch % 3 == 0:
+            p.add("ERRS")
+
+        # Budget, limits and activity of this epoch
+        p.at(base + ep_program.HOOK_CYCLE)
+        if epoch in plan["repair"]:
+            clear_errors(p)
+            p.add("ERRS")
+        if epoch > last_work:
+            # fixed targets, because the rotating promotion moves targets under a fixed budget
+            if epoch == last_work + 1:
+                p.write("ALLOC_MANUAL", 1)
+                for k in range(nf):
+                    p.write("ALLOC_MANUAL_TARGET", rng.randrange(ref.NPSTATE), k)
+                p.commit()
+            return
+        if epoch in plan["manual_zero"]:
+            p.write("ALLOC_MANUAL", 1)
+            for k in range(nf):
+                p.write("ALLOC_MANUAL_TARGET", 0, k)
+            p.commit()
+            return
+        phase = PHASES[(epoch // PHASE_EPOCHS) % len(PHASES)]
+        if epoch in swing:
+            # every domain swings across the table, so the faulty device is asked at once
+            p.write("ALLOC_MANUAL", 0)
+            p.write("LIM_FAST_MW", 0xFFFFF)
+            pinned(p, PIN_HIGH_MW if epoch % 2 == 0 else PIN_LOW_MW)
+        elif phase == "pin":
+            p.write("ALLOC_MANUAL", 0)
+            p.write("LIM_FAST_MW", 0xFFFFF)
+            pinned(p, rng.randrange(PIN_LOW_MW, PIN_HIGH_MW))
+        elif phase == "loop":
+            p.write("ALLOC_MANUAL", 0)
+            p.write("CAP_MIN_MW", 0)
+            p.write("CAP_MAX_MW", 0xFFFFF)
+            p.write("LIM_FAST_MW", rng.randrange(60000, 330000))
+        else:
+            p.write("ALLOC_MANUAL", 1)
+            for k in rng.sample(range(nf), max(4, nf // 2)):
+                p.write("ALLOC_MANUAL_TARGET", rng.randrange(ref.NPSTATE), k)
+        p.commit()
+
+        # Activity steps at random cycles of the epoch
+        for _ in range(2):
+            p.at(base + rng.randrange(EPOCH))
+            p.activity(-1 if rng.random() < 0.5 else rng.randrange(ref.NCORE),
+                       rng.randrange(100, 1001))
+
+        # Faults at the devices, repaired three epochs later
+        if epoch in episodes and episodes[epoch] != "table":
+            kind = episodes[epoch]
+            p.at(base + 420)
+            if kind == "vmissing":
+                p.add(f"VFAULT {rng.randrange(nv)} {FAULT_MISSING} 0")
+            elif kind == "pmissing":
+                p.add(f"PFAULT {rng.randrange(nf)} {FAULT_MISSING} 0")
+            elif kind == "pstuck":
+                p.add(f"PFAULT {rng.randrange(nf)} {FAULT_STUCK_HIGH} 0")
+            elif kind == "vlate":
+                p.add(f"VFAULT {rng.randrange(nv)} {FAULT_LATE} {rng.randrange(60, 500)}")
+            else:
+                p.add(f"PFAULT {rng.randrange(nf)} {FAULT_LATE} {rng.randrange(30, 60)}")
+
+        # A table write while a handshake is in flight
+        if epoch in busy_epochs:
+            p.at(base + 610)
+            p.add(f"VF_BUSY {rng.randrange(1, ref.NPSTATE)} 120")
+
+    ep_program.run_epochs(prog, 1, epochs, hook)
+
+    # Every domain should sit at its last target once the settle epochs have passed
+    prog.at(epochs * EPOCH + 900)
+    prog.add("IDX")
+    prog.add("ERRS")
+    prog.meta["epochs"] = epochs
+    prog.meta["settle_from"] = last_work + 1
+    prog.meta["check"] = {"chain": True}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--variant", required=True, choices=["rail", "ivr"])
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--case-dir", required=True)
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--epochs", type=int, default=48)
+    args = parser.parse_args()
+
+    # refuse to write expectations from a model that fails its own checks
+    print("dvfs_program: running the model self-tests", flush=True)
+    code = subprocess.call([sys.executable, str(HERE / "test_lat_ref.py")])
+    if code != 0:
+        print("dvfs_program: model self-tests failed")
+        return 1
+    prog = ep_program.Program(args.variant, args.seed)
+    prog.meta["test"] = args.test
+    prog_dvfs_traffic(prog, args.epochs)
+    prog.end()
+    prog.save(args.case_dir)
+    print(f"dvfs_program: {args.epochs} epochs, episodes {prog.meta['episodes']}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

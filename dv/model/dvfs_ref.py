@@ -1,0 +1,314 @@
+"""DVFS sequencer rules, replayed from the ports of the bench log."""
+
+import bisect
+
+EPOCH = 1024
+NPSTATE = 16
+
+GAP = "Gap"
+LOW = "Low"
+IDLE = "Idle"
+RISE = "Rise"
+FALL = "Fall"
+ERROR = "Error"
+UNKNOWN = "Unknown"
+BUSY_STATES = (GAP, LOW, RISE, FALL)
+
+# Acknowledge seen by the sequencer two cycles after the port (Clock, reset and numbering)
+SYNC_CYCLES = 2
+
+
+class Levels:
+    """A 0/1 level by cycle, from its change points."""
+
+    def __init__(self, cycles, values):
+        self.cycles = list(cycles)
+        self.values = list(values)
+
+    def at(self, cycle):
+        index = bisect.bisect_right(self.cycles, cycle) - 1
+        return self.values[index] if index >= 0 else 0
+
+    def first(self, start, value):
+        """First cycle at or after start with the level at value, or None."""
+        if self.at(start) == value:
+            return start
+        index = bisect.bisect_right(self.cycles, start)
+        while index < len(self.cycles):
+            if self.values[index] == value:
+                return self.cycles[index]
+            index += 1
+        return None
+
+
+def seen_ack(port):
+    """Acknowledge level as the sequencer sees it, from the port timeline."""
+    cycles = [c + SYNC_CYCLES for c in port.cycles[1:]]
+    values = [v for v in port.values[1:]]
+    return Levels(cycles, values)
+
+
+def request_intervals(req):
+    """(rise, fall, code) of every high stretch of a request timeline of (level, code)."""
+    out = []
+    rise = None
+    code = None
+    for cycle, (level, value) in zip(req.cycles[1:], req.values[1:]):
+        if level == 1 and rise is None:
+            rise = cycle
+            code = value
+        elif level == 0 and rise is not None:
+            out.append((rise, cycle, code))
+            rise = None
+    if rise is not None:
+        out.append((rise, None, code))
+    return out
+
+
+class Engine:
+    """Timed four-phase handshake engine of one port (Handshake engine).
+
+    Starts are decisions of the sequencer, so a request that rises in Idle
+    is taken from the log and checked separately against the start rules.
+    Everything else is predicted: the fall of every request, retries after
+    a first timeout, the gap, the error and the effect of a clear.
+    """
+
+    def __init__(self, name, ack, requests, clears, timeout_at, gap_at, end):
+        self.name = name
+        self.ack = ack
+        self.requests = requests
+        self.clears = clears
+        self.timeout_at = timeout_at
+        self.gap_at = gap_at
+        self.end = end
+        self.states = []
+        self.predicted = {}
+        self.starts = []
+        self.acks = []
+        self.timeouts = []
+        self.errors = []
+        self.unexpected = []
+        self.problems = []
+        self.retries = 0
+        self.run()
+
+    def enter(self, cycle, state):
+        self.states.append((cycle, state))
+
+    def state_at(self, cycle):
+        index = bisect.bisect_right([c for c, _ in self.states], cycle) - 1
+        return self.states[index][1] if index >= 0 else GAP
+
+    def next_rise(self, after):
+        rises = [r for r, _, _ in self.requests]
+        index = bisect.bisect_left(rises, after)
+        return self.requests[index] if index < len(self.requests) else None
+
+    def timeout(self, cycle, count, held):
+        """A timeout at the end of cycle: Gap with the retry held, or Error."""
+        self.timeouts.append(cycle)
+        if count >= 2:
+            self.errors.append([cycle + 1, None])
+            return ERROR, None
+        return GAP, held
+
+    def run(self):
+        state = GAP
+        cycle = 0
+        count = 0
+        held = None
+        code = None
+        kind = None
+        while cycle <= self.end:
+            self.enter(cycle, state)
+            if state == GAP:
+                cycle += max(self.gap_at(cycle), 1)
+                state = LOW
+            elif state == LOW:
+                limit = max(self.timeout_at(cycle), 1)
+                low = self.ack.first(cycle, 0)
+                if low is not None and low <= cycle + limit - 1:
+                    if held is not None:
+                        state, code, kind = RISE, held, "retry"
+                        self.retries += 1
+                    else:
+                        state, count = IDLE, 0
+                    cycle = low + 1
+                else:
+                    count += 1
+                    state, held = self.timeout(cycle + limit - 1, count, held)
+                    cycle += limit
+            elif state == IDLE:
+                request = self.next_rise(cycle + 1)
+                high = self.ack.first(cycle, 1)
+                if request is None:
+                    if high is not None and high <= self.end:
+                        self.unexpected.append(high)
+                    break
+                rise = request[0]
+                if high is not None and high < rise - 1:
+                    # the start that follows is not visible, so follow the log to the next rise
+                    self.unexpected.append(high)
+                    self.enter(high, UNKNOWN)
+                    kind = "resync"
+                elif high == rise - 1:
+                    self.problems.append(f"{self.name}: request rose in cycle {rise} after a "
+                                         f"start in a cycle with the acknowledge seen high")
+                    kind = "start"
+                else:
+                    kind = "start"
+                    self.starts.append((rise - 1, request[2]))
+                state, code, count, held = RISE, request[2], 0, None
+                cycle = rise
+            elif state == RISE:
+                limit = max(self.timeout_at(cycle), 1)
+                high = self.ack.first(cycle, 1)
+                if high is not None and high <= cycle + limit - 1:
+                    self.predicted[cycle] = (high + 1, code, kind)
+                    self.acks.append((high, code, kind))
+                    state = FALL
+                    cycle = high + 1
+                else:
+                    self.predicted[cycle] = (cycle + limit, code, kind)
+                    count += 1
+                    state, held = self.timeout(cycle + limit - 1, count, code)
+                    cycle += limit
+            elif state == FALL:
+                limit = max(self.timeout_at(cycle), 1)
+                low = self.ack.first(cycle, 0)
+                if low is not None and low <= cycle + limit - 1:
+                    state, count, held = IDLE, 0, None
+                    cycle = low + 1
+                else:
+                    count += 1
+                    state, held = self.timeout(cycle + limit - 1, count, code)
+                    cycle += limit
+            elif state == ERROR:
+                index = bisect.bisect_left(self.clears, cycle)
+                if index >= len(self.clears):
+                    break
+                clear = self.clears[index]
+                self.errors[-1][1] = clear + 1
+                state, count, held = GAP, 0, None
+                cycle = clear + 1
+        self.compare_requests()
+
+    def compare_requests(self):
+        """Every request seen at the port must be one the engine predicts."""
+        for rise, fall, code in self.requests:
+            if rise > self.end:
+                continue
+            want = self.predicted.get(rise)
+            if want is None:
+                self.problems.append(f"{self.name}: request rose in cycle {rise} with the "
+                                     f"engine in {self.state_at(rise - 1)}, where no request "
+                                     f"may rise")
+                continue
+            want_fall, want_code, kind = want
+            if fall is not None and fall != want_fall and want_fall <= self.end:
+                self.problems.append(f"{self.name}: {kind} request of cycle {rise} fell in "
+                                     f"cycle {fall}, expected {want_fall}")
+            if code != want_code:
+                self.problems.append(f"{self.name}: {kind} request of cycle {rise} has code "
+                                     f"{code:#04x}, expected {want_code:#04x}")
+        seen = {rise for rise, _, _ in self.requests}
+        for rise, (_, _, kind) in self.predicted.items():
+            if rise not in seen and rise <= self.end:
+                self.problems.append(f"{self.name}: expected a {kind} request to rise in "
+                                     f"cycle {rise}, none seen")
+
+    def in_error(self, cycle):
+        return any(start <= cycle and (stop is None or cycle < stop)
+                   for start, stop in self.errors)
+
+    def busy(self, cycle):
+        state = self.state_at(cycle)
+        if state == UNKNOWN:
+            return None
+        return state in BUSY_STATES
+
+
+class Track:
+    """Value by cycle, set from a cycle on (events must come in time order)."""
+
+    def __init__(self, initial):
+        self.cycles = [-1]
+        self.values = [initial]
+
+    def set(self, cycle, value):
+        if cycle == self.cycles[-1]:
+            self.values[-1] = value
+        else:
+            self.cycles.append(cycle)
+            self.values.append(value)
+
+    def at(self, cycle):
+        return self.values[bisect.bisect_right(self.cycles, cycle) - 1]
+
+
+def index_of(table, code, field):
+    """P-state whose code matches, with the table's codes rising strictly."""
+    matches = [q for q in range(NPSTATE) if table[q][field] == code]
+    return matches[0] if matches else None
+
+
+def bounds(engine, table_at, field, reset_bound, widen):
+    """Acknowledged index, safe bound and mode of one domain (Safe bounds, Domain modes).
+
+    A start to q widens the bound from the next cycle, an acknowledge of q
+    sets the index and the bound from the next cycle, and timeouts, errors
+    and clears leave both alone. The mode is boot until the first
+    acknowledge or error, fresh from an error until the next acknowledge.
+    """
+    events = []
+    for start, code in engine.starts:
+        events.append((start + 1, 0, code, start))
+    for ack, code, _ in engine.acks:
+        events.append((ack + 1, 1, code, ack))
+    for start, _ in engine.errors:
+        events.append((start, 2, None, start))
+    events.sort()
+    index = Track(0)
+    bound = Track(reset_bound)
+    mode = Track("boot")
+    current = reset_bound
+    for effective, kind, code, at in events:
+        if kind == 2:
+            mode.set(effective, "fresh")
+            continue
+        table = table_at(at)
+        q = index_of(table, code, field)
+        if q is None:
+            continue
+        value = q if field == 0 else table[q][1]
+        if kind == 0:
+            current = widen(current, value)
+        else:
+            current = value
+            index.set(effective, q)
+            mode.set(effective, "normal")
+        bound.set(effective, current)
+    return index, bound, mode
+
+
+def target_choices(targets, cycle, valid_from, valid_to):
+    """Allocator targets that may be in force in a cycle (Domain modes).
+
+    targets maps an epoch to the allocator's targets of that epoch, and
+    None stands for the boot P-state before the first run. The
+    specification puts the update by epoch cycle 700, so from valid_from
+    to valid_to both the old and the new targets are accepted.
+    """
+    epoch, offset = divmod(cycle, EPOCH)
+
+    def of(e):
+        while e >= 1 and e not in targets:
+            e -= 1
+        return targets[e] if e >= 1 else None
+
+    if offset > valid_to:
+        return [of(epoch)]
+    if offset < valid_from:
+        return [of(epoch - 1)]
+    return [of(epoch - 1), of(epoch)]
