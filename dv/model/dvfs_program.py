@@ -19,6 +19,7 @@ FAULT_NONE = 0
 FAULT_LATE = 1
 FAULT_MISSING = 2
 FAULT_STUCK_HIGH = 3
+FAULT_ACK_AFTER_WITHDRAW = 5
 
 # Timeouts cover the slowest bench move (4 cycles a code over 120 codes) and lock
 VREG_TIMEOUT = 600
@@ -70,7 +71,8 @@ def prog_dvfs_traffic(prog, epochs):
 
     last_work = epochs - SETTLE_EPOCHS
     episodes = {}
-    kinds = ["vmissing", "table", "pmissing", "vlate", "pstuck", "table", "plate"]
+    kinds = ["vmissing", "table", "pmissing", "vlate", "pstuck", "table", "plate", "vwithdraw",
+             "pwithdraw"]
     epoch = FIRST_EPISODE
     number = 0
     while epoch + 5 <= last_work:
@@ -79,6 +81,7 @@ def prog_dvfs_traffic(prog, epochs):
         epoch += EPISODE_EPOCHS
     prog.meta["episodes"] = {str(e): k for e, k in episodes.items()}
     busy_epochs = set(range(5, last_work, 7))
+    gated = set()
     plan = {"manual_zero": set(), "table_write": {}, "error_read": {}, "repair": {}}
     swing = set()
     for start, kind in episodes.items():
@@ -180,8 +183,34 @@ def prog_dvfs_traffic(prog, epochs):
                 p.add(f"PFAULT {rng.randrange(nf)} {FAULT_STUCK_HIGH} 0")
             elif kind == "vlate":
                 p.add(f"VFAULT {rng.randrange(nv)} {FAULT_LATE} {rng.randrange(60, 500)}")
-            else:
+            elif kind == "plate":
                 p.add(f"PFAULT {rng.randrange(nf)} {FAULT_LATE} {rng.randrange(30, 60)}")
+            elif kind == "vwithdraw":
+                # the late acknowledge of each abandoned request falls inside the gap
+                p.add(f"VFAULT {rng.randrange(nv)} {FAULT_ACK_AFTER_WITHDRAW} "
+                      f"{rng.randrange(4, 250)}")
+            else:
+                p.add(f"PFAULT {rng.randrange(nf)} {FAULT_ACK_AFTER_WITHDRAW} "
+                      f"{rng.randrange(4, 250)}")
+        elif not any(start <= epoch <= start + 4 for start in episodes):
+            # slower devices that still answer inside their timeouts
+            p.at(base + rng.randrange(EPOCH))
+            p.add(f"VFAULT {rng.randrange(nv)} {FAULT_LATE} {rng.randrange(0, 80)}")
+            p.add(f"PFAULT {rng.randrange(nf)} {FAULT_LATE} {rng.randrange(0, 30)}")
+
+        # Cores gated for a phase, each gated domain targeted at P0
+        if epoch % PHASE_EPOCHS == 0:
+            for core in sorted(gated):
+                p.add(f"GATE {core} 0")
+            gated.clear()
+            if epoch + PHASE_EPOCHS <= last_work:
+                for _ in range(rng.randrange(0, 6)):
+                    core = rng.randrange(ref.NCORE)
+                    block = range(core - core % 4, core - core % 4 + 4)
+                    for member in (block if rng.random() < 0.3 else [core]):
+                        gated.add(member)
+                for core in sorted(gated):
+                    p.add(f"GATE {core} 1")
 
         # A table write while a handshake is in flight
         if epoch in busy_epochs:
@@ -205,7 +234,7 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--case-dir", required=True)
     parser.add_argument("--test", required=True)
-    parser.add_argument("--epochs", type=int, default=48)
+    parser.add_argument("--epochs", type=int, default=60)
     args = parser.parse_args()
 
     # refuse to write expectations from a model that fails its own checks
