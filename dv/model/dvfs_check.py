@@ -22,11 +22,12 @@ NCORE = ref.NCORE
 # Landings the test must check in each build
 LANDING_FLOOR = {"rail": 300, "ivr": 600}
 
-# The allocator's targets change from the run that starts at the capping
-# controller's grant (ep_check.ALLOC_START) plus its 280 cycles, and the
-# specification has them by epoch cycle 700, so both are accepted in between
-TARGET_FROM = ep_check.ALLOC_START + 280 - 8
-TARGET_TO = 702
+# The allocator's valid comes 280 cycles after its grant (ep_check.ALLOC_START),
+# and a target loaded in a cycle is used from the next. The top-level schedule
+# only promises the targets by epoch cycle 700, so either target is accepted
+# for a few cycles around the expected change.
+TARGET_FROM = ep_check.ALLOC_START + 280 - 2
+TARGET_TO = ep_check.ALLOC_START + 280 + 3
 
 # A read or a refusal is compared only where no engine changes this close to it
 MARGIN = 2
@@ -314,6 +315,131 @@ class DvfsChecker:
               f"{self.counts.get('frequency_lowerings', 0)} lowerings) checked against the "
               f"start rules, the safe bounds and the model's targets", flush=True)
 
+    # Prompt starts
+
+    def idle_stretches(self, engine):
+        """(first, last, started) of every Idle stretch, the start in its last cycle."""
+        out = []
+        states = engine.states
+        for number, (cycle, state) in enumerate(states):
+            if state != dv.IDLE:
+                continue
+            following = states[number + 1] if number + 1 < len(states) else None
+            if following is None:
+                out.append((cycle, self.end, False))
+            elif following[1] == dv.RISE:
+                out.append((cycle, following[0] - 1, True))
+        return out
+
+    def change_points(self, tracks, extra):
+        points = set(extra)
+        for track in tracks:
+            points.update(track.cycles[1:])
+        for write in self.log.writes:
+            points.add(write["cycle"] + 1)
+        for epoch in range(self.end // EPOCH + 2):
+            points.update({epoch * EPOCH, epoch * EPOCH + TARGET_FROM,
+                           epoch * EPOCH + TARGET_TO + 1})
+        return sorted(points)
+
+    def check_prompt_starts(self):
+        """A domain whose start conditions hold in an Idle cycle starts in that cycle.
+
+        The conditions are those of Starting a request. Inside the window in
+        which the allocator's targets may change, a cycle counts only when the
+        conditions hold for the old and the new targets alike.
+        """
+        targets = self.targets()
+        vstarts = [{start for start, _ in e.starts} for e in self.vreg]
+
+        def choices(cycle):
+            boot = self.reg("DVFS_BOOT_PSTATE", cycle) & 0xF
+            return [None if t is None else t for t in
+                    dv.target_choices(targets, cycle, TARGET_FROM, TARGET_TO)], boot
+
+        def pll_ready(f, cycle):
+            d = f // self.f_per_v
+            if not self.reg("DVFS_CTRL", cycle) & 1 or self.ps_waiting(f, cycle):
+                return False
+            if cycle in vstarts[d]:
+                return False
+            table = self.table(cycle)
+            index, _bound, mode = self.fstate[f]
+            vindex, vbound, vmode = self.vstate[d]
+            m = mode.at(cycle)
+            if m == "boot":
+                return True
+            ceiling = table[vbound.at(cycle)][1]
+            held = index.at(cycle)
+            options, boot = choices(cycle)
+            for option in options:
+                want = boot if option is None else option[f]
+                if m == "fresh":
+                    want = min(want, held)
+                elif want == held or (want > held and vmode.at(cycle) != "normal"):
+                    return False
+                if table[want][1] > ceiling:
+                    return False
+            return True
+
+        def vreg_ready(d, cycle):
+            if not self.reg("DVFS_CTRL", cycle) & 1:
+                return False
+            engine = self.vreg[d]
+            before = [a for a, _, _ in engine.acks if a < cycle]
+            if before and (before[-1] + 1) // EPOCH == cycle // EPOCH:
+                return False
+            table = self.table(cycle)
+            index, bound, mode = self.vstate[d]
+            plls = range(d * self.f_per_v, (d + 1) * self.f_per_v)
+            m = mode.at(cycle)
+            options, boot = choices(cycle)
+            for option in options:
+                if m == "boot":
+                    if any(self.fstate[f][2].at(cycle) == "boot" for f in plls):
+                        return False
+                    want = boot
+                elif m == "fresh":
+                    want = bound.at(cycle)
+                else:
+                    want = max(boot if option is None else option[f] for f in plls)
+                    if want == index.at(cycle):
+                        return False
+                if any(self.fstate[f][1].at(cycle) > table[want][1] for f in plls):
+                    return False
+            return True
+
+        late = 0
+        stretches = 0
+        kinds = [("regulator", d, self.vreg[d], vreg_ready,
+                  self.change_points([*self.vstate[d]] + [t for f in
+                                     range(d * self.f_per_v, (d + 1) * self.f_per_v)
+                                     for t in self.fstate[f]],
+                                     [a + 1 for a, _, _ in self.vreg[d].acks]))
+                 for d in range(self.nv)]
+        kinds += [("PLL", f, self.pll[f], pll_ready,
+                   self.change_points([*self.fstate[f]] + [*self.vstate[f // self.f_per_v]],
+                                      [g + 1 for _, g in self.grants[f]] +
+                                      [s + 1 for s in vstarts[f // self.f_per_v]]))
+                  for f in range(self.nf)]
+        for kind, number, engine, ready, points in kinds:
+            for first, last, started in self.idle_stretches(engine):
+                stretches += 1
+                stop = last - 1 if started else last
+                candidates = [first] * (first <= stop) + points[bisect.bisect_right(points, first):
+                                              bisect.bisect_right(points, stop)]
+                for cycle in candidates:
+                    if ready(number, cycle):
+                        late += 1
+                        self.fail(f"{kind} {number}: its start conditions hold in cycle "
+                                  f"{cycle}, but it " +
+                                  (f"started only in cycle {last}" if started else
+                                   "did not start before the end of the test"))
+                        break
+        self.count("stretches", stretches)
+        print(f"dvfs_check: {stretches} Idle stretches checked for a start that was due "
+              f"earlier, {late} late", flush=True)
+
     # Status, interrupt and table refusals
 
     def error_word(self, engines, word_index, cycle):
@@ -523,6 +649,7 @@ def main():
     checker.build_engines()
     checker.check_landings()
     checker.check_starts()
+    checker.check_prompt_starts()
     seen = checker.check_status()
     kinds = checker.check_vf_writes()
     checker.check_settled(meta)
