@@ -20,7 +20,7 @@ EPOCH = ref.EPOCH_CYCLES
 NCORE = ref.NCORE
 
 # Landings the test must check in each build
-LANDING_FLOOR = {"rail": 300, "ivr": 600}
+LANDING_FLOOR = {"rail": 600, "ivr": 2000}
 
 # The allocator's valid comes 280 cycles after its grant (ep_check.ALLOC_START),
 # and a target loaded in a cycle is used from the next. The top-level schedule
@@ -61,15 +61,13 @@ class DvfsChecker:
         self.counts[key] = self.counts.get(key, 0) + amount
 
     def read_extra(self, path):
-        release = None
+        """DVFS register reads and table-write attempts that the test logs itself."""
         with open(path, errors="replace") as handle:
             for raw in handle:
                 fields = raw.split()
                 if not fields:
                     continue
-                if fields[0] == "RST" and fields[2] == "1":
-                    release = int(fields[1])
-                elif fields[0] == "DV_RD":
+                if fields[0] == "DV_RD":
                     self.reads.append((int(fields[1]), fields[2], int(fields[3]),
                                        int(fields[4], 16)))
                 elif fields[0] == "DV_VF":
@@ -209,7 +207,9 @@ class DvfsChecker:
 
     def check_starts(self):
         targets = self.targets()
-        boot_of = lambda c: self.reg("DVFS_BOOT_PSTATE", c) & 0xF  # noqa: E731
+
+        def boot_of(cycle):
+            return self.reg("DVFS_BOOT_PSTATE", cycle) & 0xF
 
         def choices(f, cycle):
             return [boot_of(cycle) if t is None else t[f]
@@ -354,8 +354,7 @@ class DvfsChecker:
 
         def choices(cycle):
             boot = self.reg("DVFS_BOOT_PSTATE", cycle) & 0xF
-            return [None if t is None else t for t in
-                    dv.target_choices(targets, cycle, TARGET_FROM, TARGET_TO)], boot
+            return dv.target_choices(targets, cycle, TARGET_FROM, TARGET_TO), boot
 
         def pll_ready(f, cycle):
             d = f // self.f_per_v
@@ -365,7 +364,7 @@ class DvfsChecker:
                 return False
             table = self.table(cycle)
             index, _bound, mode = self.fstate[f]
-            vindex, vbound, vmode = self.vstate[d]
+            _vindex, vbound, vmode = self.vstate[d]
             m = mode.at(cycle)
             if m == "boot":
                 return True
