@@ -227,6 +227,7 @@ class DvfsChecker:
                     self.fail(f"{where}: code {code:#04x} is not in the VF table")
                     continue
                 self.count("regulator_starts")
+                self.count(f"regulator_{mode.at(start)}")
                 if not self.reg("DVFS_CTRL", start) & 1:
                     self.fail(f"{where}: the sequencer is disabled")
                 plls = range(d * self.f_per_v, (d + 1) * self.f_per_v)
@@ -273,6 +274,7 @@ class DvfsChecker:
                     self.fail(f"{where}: code {code:#04x} is not in the VF table")
                     continue
                 self.count("pll_starts")
+                self.count(f"pll_{mode.at(start)}")
                 if not self.reg("DVFS_CTRL", start) & 1:
                     self.fail(f"{where}: the sequencer is disabled")
                 if self.ps_waiting(f, start):
@@ -314,6 +316,9 @@ class DvfsChecker:
               f"({self.counts.get('frequency_raises', 0)} raises, "
               f"{self.counts.get('frequency_lowerings', 0)} lowerings) checked against the "
               f"start rules, the safe bounds and the model's targets", flush=True)
+        modes = {key: value for key, value in self.counts.items()
+                 if key.split("_")[-1] in ("boot", "fresh", "normal")}
+        print(f"dvfs_check: starts by mode {modes}", flush=True)
 
     # Prompt starts
 

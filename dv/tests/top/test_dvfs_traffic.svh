@@ -43,8 +43,8 @@ class test_dvfs_traffic extends test_ep_loop_base;
     logic [31:0] word;
     word = {16'h0, env.safety.vf[entry].vcode, env.safety.vf[entry].fcode};
     env.apb.write(12'(reg_addr("DVFS_VF", entry)), word, slverr);
-    env.log.line($sformatf("DV_VF %0d %s %0d", env.apb.last_tick - env.reset_release_tick, why,
-                           slverr));
+    env.log.line($sformatf(
+                 "DV_VF %0d %s %0d", env.apb.last_tick - env.reset_release_tick, why, slverr));
   endtask
 
   // Stop the sequencer while a handshake is in flight and try a table write
