@@ -62,12 +62,20 @@ class DvfsChecker:
 
     def read_extra(self, path):
         """DVFS register reads and table-write attempts that the test logs itself."""
+        status = self.hdr.addr("DVFS_STATUS")
+        release = None
         with open(path, errors="replace") as handle:
             for raw in handle:
                 fields = raw.split()
                 if not fields:
                     continue
-                if fields[0] == "DV_RD":
+                if fields[0] == "RST" and fields[2] == "1":
+                    release = int(fields[1])
+                elif fields[0] == "RD" and int(fields[2], 16) == status and fields[5] == "0":
+                    # the setup phase is the cycle before the access phase
+                    self.reads.append((int(fields[1]) - release - 1, "DVFS_STATUS", 0,
+                                       int(fields[3], 16)))
+                elif fields[0] == "DV_RD":
                     self.reads.append((int(fields[1]), fields[2], int(fields[3]),
                                        int(fields[4], 16)))
                 elif fields[0] == "DV_VF":
@@ -515,6 +523,15 @@ class DvfsChecker:
                                   f"{value >> bit & 1}, expected {want}")
                     if bit == 5 and want:
                         set_seen["IRQ"] += 1
+            elif name == "DVFS_STATUS":
+                around = {self.busy(c) for c in range(cycle - MARGIN, cycle + MARGIN + 1)}
+                if len(around) != 1 or None in around:
+                    skipped += 1
+                    continue
+                compared += 1
+                if value & 1 != int(around.pop()):
+                    self.fail(f"DVFS_STATUS read in cycle {cycle}: busy {value & 1}, "
+                              f"expected {int(self.busy(cycle))}")
             elif name in ("DVFS_VIDX", "DVFS_FIDX"):
                 states = self.vstate if name == "DVFS_VIDX" else self.fstate
                 track = states[element][0]
@@ -555,15 +572,20 @@ class DvfsChecker:
               flush=True)
         return set_seen
 
+    def busy(self, cycle):
+        """Sequencer busy: an engine in Gap, Low, Rise or Fall, or a command waiting."""
+        engines = [e.busy(cycle) for e in self.vreg + self.pll]
+        if None in engines:
+            return None
+        return any(engines) or any(self.ps_waiting(f, cycle) for f in range(self.nf))
+
     def refusal(self, cycle):
         """PSLVERR that a DVFS_VF write in an access cycle must answer, with its reasons."""
         enabled = self.reg("DVFS_CTRL", cycle) & 1
-        engines = self.vreg + self.pll
-        busy = [e.busy(cycle) for e in engines]
-        if None in busy:
+        busy = self.busy(cycle)
+        if busy is None:
             return None
-        busy = any(busy) or any(self.ps_waiting(f, cycle) for f in range(self.nf))
-        error = any(e.in_error(cycle) for e in engines)
+        error = any(e.in_error(cycle) for e in self.vreg + self.pll)
         return bool(enabled or busy or error), enabled, busy, error
 
     def check_vf_writes(self):
