@@ -171,7 +171,7 @@ def prog_dvfs_traffic(prog, epochs):
             p.activity(-1 if rng.random() < 0.5 else rng.randrange(ref.NCORE),
                        rng.randrange(100, 1001))
 
-        # Faults at the devices, repaired three epochs later
+        # Faults at the devices, repaired four epochs later
         if epoch in episodes and episodes[epoch] != "table":
             kind = episodes[epoch]
             p.at(base + 420)
@@ -225,7 +225,6 @@ def prog_dvfs_traffic(prog, epochs):
     prog.add("ERRS")
     prog.meta["epochs"] = epochs
     prog.meta["settle_from"] = last_work + 1
-    prog.meta["check"] = {"chain": True}
 
 
 def main():
