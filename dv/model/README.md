@@ -19,6 +19,8 @@ results with it on every epoch.
 | `ep_check.py` | Post script of the epoch-loop tests, checks the log against the model |
 | `pi_check.py` | SciPy check of the shipped PI gains against the plant |
 | `droop_model.py` | Droop path model, kept with the bench |
+| `dvfs_ref.py` | Sequencer rules of the DVFS traffic test: the handshake engine, the safe bounds and the domain modes |
+| `dvfs_program.py`, `dvfs_check.py` | Pre and post scripts of `dvfs_traffic` |
 
 Run the self-tests with `python3 dv/model/test_lat_ref.py`. The pre script
 of every epoch-loop test runs them first and refuses to write a program if
@@ -42,6 +44,7 @@ unless the line says otherwise.
 | `ep_limit_step` | The same activity step, then `LIM_LONG_MW` stepped from 160,000 to 120,000 mW at the long boundary of epoch 80 and back at epoch 128. The activity step is judged against the targets. The settling and overshoot of the limit steps are printed beside it as measured figures, and the test fails only when a step is not in force on its planned boundary or has not settled by the end of the run |
 | `ep_floor_clamp_recovery` | Every domain at its floor with the short limit exceeded, then a load drop. The grant must leave the floor clamp on the first epoch with a positive headroom |
 | `ep_rail_sibling_ceiling` | Rail build only. A pinned grant at which promotion raises a rail past a sibling's ceiling. No design target may lift a sibling over its ceiling |
+| `dvfs_traffic` | 60 epochs of budget, limit, activity and gating changes with device faults and VF-table writes. Every handshake is replayed through the specification's engine, every start is checked against the start rules and the model's targets, and every landing against its lock. The test fails below 600 (rail) or 2,000 (ivr) landings |
 
 Every test reads every result and status word at epoch cycle 1000 of epoch
 0, before the first estimate, and compares each with the model's reset
