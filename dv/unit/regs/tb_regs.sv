@@ -19,7 +19,10 @@ module tb_regs;
   localparam logic [11:0] WIN_LONG_NEXT_LO = 12'h030;
   localparam logic [11:0] IRQ_STATUS = 12'h040;
   localparam logic [11:0] IRQ_ENABLE = 12'h044;
+  localparam logic [11:0] TLM_MISSING_LO = 12'h050;
   localparam logic [11:0] TLM_MISSING_HI = 12'h054;
+  localparam logic [11:0] TLM_OOS_LO = 12'h058;
+  localparam logic [11:0] TLM_OOS_HI = 12'h05C;
   localparam logic [11:0] CAP_INTEG_LO = 12'h09C;
   localparam logic [11:0] CAP_INTEG_HI = 12'h0A0;
   localparam logic [11:0] CAP_HEADROOM = 12'h0A4;
@@ -59,6 +62,8 @@ module tb_regs;
   localparam logic [11:0] CT_CUR_LEVEL = 12'hF18;
   localparam logic [11:0] CT_THERM_LIMIT = 12'hF40;
 
+  localparam int IRQ_TLM_MISSING = 0;
+  localparam int IRQ_TLM_OOS = 1;
   localparam int IRQ_DVFS_ERR = 5;
   localparam int IRQ_DRP_CROSS = 9;
   localparam int IRQ_EVT_OVERFLOW = 10;
@@ -272,58 +277,105 @@ module tb_regs;
     end
   endfunction
 
-  // Run one transfer, setup phase in the current cycle
+  // APB request, served by the driver process below
+  logic        apb_pending;
+  logic        apb_write;
+  logic [11:0] apb_addr;
+  logic [31:0] apb_data;
+  logic [ 3:0] apb_strobe;
+  logic [ 2:0] apb_prot;
+  logic        apb_check_error;
+  logic        apb_expect_error;
+  logic        apb_check_data;
+  logic [31:0] apb_expected;
+  string       apb_what;
+  logic [31:0] apb_read_data;
+  logic        apb_error;
+
+  // Drive each request as one setup and one access phase, then check its response.
+  // The transfer lives in one process so that Verilator does not inline it into every
+  // call site, which kept the bench build at about 150 CPU seconds.
+  initial begin
+    apb_pending = 1'b0;
+    forever begin
+      wait (apb_pending);
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = apb_write;
+      paddr   = apb_addr;
+      pwdata  = apb_data;
+      pstrb   = apb_strobe;
+      pprot   = apb_prot;
+      #1;
+      if (pready || pslverr) fail("response outside the access phase");
+      @(negedge clk);
+      penable = 1'b1;
+      #1;
+      if (rst_n && !pready) fail($sformatf("no pready at 0x%03h", apb_addr));
+      apb_read_data = prdata;
+      apb_error     = pslverr;
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      pwrite  = 1'b0;
+      pstrb   = '0;
+
+      // Check the response
+      if (apb_check_error && apb_error !== apb_expect_error) begin
+        fail($sformatf("%s 0x%03h: pslverr %0b, expected %0b", apb_write ? "write" : "read",
+                       apb_addr, apb_error, apb_expect_error));
+      end
+      if (apb_check_error && !apb_write && apb_error && apb_read_data !== '0) begin
+        fail($sformatf("read 0x%03h: data on an error", apb_addr));
+      end
+      if (apb_check_data) check(apb_what, apb_read_data, apb_expected);
+      apb_pending = 1'b0;
+    end
+  end
+
+  // Hand one transfer to the driver and wait for its end, setup phase in the current cycle
+  task automatic request(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                         input logic [3:0] strobe, input logic [2:0] prot,
+                         input logic check_error, input logic expect_error,
+                         input logic check_data, input logic [31:0] expected, input string what);
+    apb_write        = write;
+    apb_addr         = addr;
+    apb_data         = data;
+    apb_strobe       = strobe;
+    apb_prot         = prot;
+    apb_check_error  = check_error;
+    apb_expect_error = expect_error;
+    apb_check_data   = check_data;
+    apb_expected     = expected;
+    apb_what         = what;
+    apb_pending      = 1'b1;
+    wait (!apb_pending);
+  endtask
+
+  // Run one transfer with no check
   task automatic transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
                           input logic [3:0] strobe, input logic [2:0] prot,
                           output logic [31:0] read_data, output logic error);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = addr;
-    pwdata  = data;
-    pstrb   = strobe;
-    pprot   = prot;
-    #1;
-    if (pready || pslverr) fail("response outside the access phase");
-    @(negedge clk);
-    penable = 1'b1;
-    #1;
-    if (rst_n && !pready) fail($sformatf("no pready at 0x%03h", addr));
-    read_data = prdata;
-    error = pslverr;
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    pstrb   = '0;
+    request(write, addr, data, strobe, prot, 1'b0, 1'b0, 1'b0, '0, "");
+    read_data = apb_read_data;
+    error     = apb_error;
   endtask
 
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
                            input logic expect_error = 1'b0, input logic [3:0] strobe = 4'hF,
                            input logic [2:0] prot = 3'b001);
-    logic [31:0] unused_data;
-    logic        error;
-    transfer(1'b1, addr, data, strobe, prot, unused_data, error);
-    if (error !== expect_error) begin
-      fail($sformatf("write 0x%03h: pslverr %0b, expected %0b", addr, error, expect_error));
-    end
+    request(1'b1, addr, data, strobe, prot, 1'b1, expect_error, 1'b0, '0, "");
   endtask
 
   task automatic read_reg(input logic [11:0] addr, output logic [31:0] data,
                           input logic expect_error = 1'b0);
-    logic error;
-    transfer(1'b0, addr, '0, 4'h0, 3'b000, data, error);
-    if (error !== expect_error) begin
-      fail($sformatf("read 0x%03h: pslverr %0b, expected %0b", addr, error, expect_error));
-    end
-    if (error && data !== '0) fail($sformatf("read 0x%03h: data on an error", addr));
+    request(1'b0, addr, '0, 4'h0, 3'b000, 1'b1, expect_error, 1'b0, '0, "");
+    data = apb_read_data;
   endtask
 
   task automatic expect_reg(input string what, input logic [11:0] addr,
                             input logic [31:0] expected);
-    logic [31:0] data;
-    read_reg(addr, data);
-    check(what, data, expected);
+    request(1'b0, addr, '0, 4'h0, 3'b000, 1'b1, 1'b0, 1'b1, expected, what);
   endtask
 
   // Wait for the falling edge in a given timebase cycle
@@ -818,7 +870,6 @@ module tb_regs;
     bit                 refuse;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    build_map();
     $display("[%0d] register map of %0d writable registers, seed %0d", cycle, map.size(), seed);
 
     // Write every register twice in a random order
@@ -931,7 +982,6 @@ module tb_regs;
     expect_reg("dwell written after reset", DRP_RELEASE_DWELL, 99);
 
     // Sweep every register of every group
-    build_map();
     for (int bit_index = 0; bit_index < NLOCK; bit_index++) lock_sweep(bit_index);
   endtask
 
@@ -1097,6 +1147,98 @@ module tb_regs;
     expect_reg("overflow cleared", IRQ_STATUS, 0);
   endtask
 
+  // Out-of-slot and missing-beat bitmaps, one bit per core
+  task automatic test_telemetry();
+    logic [31:0] data;
+    $display("[%0d] bitmaps after reset", cycle);
+    expect_reg("TLM_OOS_LO after reset", TLM_OOS_LO, 0);
+    expect_reg("TLM_OOS_HI after reset", TLM_OOS_HI, 0);
+    expect_reg("TLM_MISSING_LO after reset", TLM_MISSING_LO, 0);
+    expect_reg("TLM_MISSING_HI after reset", TLM_MISSING_HI, 0);
+
+    $display("[%0d] out-of-slot pulses of cores 0, 5, 31, 32 and 63", cycle);
+    tlm_oos[0]  = 1'b1;
+    tlm_oos[5]  = 1'b1;
+    tlm_oos[31] = 1'b1;
+    tlm_oos[32] = 1'b1;
+    tlm_oos[63] = 1'b1;
+    @(negedge clk);
+    tlm_oos = '0;
+    expect_reg("TLM_OOS_LO", TLM_OOS_LO, 32'h8000_0021);
+    expect_reg("TLM_OOS_HI", TLM_OOS_HI, 32'h8000_0001);
+    expect_reg("no missing bit from an out-of-slot pulse", TLM_MISSING_LO, 0);
+    expect_reg("IRQ_STATUS after out-of-slot pulses", IRQ_STATUS, 1 << IRQ_TLM_OOS);
+
+    $display("[%0d] missing pulses of cores 1 and 33", cycle);
+    tlm_missing[1]  = 1'b1;
+    tlm_missing[33] = 1'b1;
+    @(negedge clk);
+    tlm_missing = '0;
+    expect_reg("TLM_MISSING_LO", TLM_MISSING_LO, 32'h0000_0002);
+    expect_reg("TLM_MISSING_HI", TLM_MISSING_HI, 32'h0000_0002);
+    expect_reg("TLM_OOS_LO kept", TLM_OOS_LO, 32'h8000_0021);
+    expect_reg("IRQ_STATUS after missing pulses", IRQ_STATUS,
+               (1 << IRQ_TLM_MISSING) | (1 << IRQ_TLM_OOS));
+
+    $display("[%0d] write-one-to-clear with byte strobes", cycle);
+    write_reg(TLM_OOS_LO, 32'h0000_0001, 1'b0, 4'b0001);
+    expect_reg("core 0 cleared", TLM_OOS_LO, 32'h8000_0020);
+    write_reg(TLM_OOS_LO, 32'h8000_0000, 1'b0, 4'b0111);
+    expect_reg("strobed-off lane kept", TLM_OOS_LO, 32'h8000_0020);
+    write_reg(TLM_OOS_LO, 32'h0000_0000);
+    expect_reg("zero write kept", TLM_OOS_LO, 32'h8000_0020);
+    write_reg(TLM_OOS_LO, 32'hFFFF_FFFF);
+    expect_reg("low word cleared", TLM_OOS_LO, 0);
+    expect_reg("high word untouched", TLM_OOS_HI, 32'h8000_0001);
+    write_reg(TLM_OOS_HI, 32'h8000_0000);
+    expect_reg("core 63 cleared", TLM_OOS_HI, 32'h0000_0001);
+    write_reg(TLM_OOS_HI, 32'hFFFF_FFFF);
+    expect_reg("high word cleared", TLM_OOS_HI, 0);
+    write_reg(TLM_MISSING_LO, 32'h0000_0002);
+    expect_reg("missing low cleared", TLM_MISSING_LO, 0);
+    expect_reg("missing high kept", TLM_MISSING_HI, 32'h0000_0002);
+
+    $display("[%0d] a pulse in the access phase of a clear wins", cycle);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = TLM_OOS_LO;
+    pwdata  = 32'hFFFF_FFFF;
+    pstrb   = 4'hF;
+    pprot   = 3'b001;
+    @(negedge clk);
+    penable     = 1'b1;
+    tlm_oos[0]  = 1'b1;
+    tlm_oos[17] = 1'b1;
+    #1;
+    if (!pready || pslverr) fail("clear of TLM_OOS_LO not served");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    tlm_oos = '0;
+    expect_reg("set wins over the clear", TLM_OOS_LO, 32'h0002_0001);
+    read_reg(IRQ_STATUS, data);
+    check("TLM_OOS interrupt bit", data & (1 << IRQ_TLM_OOS), 1 << IRQ_TLM_OOS);
+
+    $display("[%0d] every core in turn", cycle);
+    write_reg(TLM_OOS_LO, 32'hFFFF_FFFF);
+    for (int c = 0; c < NCORE; c++) begin
+      tlm_oos[c] = 1'b1;
+      @(negedge clk);
+      tlm_oos = '0;
+      if (c < 32) begin
+        expect_reg($sformatf("TLM_OOS_LO core %0d", c), TLM_OOS_LO, 32'(1) << c);
+        write_reg(TLM_OOS_LO, 32'(1) << c);
+      end else begin
+        expect_reg($sformatf("TLM_OOS_HI core %0d", c), TLM_OOS_HI, 32'(1) << (c - 32));
+        write_reg(TLM_OOS_HI, 32'(1) << (c - 32));
+      end
+    end
+    expect_reg("low word empty", TLM_OOS_LO, 0);
+    expect_reg("high word empty", TLM_OOS_HI, 0);
+  endtask
+
   // ALLOC_MANUAL bit 0 reaches the allocator settings after a commit
   task automatic test_manual();
     $display("[%0d] ALLOC_MANUAL bit 0", cycle);
@@ -1144,6 +1286,7 @@ module tb_regs;
     pll_err      = '0;
     if (!$value$plusargs("TEST=%s", name)) name = "reset";
     $display("[0] test %s", name);
+    build_map();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     case (name)
@@ -1160,6 +1303,7 @@ module tb_regs;
       "lock": test_lock();
       "evtlog": test_evtlog();
       "manual": test_manual();
+      "telemetry": test_telemetry();
       default: fail($sformatf("unknown test %s", name));
     endcase
     if (errors == 0) $display("TEST PASSED");
