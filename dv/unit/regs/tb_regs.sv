@@ -333,30 +333,24 @@ module tb_regs;
     end
   end
 
-  // Hand one transfer to the driver and wait for its end, setup phase in the current cycle
-  task automatic request(input logic write, input logic [11:0] addr, input logic [31:0] data,
-                         input logic [3:0] strobe, input logic [2:0] prot,
-                         input logic check_error, input logic expect_error,
-                         input logic check_data, input logic [31:0] expected, input string what);
-    apb_write        = write;
-    apb_addr         = addr;
-    apb_data         = data;
-    apb_strobe       = strobe;
-    apb_prot         = prot;
-    apb_check_error  = check_error;
-    apb_expect_error = expect_error;
-    apb_check_data   = check_data;
-    apb_expected     = expected;
-    apb_what         = what;
-    apb_pending      = 1'b1;
+  // Start the request set up in the apb_ variables and wait for its end
+  task automatic serve();
+    apb_pending = 1'b1;
     wait (!apb_pending);
   endtask
 
-  // Run one transfer with no check
+  // Run one transfer with no check, setup phase in the current cycle
   task automatic transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
                           input logic [3:0] strobe, input logic [2:0] prot,
                           output logic [31:0] read_data, output logic error);
-    request(write, addr, data, strobe, prot, 1'b0, 1'b0, 1'b0, '0, "");
+    apb_write       = write;
+    apb_addr        = addr;
+    apb_data        = data;
+    apb_strobe      = strobe;
+    apb_prot        = prot;
+    apb_check_error = 1'b0;
+    apb_check_data  = 1'b0;
+    serve();
     read_data = apb_read_data;
     error     = apb_error;
   endtask
@@ -364,18 +358,44 @@ module tb_regs;
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
                            input logic expect_error = 1'b0, input logic [3:0] strobe = 4'hF,
                            input logic [2:0] prot = 3'b001);
-    request(1'b1, addr, data, strobe, prot, 1'b1, expect_error, 1'b0, '0, "");
+    apb_write        = 1'b1;
+    apb_addr         = addr;
+    apb_data         = data;
+    apb_strobe       = strobe;
+    apb_prot         = prot;
+    apb_check_error  = 1'b1;
+    apb_expect_error = expect_error;
+    apb_check_data   = 1'b0;
+    serve();
   endtask
 
   task automatic read_reg(input logic [11:0] addr, output logic [31:0] data,
                           input logic expect_error = 1'b0);
-    request(1'b0, addr, '0, 4'h0, 3'b000, 1'b1, expect_error, 1'b0, '0, "");
+    apb_write        = 1'b0;
+    apb_addr         = addr;
+    apb_data         = '0;
+    apb_strobe       = 4'h0;
+    apb_prot         = 3'b000;
+    apb_check_error  = 1'b1;
+    apb_expect_error = expect_error;
+    apb_check_data   = 1'b0;
+    serve();
     data = apb_read_data;
   endtask
 
   task automatic expect_reg(input string what, input logic [11:0] addr,
                             input logic [31:0] expected);
-    request(1'b0, addr, '0, 4'h0, 3'b000, 1'b1, 1'b0, 1'b1, expected, what);
+    apb_write        = 1'b0;
+    apb_addr         = addr;
+    apb_data         = '0;
+    apb_strobe       = 4'h0;
+    apb_prot         = 3'b000;
+    apb_check_error  = 1'b1;
+    apb_expect_error = 1'b0;
+    apb_check_data   = 1'b1;
+    apb_expected     = expected;
+    apb_what         = what;
+    serve();
   endtask
 
   // Wait for the falling edge in a given timebase cycle
@@ -982,7 +1002,10 @@ module tb_regs;
     expect_reg("dwell written after reset", DRP_RELEASE_DWELL, 99);
 
     // Sweep every register of every group
-    for (int bit_index = 0; bit_index < NLOCK; bit_index++) lock_sweep(bit_index);
+    for (int bit_index = 0; bit_index < NLOCK; bit_index++) begin
+      /*verilator unroll_disable*/
+      lock_sweep(bit_index);
+    end
   endtask
 
   // Lock bit of a writable register, or -1 when no bit locks it
