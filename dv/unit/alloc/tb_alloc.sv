@@ -71,6 +71,7 @@ module tb_alloc;
   longint cycle_count;
   longint watchdog_limit;
   int run_count;
+  int first_epoch;
 
   // Expected results of the last run
   int exp_target[NA];
@@ -99,6 +100,7 @@ module tb_alloc;
   int total_remain_ties;
   longint equal_budget;
   int floor_runs;
+  int tie_runs;
 
   // Random helpers
   function automatic int unsigned rand_range(int unsigned low, int unsigned high);
@@ -107,6 +109,9 @@ module tb_alloc;
 
   // Reference model, written from the interface specification
 
+  // Keep every model loop rolled. Verilator unrolls nested loops at each inlined call,
+  // and the unrolled model made the bench take about five CPU minutes to compile.
+
   function automatic longint price(int q, int r);
     return (longint'(cfg.pcoef[q]) * longint'(cfg.vsq[r])) >> 16;
   endfunction
@@ -114,6 +119,7 @@ module tb_alloc;
   function automatic int core_count(int k);
     int n;
     n = 0;
+    /*verilator unroll_disable*/
     for (int c = 0; c < CORES; c++) begin
       if (!core_pg[k*CORES+c]) n++;
     end
@@ -136,6 +142,7 @@ module tb_alloc;
   function automatic int rail_top(int g, int q[NA], int n[NA]);
     int r;
     r = 0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < PER_RAIL; i++) begin
       if (n[g*PER_RAIL+i] > 0 && q[g*PER_RAIL+i] > r) r = q[g*PER_RAIL+i];
     end
@@ -148,6 +155,7 @@ module tb_alloc;
     longint cost;
     r = rail_top(g, q, n);
     cost = 0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < PER_RAIL; i++) begin
       if (n[g*PER_RAIL+i] > 0) cost += n[g*PER_RAIL+i] * price(q[g*PER_RAIL+i], r);
     end
@@ -158,8 +166,10 @@ module tb_alloc;
     longint total;
     total = 0;
     if (RAIL) begin
+      /*verilator unroll_disable*/
       for (int g = 0; g < NRAIL; g++) total += rail_cost(g, q, n);
     end else begin
+      /*verilator unroll_disable*/
       for (int k = 0; k < NA; k++) begin
         if (n[k] > 0) total += n[k] * price(q[k], q[k]);
       end
@@ -189,6 +199,7 @@ module tb_alloc;
 
     // Present cores and floor sum
     exp_floor_sum = 0;
+    /*verilator unroll_disable*/
     for (int k = 0; k < NA; k++) begin
       n[k] = core_count(k);
       if (n[k] > 0) exp_floor_sum += cfg.floor_mw[k];
@@ -197,10 +208,12 @@ module tb_alloc;
 
     // Water level, most significant bit first
     level = 0;
+    /*verilator unroll_disable*/
     for (int b = LEVEL_BITS - 1; b >= 0; b--) begin
       longint trial;
       trial = level | (longint'(1) << b);
       sum   = 0;
+      /*verilator unroll_disable*/
       for (int k = 0; k < NA; k++) begin
         if (n[k] > 0) sum += alloc_at(k, trial);
       end
@@ -208,11 +221,13 @@ module tb_alloc;
     end
 
     // Quantize at the own voltage
+    /*verilator unroll_disable*/
     for (int k = 0; k < NA; k++) begin
       q[k] = 0;
       if (n[k] > 0) begin
         longint a;
         a = alloc_at(k, level);
+        /*verilator unroll_disable*/
         for (int p = 0; p < NPSTATE; p++) begin
           if (n[k] * price(p, p) <= a) q[k] = p;
         end
@@ -225,13 +240,16 @@ module tb_alloc;
 
     // Lower the top P-states until the rail-priced total fits
     if (RAIL) begin
+      /*verilator unroll_disable*/
       for (int round = 0; round < ROUNDS; round++) begin
         int top;
         top = 0;
+        /*verilator unroll_disable*/
         for (int k = 0; k < NA; k++) begin
           if (n[k] > 0 && q[k] > top) top = q[k];
         end
         if (total_of(q, n) > effective && top > 0) begin
+          /*verilator unroll_disable*/
           for (int k = 0; k < NA; k++) begin
             if (n[k] > 0 && q[k] == top) q[k]--;
           end
@@ -241,9 +259,11 @@ module tb_alloc;
     total = total_of(q, n);
     exp_total = total;
     exp_lowered = 0;
+    /*verilator unroll_disable*/
     for (int k = 0; k < NA; k++) exp_lowered += exp_quant[k] - q[k];
 
     // Candidates and increments
+    /*verilator unroll_disable*/
     for (int k = 0; k < NA; k++) begin
       cand[k] = 0;
       cand_tie[k] = 0;
@@ -251,6 +271,7 @@ module tb_alloc;
       inc[k] = 0;
     end
     if (RAIL) begin
+      /*verilator unroll_disable*/
       for (int g = 0; g < NRAIL; g++) begin
         int s[NA];
         int first;
@@ -258,6 +279,7 @@ module tb_alloc;
         s = q;
         cost = rail_cost(g, s, n);
         first = (ptr / PER_RAIL == g) ? ptr % PER_RAIL : 0;
+        /*verilator unroll_disable*/
         for (int j = 0; j < PER_RAIL; j++) begin
           int k;
           k = g * PER_RAIL + (first + j) % PER_RAIL;
@@ -276,6 +298,7 @@ module tb_alloc;
             siblings_fit = 1;
             tie = 0;
             if (r > rail_top(g, s, n)) begin
+              /*verilator unroll_disable*/
               for (int i = 0; i < PER_RAIL; i++) begin
                 int j;
                 j = g * PER_RAIL + i;
@@ -302,6 +325,7 @@ module tb_alloc;
         end
       end
     end else begin
+      /*verilator unroll_disable*/
       for (int k = 0; k < NA; k++) begin
         if (n[k] > 0 && q[k] < NPSTATE - 1 && n[k] * price(q[k] + 1, q[k] + 1) <= ceil_eff(k)) begin
           longint up;
@@ -320,6 +344,7 @@ module tb_alloc;
     exp_remain_neg = (remain < 0);
     prefix = 0;
     stopped = exp_floor_limit || cfg.manual || remain < 0;
+    /*verilator unroll_disable*/
     for (int j = 0; j < NA; j++) begin
       int k;
       k = (ptr + j) % NA;
@@ -340,9 +365,11 @@ module tb_alloc;
     exp_inc = inc;
     exp_final_total = total_of(exp_target, n);
     exp_promoted = 0;
+    /*verilator unroll_disable*/
     for (int k = 0; k < NA; k++) exp_promoted += exp_target[k] - q[k];
 
     // Manual mode and gated domains
+    /*verilator unroll_disable*/
     for (int k = 0; k < NA; k++) begin
       if (n[k] == 0) exp_target[k] = 0;
       else if (cfg.manual) exp_target[k] = cfg.manual_target[k];
@@ -437,6 +464,39 @@ module tb_alloc;
     end
   endtask
 
+  // Put a promoted ceiling and the remainder exactly on their limits
+  task automatic tie_setup(int index, int ptr, output longint budget);
+    int q[NA];
+    int take;
+    int taken;
+
+    // Floors at one P-state price per rail, weight 0 so every allocation is its floor
+    core_pg = '0;
+    for (int k = 0; k < NA; k++) begin
+      q[k] = 1 + 3 * ((k / PER_RAIL) % 4) + (index % 2);
+      cfg.weight[k] = 8'd0;
+      cfg.floor_mw[k] = 16'(core_count(k) * price(q[k], q[k]));
+      cfg.ceil_mw[k] = 16'hFFFF;
+    end
+
+    // Put the ceiling of the first domain in the walk on its raised price
+    cfg.ceil_mw[ptr] = 16'(core_count(ptr) * price(q[ptr] + 1, q[ptr] + 1));
+
+    // Budget the total plus the increments of a prefix, so its last candidate ties
+    model_run(64'hFFFFF, ptr);
+    take   = (index % 2 == 0) ? NA : NA / 2 - 1;
+    budget = exp_total;
+    taken  = 0;
+    for (int j = 0; j < NA && taken < take; j++) begin
+      int k;
+      k = (ptr + j) % NA;
+      if (exp_cand[k]) begin
+        budget += exp_inc[k];
+        taken++;
+      end
+    end
+  endtask
+
   // Set up one run of the selected mode
   task automatic setup_run(int index, int ptr, output longint budget);
     longint top;
@@ -494,6 +554,9 @@ module tb_alloc;
       end
       "edge", "siblings": begin
         edge_setup(index, ptr, budget);
+      end
+      "ties": begin
+        tie_setup(index, ptr, budget);
       end
       default: begin
         for (int c = 0; c < NCORE; c++) core_pg[c] = (rand_range(0, 5) == 0);
@@ -609,12 +672,13 @@ module tb_alloc;
     total_sibling_ties += sibling_ties;
     total_sibling_refusals += sibling_refusals;
     total_remain_ties += remain_ties;
-    if (mode == "edge" || mode == "siblings") begin
+    if (mode == "edge" || mode == "siblings" || mode == "ties") begin
       $display(
           "run %0d: %0d ceiling ties, %0d sibling ties, %0d sibling refusals, %0d remainder ties",
           run_count, ceil_ties, sibling_ties, sibling_refusals, remain_ties);
     end
     if (exp_floor_limit) floor_runs++;
+    if (ceil_ties > 0 && remain_ties > 0 && exp_promoted > 0) tie_runs++;
     run_count++;
   endtask
 
@@ -646,6 +710,7 @@ module tb_alloc;
     total_sibling_refusals = 0;
     total_remain_ties = 0;
     floor_runs = 0;
+    tie_runs = 0;
     watchdog_limit = longint'(epochs + 4) * EPOCH_CYCLES;
     $display("tb_alloc: %s build, mode %s, %0d epochs, seed %0d", RAIL ? "rail" : "ivr", mode,
              epochs, seed);
@@ -666,8 +731,9 @@ module tb_alloc;
     end
     rst_n <= 1'b1;
 
+    // Reset in the middle of a run, then a grant in the first cycle after reset
+    first_epoch = 0;
     if (mode == "reset") begin
-      // Reset in the middle of a run, then a grant in the first cycle after reset
       longint budget;
       setup_run(0, 0, budget);
       repeat (GRANT_CYCLE) @(posedge clk);
@@ -685,21 +751,27 @@ module tb_alloc;
         $display("ERROR outputs not at reset values after a reset in mid-run");
       end
       rst_n <= 1'b1;
-      run_count = 0;
+      run_count   = 0;
+      first_epoch = 1;
       $display("reset in mid-run done, grant in the first cycle after reset");
-      run_epoch(1, 0, 0);
-      for (int e = 2; e < epochs; e++) begin
+    end
+
+    // Call run_epoch from this one place, because every call inlines the whole model
+    for (int e = first_epoch; e < epochs; e++) begin
+      bit after_reset;
+      after_reset = (mode == "reset" && e == 1);
+
+      // Align to the grant cycle of each epoch
+      if (!after_reset) begin
         while (epoch_cycle != 0) @(posedge clk);
-        run_epoch(e, run_count % NA, GRANT_CYCLE - 1);
+      end
+      run_epoch(e, run_count % NA, after_reset ? 0 : GRANT_CYCLE - 1);
+      if (!after_reset) begin
         $display("epoch %0d: run %0d checked, %0d errors so far", e, run_count - 1, errors);
       end
-    end else begin
-      for (int e = 0; e < epochs; e++) begin
-        // Align to the grant cycle of each epoch
-        while (epoch_cycle != 0) @(posedge clk);
-        run_epoch(e, run_count % NA, GRANT_CYCLE - 1);
-        $display("epoch %0d: run %0d checked, %0d errors so far", e, run_count - 1, errors);
-        // Outputs hold until the next update
+
+      // Outputs hold until the next update
+      if (mode != "reset") begin
         repeat (200) @(posedge clk);
         check_outputs("hold");
       end
@@ -723,6 +795,10 @@ module tb_alloc;
       errors++;
       $display("ERROR mode siblings met %0d sibling ties and %0d sibling refusals",
                total_sibling_ties, total_sibling_refusals);
+    end
+    if (mode == "ties" && tie_runs != run_count) begin
+      errors++;
+      $display("ERROR mode ties met both ties in %0d of %0d runs", tie_runs, run_count);
     end
     if (mode == "floors" && floor_runs != run_count) begin
       errors++;
