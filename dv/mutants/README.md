@@ -99,6 +99,11 @@ wrapper the proof reads.
 | M02 | `lat_droop_pair` (front end and sequencer as the top level connects them), flattened, both sides started from the state after one reset cycle with `sim -w`, the sequencer and the front-end `cross` and `tripped` registers left unmatched, PDR (`abc pdr`) | The scope register is read in the first cycle after reset, and the sequencer alone is not equivalent. The front end holds its cross and trip outputs low in that cycle, which only a proof that contains both modules can use |
 | M35 | `lat_evt_log` alone, both sides started from the state after one reset cycle with `sim -w`, `time_r`, `cross_r` and `accept` left unmatched, the entries (`entry_r`) matched by name, PDR (`abc pdr`) | The timestamp register reaches an entry only through an accepted crossing, and `cross_r` is clear after reset. The default cuts the design at `cross_r` and `accept`, so it cannot use that. The entries have no reset and are matched so that both sides start with the same contents, which holds because they are the same flops and the mutant does not change how they are written |
 
+M26 has its own setup only to save time. The default proves it, but splits the copies of the
+allocations and the sums into 626 partitions of mostly one bit, each with its own solver run.
+`proofs/M26.eqy` merges them into 34 partitions with the same engine and depth, which cuts the
+row from about 430 to about 50 CPU seconds. Every matched net is still compared.
+
 Logs are kept in `build/mutants/<id>/`: `run.log` holds the runner output,
 and `build/` holds the build and simulation logs of the test. The baselines
 use folders named `base_<variant>_<unit>_<test>`.
