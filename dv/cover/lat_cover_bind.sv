@@ -4,17 +4,17 @@
 module lat_droop_seq_cover
   import lat_pkg::*;
 (
-    input logic                       i_clk,
-    input logic                       i_rst_n,
-    input drp_cfg_t                   i_drp_cfg,
-    input logic        [NCLUSTER-1:0] i_cross,
-    input logic        [   NRAIL-1:0] i_cur_trip,
-    input thr_lane_t                  i_level,
-    input logic        [  NGROUP-1:0] i_trip,
-    input logic        [  NGROUP-1:0] i_escalate,
-    input logic        [  NGROUP-1:0] i_hold,
-    input logic        [  NGROUP-1:0] i_step_down,
-    input logic        [NGROUP-1:0][15:0] i_count
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input drp_cfg_t                       i_drp_cfg,
+    input logic      [NCLUSTER-1:0]       i_cross,
+    input logic      [   NRAIL-1:0]       i_cur_trip,
+    input thr_lane_t                      i_level,
+    input logic      [  NGROUP-1:0]       i_trip,
+    input logic      [  NGROUP-1:0]       i_escalate,
+    input logic      [  NGROUP-1:0]       i_hold,
+    input logic      [  NGROUP-1:0]       i_step_down,
+    input logic      [  NGROUP-1:0][15:0] i_count
 );
   logic [7:0] level_seen;
   logic       release_step;
@@ -127,11 +127,11 @@ endmodule
 module lat_tlm_tree_cover
   import lat_pkg::*;
 (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input tlm_beat_t              i_beat,
-    input logic       [NCORE-1:0] i_missing,
-    input logic       [NCORE-1:0] i_oos
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input tlm_beat_t             i_beat,
+    input logic      [NCORE-1:0] i_missing,
+    input logic      [NCORE-1:0] i_oos
 );
   c_beat_absent :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_beat.valid && i_beat.absent);
@@ -222,15 +222,15 @@ module lat_alloc_promote_cover #(
     parameter int PREFIX_W = 16,
     parameter int REMAIN_W = 23
 ) (
-    input logic                            i_clk,
-    input logic                            i_rst_n,
-    input logic                            i_done,
-    input logic                            i_enable,
-    input logic        [      N-1:0]       i_cand,
-    input logic        [      N-1:0]       i_fits,
-    input logic        [      N-1:0]       i_promote,
-    input logic signed [ REMAIN_W-1:0]     i_remain,
-    input logic        [N-1:0][PREFIX_W-1:0] i_acc
+    input logic                                     i_clk,
+    input logic                                     i_rst_n,
+    input logic                                     i_done,
+    input logic                                     i_enable,
+    input logic        [       N-1:0]               i_cand,
+    input logic        [       N-1:0]               i_fits,
+    input logic        [       N-1:0]               i_promote,
+    input logic signed [REMAIN_W-1:0]               i_remain,
+    input logic        [       N-1:0][PREFIX_W-1:0] i_acc
 );
   logic exact_fit;
 
@@ -264,6 +264,7 @@ module lat_dvfs_hs_cover (
     input logic       i_ack,
     input logic       i_timeout,
     input logic       i_retry,
+    input logic       i_held,
     input logic       i_err_clr,
     input logic       i_unexpected
 );
@@ -274,47 +275,204 @@ module lat_dvfs_hs_cover (
   localparam logic [2:0] ST_FALL = 3'd4;
   localparam logic [2:0] ST_ERR = 3'd5;
 
+  logic fall_timeout_r;
+
+  // Remember a timeout in Fall until the retry rises
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fall_timeout_r <= 1'b0;
+    end else if (i_timeout) begin
+      fall_timeout_r <= i_state == ST_FALL;
+    end else if (i_state == ST_RISE || i_state == ST_IDLE || i_state == ST_ERR) begin
+      fall_timeout_r <= 1'b0;
+    end
+  end
+
+  // States, each reached other than by the reset sequence
   c_state_gap :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_GAP);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state != ST_GAP ##1 i_state == ST_GAP);
   c_state_low :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_LOW);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_LOW && i_held);
   c_state_idle :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_IDLE);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_state == ST_FALL ##1 i_state == ST_IDLE);
   c_state_rise :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_RISE);
   c_state_fall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_FALL);
   c_state_err :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_ERR);
+
+  // Transitions of note
   c_start_ack_high :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_IDLE && i_start && i_ack);
+  c_retry_rise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_state == ST_LOW && i_held && i_retry && !i_ack);
+  c_retry_after_fall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_RISE && fall_timeout_r);
+
+  // Faults
   c_timeout_rise :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_state == ST_RISE);
   c_timeout_fall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_state == ST_FALL);
   c_timeout_low :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_state == ST_LOW);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_state == ST_LOW && i_held);
+  c_timeout_low_unrequested :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_timeout && i_state == ST_LOW && !i_held);
   c_retry :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && !i_retry);
   c_retry_fails :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_retry);
   c_error_cleared :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_ERR && i_err_clr);
+  c_clear_ignored :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state != ST_ERR && i_err_clr);
+  c_ack_in_gap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ST_GAP && i_ack);
   c_unexpected_ack :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_unexpected);
+  c_unexpected_once :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_unexpected ##1 i_state == ST_IDLE && i_ack && !i_unexpected);
+endmodule
+
+// Regulator faults and request choices
+module lat_dvfs_vreg_cover (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_enable,
+    input logic i_rise,
+    input logic i_fall,
+    input logic i_low,
+    input logic i_timeout,
+    input logic i_retry,
+    input logic i_err,
+    input logic i_err_clr,
+    input logic i_unexpected,
+    input logic i_idle,
+    input logic i_start,
+    input logic i_boot,
+    input logic i_fresh,
+    input logic i_want,
+    input logic i_fits,
+    input logic i_hold,
+    input logic i_up,
+    input logic i_down,
+    input logic i_acked,
+    input logic i_epoch_last
+);
+  logic waiting;
+  assign waiting = i_enable && i_idle && i_want;
+
+  c_vreg_timeout_rise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_rise);
+  c_vreg_timeout_fall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_fall);
+  c_vreg_timeout_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_low);
+  c_vreg_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_retry);
+  c_vreg_error_in_boot :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_retry && i_boot);
+  c_vreg_error_cleared :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_err && i_err_clr);
+  c_vreg_unexpected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_unexpected);
+  c_vreg_boot_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_boot);
+  c_vreg_fresh_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_fresh);
+  c_vreg_raise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && !i_boot && !i_fresh && i_up);
+  c_vreg_lower :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && !i_boot && !i_fresh && i_down);
+  c_vreg_wait_fit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) waiting && !i_hold && !i_fits);
+  c_vreg_wait_epoch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) waiting && i_hold && i_fits);
+  c_vreg_ack_last_cycle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_acked && i_epoch_last);
+endmodule
+
+// PLL faults and request choices
+module lat_dvfs_pll_cover (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_enable,
+    input logic i_rise,
+    input logic i_fall,
+    input logic i_low,
+    input logic i_timeout,
+    input logic i_retry,
+    input logic i_err,
+    input logic i_err_clr,
+    input logic i_unexpected,
+    input logic i_idle,
+    input logic i_start,
+    input logic i_boot,
+    input logic i_fresh,
+    input logic i_want,
+    input logic i_fits,
+    input logic i_vnormal,
+    input logic i_vstart,
+    input logic i_up,
+    input logic i_down,
+    input logic i_acked,
+    input logic i_ps_req,
+    input logic i_ps_gnt
+);
+  logic normal;
+  assign normal = !i_boot && !i_fresh;
+
+  c_pll_timeout_rise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_rise);
+  c_pll_timeout_fall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_fall);
+  c_pll_timeout_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_low);
+  c_pll_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_retry);
+  c_pll_error_in_boot :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_retry && i_boot);
+  c_pll_error_cleared :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_err && i_err_clr);
+  c_pll_unexpected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_unexpected);
+  c_pll_boot_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_boot);
+  c_pll_fresh_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_fresh);
+  c_pll_raise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && normal && i_up);
+  c_pll_lower :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && normal && i_down);
+  c_pll_wait_voltage :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enable && i_idle && normal && i_up && (!i_fits || !i_vnormal));
+  c_pll_yield_to_vreg :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enable && i_idle && i_want && !i_ps_req && i_vstart);
+  c_pll_wait_command :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_enable && i_idle && i_want && i_ps_req);
+  c_pll_lock_in_grant :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_acked && i_ps_req && i_ps_gnt);
 endmodule
 
 // Event log fill, drops and pops
 module lat_evt_log_cover
   import lat_pkg::*;
 (
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input evt_fill_t                   i_fill,
-    input evt_fill_t                   i_written,
-    input logic                        i_overflow,
-    input logic                        i_pop,
-    input logic       [EVT_DROP_W-1:0] i_dropped
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input evt_fill_t                  i_fill,
+    input evt_fill_t                  i_written,
+    input logic                       i_overflow,
+    input logic                       i_pop,
+    input logic                       i_drop_clear,
+    input logic      [EVT_DROP_W-1:0] i_dropped
 );
   c_evt_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fill == evt_fill_t'(EVT_LOG_DEPTH));
@@ -322,6 +480,10 @@ module lat_evt_log_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_overflow);
   c_evt_drop_with_pop :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_overflow && i_pop);
+  c_evt_drop_partial :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_overflow && i_written != '0);
+  c_evt_drop_on_clear :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_overflow && i_drop_clear);
   c_evt_drop_saturated :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_dropped == '1);
   c_evt_multi_write :
@@ -389,6 +551,9 @@ module lat_regs_cover (
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_boundary[2] ##1 i_commit);
   c_commit_while_pending :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit && i_pending != '0);
+  c_commit_on_pending_boundary :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit && (i_pending & i_boundary) != '0);
   c_write_locked :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_locked_write);
   c_commit_locked :
@@ -488,17 +653,70 @@ bind lat_dvfs_hs lat_dvfs_hs_cover u_cover (
     .i_ack       (i_ack),
     .i_timeout   (timeout),
     .i_retry     (retry_r),
+    .i_held      (held_r),
     .i_err_clr   (i_err_clr),
     .i_unexpected(o_unexpected)
 );
 
+bind lat_dvfs_vdom lat_dvfs_vreg_cover u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_enable    (i_enable),
+    .i_rise      (u_hs.state_r == u_hs.ST_RISE),
+    .i_fall      (u_hs.state_r == u_hs.ST_FALL),
+    .i_low       (u_hs.state_r == u_hs.ST_LOW),
+    .i_timeout   (u_hs.timeout),
+    .i_retry     (u_hs.retry_r),
+    .i_err       (hs_err),
+    .i_err_clr   (i_err_clr),
+    .i_unexpected(o_unexpected),
+    .i_idle      (hs_idle),
+    .i_start     (start),
+    .i_boot      (boot_r),
+    .i_fresh     (fresh),
+    .i_want      (want),
+    .i_fits      (fits),
+    .i_hold      (hold_r),
+    .i_up        (want_idx > vidx_r),
+    .i_down      (want_idx < vidx_r),
+    .i_acked     (hs_acked),
+    .i_epoch_last(i_epoch_cycle == EPOCH_LAST)
+);
+
+bind lat_dvfs_fdom lat_dvfs_pll_cover u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_enable    (i_enable),
+    .i_rise      (u_hs.state_r == u_hs.ST_RISE),
+    .i_fall      (u_hs.state_r == u_hs.ST_FALL),
+    .i_low       (u_hs.state_r == u_hs.ST_LOW),
+    .i_timeout   (u_hs.timeout),
+    .i_retry     (u_hs.retry_r),
+    .i_err       (hs_err),
+    .i_err_clr   (i_err_clr),
+    .i_unexpected(o_unexpected),
+    .i_idle      (hs_idle),
+    .i_start     (start),
+    .i_boot      (boot_r),
+    .i_fresh     (fresh),
+    .i_want      (want),
+    .i_fits      (fits),
+    .i_vnormal   (i_vnormal),
+    .i_vstart    (i_vstart),
+    .i_up        (target > fidx_r),
+    .i_down      (target < fidx_r),
+    .i_acked     (hs_acked),
+    .i_ps_req    (ps_req_r),
+    .i_ps_gnt    (i_ps_gnt)
+);
+
 bind lat_regs lat_regs_cover u_cover (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_commit        (commit_write),
-    .i_boundary      (group_boundary),
-    .i_pending       (pending_r),
-    .i_locked_write  (access && i_pwrite && setup_ok_r && decode_r.mapped && group_locked),
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_commit(commit_write),
+    .i_boundary(group_boundary),
+    .i_pending(pending_r),
+    .i_locked_write(access && i_pwrite && setup_ok_r && decode_r.mapped && group_locked),
     .i_locked_commit (access && i_pwrite && setup_ok_r && group_locked
         && paddr_word == ADDR_LIM_COMMIT[11:2]),
     .i_vf_error_write(access && i_pwrite && setup_ok_r && decode_r.vf_entry && domain_error
@@ -506,13 +724,14 @@ bind lat_regs lat_regs_cover u_cover (
 );
 
 bind lat_evt_log lat_evt_log_cover u_cover (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_fill    (fill_r),
-    .i_written (written),
-    .i_overflow(o_overflow),
-    .i_pop     (i_pop),
-    .i_dropped (drop_count_r)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_fill      (fill_r),
+    .i_written   (written),
+    .i_overflow  (o_overflow),
+    .i_pop       (i_pop),
+    .i_drop_clear(i_drop_clear),
+    .i_dropped   (drop_count_r)
 );
 
 bind lat_regs_evt lat_regs_evt_cover u_cover (

@@ -135,7 +135,8 @@ module tb_timebase;
       fail($sformatf("epoch start %0b", epoch_start));
     check_window("short", ref_short, short_boundary, short_last, short_next);
     check_window("long", ref_long, long_boundary, long_last, long_next);
-    if ((short_boundary || long_boundary) && ref_time[63:32] != 0 && ref_time < 64'h1_0000_0000 + 64'h1_0000)
+    if ((short_boundary || long_boundary) && ref_time[63:32] != 0
+        && ref_time < 64'h1_0000_0000 + 64'h1_0000)
       carry_boundaries++;
   endfunction
 
@@ -233,9 +234,8 @@ module tb_timebase;
     jump(jump_offset);
     run_until(end_time, 1);
 
-    $display(
-        "tb_timebase: %0d short and %0d long boundaries, %0d above the carry, %0d next values across it",
-        short_hits, long_hits, carry_boundaries, carry_sums);
+    $display("tb_timebase: %0d short and %0d long boundaries, %0d above the carry, %0d across it",
+             short_hits, long_hits, carry_boundaries, carry_sums);
     if (timebase[63:32] != 32'd1) fail("upper half did not count");
     if (carry_boundaries == 0) fail("no boundary just above the carry");
     if (carry_sums == 0) fail("no next boundary computed across the carry");
