@@ -88,9 +88,58 @@ only code that cannot be reached, such as the checker code under
 `` `ifndef SYNTHESIS ``, a constant function or the default arm of a full
 case.
 
+Code that is reachable in operation is never excluded, even when the test
+list cannot reach it in simulation time. The carry into the upper half of
+the timebase, for example, first happens after 2^32 cycles, so the
+`timebase` unit bench moves the timebase and both windows forward by a
+multiple of 16 epochs and checks every cycle across the carry.
+
+### Exclusions
+
+Every entry of `dv/coverage/exclusions.txt` was read together with the RTL
+lines it names.
+
+| Entry | Build | Verdict |
+|---|---|---|
+| `` `ifndef SYNTHESIS `` blocks of every RTL file | any | Unreachable in the chip. Every block holds only checker flops, restated conditions and assertions |
+| `sum_stages` (`lat_alloc_level`), `stage_total` (`lat_alloc_sum`) | any | Constant functions, evaluated only at elaboration |
+| `lat_alloc_level` default state arm | any | Unreachable, the four named states fill the 2-bit register |
+| `lat_alloc_rail` default phase arm | rail | Unreachable, the four named phases fill the 2-bit register |
+| `lat_alloc_ivr` default phase arm | ivr | Unreachable, the register is reset and loaded only with the three named phases |
+| `lat_alloc_publish` default phase arm | any | Unreachable, the register is reset and loaded only with the five named phases |
+| `lat_alloc_publish` floor-sum saturation | rail | Unreachable, 16 floors of at most 65,535 mW sum to 1,048,560, below the 20-bit maximum of 1,048,575. The ivr build sums 64 floors and counts this arm |
+| `lat_alloc_sum` guards of a partial group | any | Unreachable, every instance adds 16 or 64 inputs, so every group of four at every stage is full |
+| `lat_dvfs_hs` default state arm | any | Unreachable after reset, the register is reset and loaded only with the six named states. Verilator credited it from the random flop values before the first reset edge, so it is excluded rather than counted as covered |
+| `lat_dvfs_core` cluster or core addressing arm | rail, ivr | Unreachable in the build named, `PS_MODE` is a constant of the build and the other build counts the arm |
+
+### Cover points
+
 The cover points are written as cover properties in modules that are bound
 to the RTL modules from `dv/cover/lat_cover_bind.sv`, so no RTL file carries
-them. They are built into the top-level bench only.
+them. The runner compiles the file into the top-level bench and every unit
+bench of a coverage build, and the report adds the hits of all of them. A
+point counts once per module, over every instance of it. A state point is
+written so that the reset sequence alone does not hit it (Gap is counted
+when entered from another state, Low with a request held, Idle when entered
+from Fall).
+
+| Plan item | Module | Cover points |
+|---|---|---|
+| Droop levels | `lat_droop_seq_cover` | `c_level_1` to `c_level_7` |
+| Release ramp | `lat_droop_seq_cover` | `c_release_step`, `c_release_to_zero`, `c_release_zero_dwell`, `c_trip_in_ramp`, `c_escalate` |
+| Trip sources | `lat_droop_seq_cover`, `lat_cur_therm_cover` | `c_trip_droop_only`, `c_trip_current_only`, `c_trip_both`, `c_scope_group`, `c_cur_hold`, `c_cur_release`, `c_therm_over` |
+| Tree modes | `lat_thr_tree_cover` | `c_mode_core`, `c_mode_cluster`, `c_mode_group`, `c_mode_bcast`, `c_contention`, `c_throttle_with_pstate` |
+| Telemetry slot absence and errors | `lat_tlm_tree_cover` | `c_beat_absent`, `c_beat_missing`, `c_beat_out_of_slot` |
+| Capping clamps and saturation | `lat_cap_ctrl_cover` | `c_sat_hi`, `c_sat_lo`, `c_antiwindup_hold`, `c_integ_clamp_hi`, `c_integ_clamp_lo`, `c_no_limit_bound`, `c_floor_above_max` |
+| Allocator floors and ceilings | `lat_alloc_level_cover`, `lat_alloc_top_cover` | `c_floor_held`, `c_ceiling_held`, `c_domain_absent`, `c_floor_limit` |
+| Allocator promotion | `lat_alloc_promote_cover` | `c_promote_some`, `c_promote_all`, `c_promote_none`, `c_promote_exact`, `c_promote_negative` |
+| DVFS handshake states | `lat_dvfs_hs_cover` | `c_state_gap`, `c_state_low`, `c_state_idle`, `c_state_rise`, `c_state_fall`, `c_state_err`, `c_start_ack_high`, `c_retry_rise`, `c_retry_after_fall` |
+| DVFS faults of either port | `lat_dvfs_hs_cover` | `c_timeout_rise`, `c_timeout_fall`, `c_timeout_low`, `c_timeout_low_unrequested`, `c_retry`, `c_retry_fails`, `c_error_cleared`, `c_clear_ignored`, `c_ack_in_gap`, `c_unexpected_ack`, `c_unexpected_once` |
+| Regulator faults and request choices | `lat_dvfs_vreg_cover` | `c_vreg_timeout_rise`, `c_vreg_timeout_fall`, `c_vreg_timeout_low`, `c_vreg_error`, `c_vreg_error_in_boot`, `c_vreg_error_cleared`, `c_vreg_unexpected`, `c_vreg_boot_start`, `c_vreg_fresh_start`, `c_vreg_raise`, `c_vreg_lower`, `c_vreg_wait_fit`, `c_vreg_wait_epoch`, `c_vreg_ack_last_cycle` |
+| PLL faults and request choices | `lat_dvfs_pll_cover` | `c_pll_timeout_rise`, `c_pll_timeout_fall`, `c_pll_timeout_low`, `c_pll_error`, `c_pll_error_in_boot`, `c_pll_error_cleared`, `c_pll_unexpected`, `c_pll_boot_start`, `c_pll_fresh_start`, `c_pll_raise`, `c_pll_lower`, `c_pll_wait_voltage`, `c_pll_yield_to_vreg`, `c_pll_wait_command`, `c_pll_lock_in_grant` |
+| Commit timing against the boundaries | `lat_regs_cover` | `c_commit_before_epoch`, `c_commit_on_epoch`, `c_commit_after_epoch` and the same for `short` and `long`, `c_commit_while_pending`, `c_commit_on_pending_boundary` |
+| Event log full and drops | `lat_evt_log_cover`, `lat_regs_evt_cover` | `c_evt_full`, `c_evt_drop`, `c_evt_drop_with_pop`, `c_evt_drop_partial`, `c_evt_drop_on_clear`, `c_evt_drop_saturated`, `c_evt_multi_write`, `c_evt_pop_last`, `c_evt_read_empty` |
+| Locks | `lat_regs_evt_cover`, `lat_regs_cover` | `c_lock_drp`, `c_lock_ct`, `c_lock_lim`, `c_lock_cap`, `c_lock_est`, `c_lock_alloc`, `c_lock_dvfs`, `c_write_locked`, `c_commit_locked`, `c_vf_write_domain_error` |
 
 ## Known issues
 
@@ -348,6 +397,7 @@ tests are listed in `dv/tests/top/corner.tests`.
 | Floor clamp and recovery | `ep_floor_clamp_recovery` | Floors summing to 120,000 mW with the short limit at 80,000 mW and full activity, so the grant sits at the floor sum with low saturation for at least three epochs and the integrator never winds below it. After the load falls to 10% the first epoch with a positive headroom must lift the grant off the clamp |
 | VF write during a domain error | `vf_write_domain_error` | With the sequencer disabled and idle and one regulator in error, every `DVFS_VF` write answers `PSLVERR` and the table is unchanged. After the repair, the clear and a fresh handshake the new table is written with every domain at P0 and the domains are moved again. Every PLL then runs at the new table's frequency for its P-state, and the safety monitor checks the new table in every cycle |
 | Rail promotion against sibling ceilings (rail build) | `ep_rail_sibling_ceiling` | The grant is pinned with `CAP_MIN_MW = CAP_MAX_MW` to a budget at which promoting one cluster raises its rail voltage past a sibling's ceiling. No target may put a cluster that was inside its ceiling at the old rail voltage over it at the new one |
+| Handshake engine corners | `dvfs_engine_corners` | A regulator acknowledge held high from reset through two gaps and two timeouts puts the domain in error with no request raised and no other flag set. A clear of every regulator and PLL error bit then clears that one flag and leaves every other engine as it was, and the domains reach new targets. A regulator that stays acknowledged past the Fall timeout and is repaired in the gap retries with the same code and ends with no error |
 
 ## Droop model
 
@@ -372,3 +422,10 @@ or `files_<variant>.f` (used instead for that build, and may begin with
 with `variant=` runs only in that build. The runner compiles the packages
 first, with the ivr define in the ivr build, and adds `-y rtl`. Each test
 runs with `+SEED=<n>` and `+CASE_DIR=<dir>`.
+
+The `timebase` bench checks `lat_timebase` against the window rules of the
+specification in every cycle, with window lengths drawn at random after each
+boundary. To reach the carry into the upper half it forces the counter and
+both window states forward by a multiple of 16 epochs, with the design's own
+assertions off for the few cycles around the move, because the forced flops
+hold the timebase still for two cycles.
