@@ -1,0 +1,228 @@
+// DVFS frequency domain unit testbench
+module tb_dvfs_fdom;
+  import lat_pkg::*;
+
+  localparam int HALF_PERIOD = 5;
+  localparam int TIMEOUT = 20;
+  localparam int GAP = 4;
+  localparam int ACK_DELAY = 3;
+  localparam int DROP_DELAY = 2;
+  localparam int WATCHDOG_CYCLES = 20000;
+
+  logic                    clk;
+  logic                    rst_n;
+  vf_entry_t [NPSTATE-1:0] vf;
+  logic                    target_valid;
+  pstate_t                 target;
+  logic                    ack;
+  logic                    ps_gnt;
+  logic                    err_clr;
+
+  fcode_t                  fhb;
+  logic                    boot;
+  pstate_t                 target_used;
+  logic                    err;
+  logic                    busy;
+  logic                    unexpected;
+  logic                    req;
+  fcode_t                  code;
+  pstate_t                 fidx;
+  logic                    ps_req;
+  pstate_t                 ps_pstate;
+
+  // PLL model
+  bit                      stuck;
+  bit                      grant_with_ack;
+  logic                    ps_gnt_bench;
+  logic                    ps_gnt_model;
+  int                      high_for;
+  int                      low_for;
+  int                      acks;
+
+  int                      errors;
+  longint                  cycle;
+
+  lat_dvfs_fdom u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_enable      (1'b1),
+      .i_vf          (vf),
+      .i_boot_pstate ('0),
+      .i_timeout     (16'(TIMEOUT)),
+      .i_gap         (16'(GAP)),
+      .i_target_valid(target_valid),
+      .i_target      (target),
+      .i_ceiling     ('1),
+      .i_vnormal     (1'b1),
+      .i_vstart      (1'b0),
+      .o_fhb         (fhb),
+      .o_boot        (boot),
+      .o_target      (target_used),
+      .i_err_clr     (err_clr),
+      .o_err         (err),
+      .o_busy        (busy),
+      .o_unexpected  (unexpected),
+      .o_req         (req),
+      .o_code        (code),
+      .i_ack         (ack),
+      .o_fidx        (fidx),
+      .o_ps_req      (ps_req),
+      .o_ps_pstate   (ps_pstate),
+      .i_ps_gnt      (ps_gnt)
+  );
+
+  // Generate the clock
+  initial begin
+    clk = 1'b0;
+    forever #HALF_PERIOD clk = ~clk;
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Acknowledge a request after a delay, drop after the withdrawal unless stuck
+  always @(negedge clk) begin
+    ps_gnt_model <= 1'b0;
+    if (!rst_n) begin
+      ack      <= 1'b0;
+      high_for <= 0;
+      low_for  <= 0;
+    end else begin
+      high_for <= req ? high_for + 1 : 0;
+      low_for  <= req ? 0 : low_for + 1;
+      if (req && high_for + 1 >= ACK_DELAY) begin
+        ack <= 1'b1;
+        if (!ack && grant_with_ack) ps_gnt_model <= 1'b1;
+      end
+      if (!req && ack && !stuck && low_for + 1 >= DROP_DELAY) ack <= 1'b0;
+    end
+  end
+
+  assign ps_gnt = ps_gnt_bench || ps_gnt_model;
+
+  // Count the acknowledges the engine takes, a high acknowledge under a high request
+  always @(posedge clk) begin
+    if (rst_n && req && ack) acks <= acks + 1;
+  end
+
+  // Count cycles and stop a run that never finishes
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Load a new target for one cycle
+  task automatic load_target(pstate_t value);
+    target_valid = 1'b1;
+    target = value;
+    @(negedge clk);
+    target_valid = 1'b0;
+  endtask
+
+  // Wait for a lock and check the command it raises in the next cycle
+  task automatic expect_lock(pstate_t index, int limit);
+    int waited;
+    int seen;
+    seen = acks;
+    while (acks == seen && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (acks == seen) begin
+      fail($sformatf("no acknowledge of P%0d", index));
+      return;
+    end
+    if (code !== vf[index].fcode) fail($sformatf("code 0x%02h for P%0d", code, index));
+    if (ps_req !== 1'b1 || ps_pstate !== index)
+      fail($sformatf("command %0b P%0d after the lock of P%0d", ps_req, ps_pstate, index));
+    if (fidx !== index) fail($sformatf("locked P%0d, expected P%0d", fidx, index));
+  endtask
+
+  // Grant the waiting command for one cycle
+  task automatic grant();
+    ps_gnt_bench = 1'b1;
+    @(negedge clk);
+    ps_gnt_bench = 1'b0;
+  endtask
+
+  // A waiting command holds back the next request until the cycle after its grant
+  task automatic command_blocks_start();
+    $display("tb_dvfs_fdom: new target while the command of P0 waits for its grant");
+    load_target(pstate_t'(5));
+    wait_cycles(60);
+    if (req !== 1'b0) fail("request raised while a command waits");
+    if (ps_req !== 1'b1) fail("command dropped without a grant");
+    grant();
+    if (ps_req !== 1'b0) fail("command still up in the cycle after its grant");
+    if (req !== 1'b0) fail("request up in the cycle after the grant");
+    @(negedge clk);
+    if (req !== 1'b1 || code !== vf[5].fcode)
+      fail($sformatf("request %0b code 0x%02h two cycles after the grant", req, code));
+    expect_lock(pstate_t'(5), 20);
+  endtask
+
+  // A retry that is acknowledged in the grant cycle keeps the command up
+  task automatic retry_lock_in_grant();
+    $display("tb_dvfs_fdom: retry acknowledged in the grant cycle of the previous lock");
+    grant();
+    wait_cycles(10);
+    if (ack !== 1'b0 || busy !== 1'b0) fail("handshake of P5 not complete");
+    stuck = 1'b1;
+    load_target(pstate_t'(2));
+    expect_lock(pstate_t'(2), 40);
+
+    // Release the acknowledge after the Fall timeout, inside the gap
+    wait_cycles(TIMEOUT + 2);
+    if (req !== 1'b0) fail("request up during the stuck acknowledge");
+    stuck = 1'b0;
+
+    // Grant the waiting command in the cycle the retry is acknowledged
+    grant_with_ack = 1'b1;
+    expect_lock(pstate_t'(2), 200);
+    grant_with_ack = 1'b0;
+    wait_cycles(5);
+    if (ps_req !== 1'b1 || ps_pstate !== pstate_t'(2))
+      fail($sformatf("command %0b P%0d after a lock in the grant cycle", ps_req, ps_pstate));
+    grant();
+    if (ps_req !== 1'b0) fail("command still up after the second grant");
+    if (err !== 1'b0) fail("error flag after a successful retry");
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    stuck = 1'b0;
+    target_valid = 1'b0;
+    target = '0;
+    ps_gnt_bench = 1'b0;
+    grant_with_ack = 1'b0;
+    acks = 0;
+    err_clr = 1'b0;
+    for (int q = 0; q < NPSTATE; q++) begin
+      vf[q].vcode = vcode_t'(8 * q + 4);
+      vf[q].fcode = fcode_t'(16 * q + 8);
+    end
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+
+    // Boot lock at P0, then keep its command waiting
+    expect_lock(pstate_t'(0), 100);
+    command_blocks_start();
+    retry_lock_in_grant();
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

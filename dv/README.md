@@ -429,3 +429,11 @@ boundary. To reach the carry into the upper half it forces the counter and
 both window states forward by a multiple of 16 epochs, with the design's own
 assertions off for the few cycles around the move, because the forced flops
 hold the timebase still for two cycles.
+
+The `dvfs_fdom` bench drives one frequency domain with a PLL model and
+grants of its own timing, which the sequencer bench and the top level do
+not reach. A lock whose command is left waiting must hold back the next
+request until the cycle after the grant, and the request must then rise in
+the cycle after that with the code of the new target. A retry after a
+timeout in Fall that is acknowledged in the grant cycle of the waiting
+command must keep the command up with its index until a second grant.
