@@ -36,10 +36,12 @@ VERILATOR_COMMON = [
     "1ps/1ps",
     "--error-limit",
     "50",
-    # Build the runtime library at -O3: its assertion-control lookups run for every assertion
-    # in every cycle and at the default -Os took about 40 percent of the simulation time
+    # Build the model and the runtime library at the same level, because GCC inlines the runtime's
+    # assertion-control lookup at link time only when the two levels match
     "-MAKEFLAGS",
-    "OPT_GLOBAL=-O3",
+    "OPT_FAST=-O2",
+    "-MAKEFLAGS",
+    "OPT_GLOBAL=-O2",
 ]
 
 # Coverage builds count RTL lines and branches and the cover points bound in from dv/cover
@@ -198,6 +200,11 @@ def _access_codes(macros):
     return {k: v for k, v in macros.items() if re.match(r"^LAT_ACCESS_\w+$", k) and isinstance(v, int)}
 
 
+# Keep the table functions out of line, because Verilator otherwise copies the whole register
+# table into every call and the test classes grow by megabytes of C++
+NO_INLINE = "    /*verilator no_inline_task*/"
+
+
 def write_regs_package(path, macros, registers):
     """Write the SV package lat_regs_pkg for the bench."""
     lines = ["// Generated from the register header", "package lat_regs_pkg;", ""]
@@ -224,6 +231,7 @@ def write_regs_package(path, macros, registers):
     lines.append("")
     lines.append("  // Look up one register by its index in address order")
     lines.append("  function automatic reg_info_t reg_info(int index);")
+    lines.append(NO_INLINE)
     lines.append("    reg_info_t info;")
     lines.append("    case (index)")
     for i, name in enumerate(names):
@@ -239,6 +247,7 @@ def write_regs_package(path, macros, registers):
     lines.append("")
     lines.append("  // Reset value of one register element")
     lines.append("  function automatic logic [31:0] reg_reset(int index, int element);")
+    lines.append(NO_INLINE)
     lines.append("    case (index)")
     for i, name in enumerate(names):
         resets = registers[name]["reset"]
@@ -256,6 +265,7 @@ def write_regs_package(path, macros, registers):
     lines.append("")
     lines.append("  // Find a register by name, -1 when absent")
     lines.append("  function automatic int reg_index(string name);")
+    lines.append(NO_INLINE)
     for i, name in enumerate(names):
         lines.append(f"    if (name == \"{name}\") return {i};")
     lines.append("    return -1;")
@@ -263,6 +273,7 @@ def write_regs_package(path, macros, registers):
     lines.append("")
     lines.append("  // Address of element i of a register")
     lines.append("  function automatic int unsigned reg_addr(string name, int element = 0);")
+    lines.append(NO_INLINE)
     lines.append("    reg_info_t info;")
     lines.append("    int index;")
     lines.append("    index = reg_index(name);")
@@ -489,7 +500,17 @@ def generate_top_sources(gen_dir, variant):
     return classes
 
 
-def build_top(build_dir, variant, filelist=None):
+def verilator_command(threads):
+    """Common Verilator arguments for a build on the given number of threads."""
+    command = list(VERILATOR_COMMON)
+    command[command.index("-j") + 1] = str(max(1, threads))
+    # Link with link-time optimisation so that Verilator's assertion-control lookup, called for every
+    # assertion in every cycle, is inlined with its constant arguments folded
+    command += ["-CFLAGS", f"-flto={max(1, threads)}", "-LDFLAGS", f"-flto={max(1, threads)}"]
+    return command
+
+
+def build_top(build_dir, variant, filelist=None, threads=2):
     out = build_dir / "top"
     gen = out / "gen"
     out.mkdir(parents=True, exist_ok=True)
@@ -511,7 +532,7 @@ def build_top(build_dir, variant, filelist=None):
     ]
     if COVERAGE:
         tb_files += [str(p.relative_to(ROOT)) for p in sorted((DV / "cover").glob("*.sv"))]
-    command = VERILATOR_COMMON + [
+    command = verilator_command(threads) + [
         "--top-module",
         "lat_tb_top",
         "-Mdir",
@@ -532,7 +553,7 @@ def build_top(build_dir, variant, filelist=None):
     return code == 0 and (out / "lat_tb").exists(), log
 
 
-def build_unit(build_dir, variant, unit):
+def build_unit(build_dir, variant, unit, threads=2):
     out = build_dir / "unit" / unit
     out.mkdir(parents=True, exist_ok=True)
     log = out / "build.log"
@@ -553,7 +574,7 @@ def build_unit(build_dir, variant, unit):
                 return False, log
             if name not in PACKAGES:
                 files.append(name)
-    command = VERILATOR_COMMON + [
+    command = verilator_command(threads) + [
         "--top-module",
         f"tb_{unit}",
         "-Mdir",
@@ -569,6 +590,19 @@ def build_unit(build_dir, variant, unit):
         command += [str(p.relative_to(ROOT)) for p in sorted((DV / "cover").glob("*.sv"))]
     code, _ = run_logged(command, log, BUILD_TIMEOUT)
     return code == 0 and (out / f"tb_{unit}").exists(), log
+
+
+def bench_weight(bench, variant):
+    """Rough build cost of a bench, the number of design files it compiles."""
+    if bench == "top":
+        return 0
+    unit_dir = DV / "unit" / bench
+    listing = unit_dir / f"files_{variant}.f"
+    if not listing.exists():
+        listing = unit_dir / "files.f"
+    if not listing.exists():
+        return 0
+    return len(read_filelist(listing)[1])
 
 
 # Runs
@@ -693,55 +727,88 @@ def main():
             print(f"{test.display} {test.variant} seed={test.seed} {' '.join(test.plusargs)}")
         return 0
     jobs = max(1, args.jobs)
-    VERILATOR_COMMON[VERILATOR_COMMON.index("-j") + 1] = str(max(1, args.build_jobs))
+    build_jobs = max(1, args.build_jobs)
 
-    # Build every bench that a selected test needs
-    benches = sorted({t.bench for t in tests})
+    # Find the benches that the selected tests need
+    benches = sorted({t.bench for t in tests}, key=lambda b: (b != "top", -bench_weight(b, args.variant), b))
     built = {}
-    print(f"building {len(benches)} bench(es) for {args.variant} in {build_dir.relative_to(ROOT) if build_dir.is_relative_to(ROOT) else build_dir}", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
-        futures = {}
+    shown_dir = build_dir.relative_to(ROOT) if build_dir.is_relative_to(ROOT) else build_dir
+    print(f"building {len(benches)} bench(es) for {args.variant} in {shown_dir}", flush=True)
+    if args.no_build:
         for bench in benches:
-            if args.no_build:
-                binary = build_dir / "top" / "lat_tb" if bench == "top" else build_dir / "unit" / bench / f"tb_{bench}"
-                log = binary.parent / "build.log"
-                built[bench] = (binary.exists(), log)
-                continue
-            if bench == "top":
-                futures[pool.submit(build_top, build_dir, args.variant, args.rtl_filelist)] = bench
-            else:
-                futures[pool.submit(build_unit, build_dir, args.variant, bench)] = bench
-        for future in concurrent.futures.as_completed(futures):
-            bench = futures[future]
-            built[bench] = future.result()
-            state = "built" if built[bench][0] else "BUILD FAILED"
-            print(f"  {bench}: {state} ({built[bench][1].relative_to(ROOT) if built[bench][1].is_relative_to(ROOT) else built[bench][1]})", flush=True)
+            binary = build_dir / "top" / "lat_tb" if bench == "top" else build_dir / "unit" / bench / f"tb_{bench}"
+            built[bench] = (binary.exists(), binary.parent / "build.log")
+        benches = []
 
-    # Run the tests
     passed = failed = known_failed = 0
     for problem in errors:
         print(f"FAIL  manifest  {problem}", flush=True)
         failed += 1
-    # Start the tests with the longest wall-clock limit first, so the long run overlaps the rest
-    ordered = sorted(tests, key=lambda t: -t.timeout)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_test, t, build_dir, built[t.bench]) for t in ordered]
-        for future in concurrent.futures.as_completed(futures):
-            test, ok, reason, seconds = future.result()
-            reason_known = known_reason(known, test)
-            if ok:
-                passed += 1
-                verdict = "PASS"
-                note = " (listed as a known issue, now passing)" if reason_known else ""
-            elif reason_known:
-                known_failed += 1
-                verdict = "KNOWN"
-                note = f" {reason} [known: {reason_known}]"
-            else:
-                failed += 1
-                verdict = "FAIL"
-                note = f" {reason}"
-            print(f"{verdict:5} {test.display} {test.variant} seed={test.seed} {seconds:.1f}s{note}", flush=True)
+
+    # Share the job slots between builds and tests, and start a bench's tests as soon as it is built.
+    # The top bench builds first and the tests with the longest wall-clock limit start first, so the
+    # long run overlaps the unit builds and the short tests instead of running alone at the end.
+    waiting = sorted(tests, key=lambda t: -t.timeout)
+    pending_builds = list(benches)
+    free = jobs
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs + 1) as pool:
+        while pending_builds or waiting or running:
+            while free > 0:
+                ready = [t for t in waiting if t.bench in built]
+                long_ready = [t for t in ready if t.timeout > DEFAULT_TIMEOUT]
+                if pending_builds and pending_builds[0] == "top":
+                    kind, item = "build", pending_builds[0]
+                elif long_ready:
+                    kind, item = "test", long_ready[0]
+                elif pending_builds:
+                    kind, item = "build", pending_builds[0]
+                elif ready:
+                    kind, item = "test", ready[0]
+                else:
+                    break
+                if kind == "build":
+                    # A build takes its threads from the free slots, and all of them when fewer are free
+                    threads = build_jobs if free >= min(build_jobs, jobs) else free
+                    cost = min(threads, free)
+                    pending_builds.remove(item)
+                    if item == "top":
+                        future = pool.submit(build_top, build_dir, args.variant, args.rtl_filelist, threads)
+                    else:
+                        future = pool.submit(build_unit, build_dir, args.variant, item, threads)
+                else:
+                    cost = 1
+                    waiting.remove(item)
+                    future = pool.submit(run_test, item, build_dir, built[item.bench])
+                running[future] = (kind, item, cost)
+                free -= cost
+            if not running:
+                break
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item, cost = running.pop(future)
+                free += cost
+                if kind == "build":
+                    built[item] = future.result()
+                    ok, log = built[item]
+                    state = "built" if ok else "BUILD FAILED"
+                    print(f"  {item}: {state} ({log.relative_to(ROOT) if log.is_relative_to(ROOT) else log})", flush=True)
+                    continue
+                test, ok, reason, seconds = future.result()
+                reason_known = known_reason(known, test)
+                if ok:
+                    passed += 1
+                    verdict = "PASS"
+                    note = " (listed as a known issue, now passing)" if reason_known else ""
+                elif reason_known:
+                    known_failed += 1
+                    verdict = "KNOWN"
+                    note = f" {reason} [known: {reason_known}]"
+                else:
+                    failed += 1
+                    verdict = "FAIL"
+                    note = f" {reason}"
+                print(f"{verdict:5} {test.display} {test.variant} seed={test.seed} {seconds:.1f}s{note}", flush=True)
 
     print(f"{known_failed} known issue(s) failed")
     print(f"{passed} passed, {failed} failed")
