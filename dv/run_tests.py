@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -439,22 +440,37 @@ def run_logged(command, log, timeout, cwd=ROOT, env=None):
         handle.write("$ " + " ".join(str(c) for c in command) + "\n")
         handle.flush()
         try:
-            proc = subprocess.run(
+            proc = subprocess.Popen(
                 [str(c) for c in command],
                 cwd=cwd,
                 stdout=handle,
                 stderr=subprocess.STDOUT,
-                timeout=timeout,
                 env=env,
+                start_new_session=True,
             )
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            handle.write(f"\nRUNNER: timed out after {timeout} s\n")
-            code = "timeout"
         except OSError as err:
             handle.write(f"\nRUNNER: cannot run: {err}\n")
-            code = "oserror"
+            return "oserror", time.time() - start
+        # Stop the whole process group on a time-out, because make, the compilers and the
+        # link-time optimiser keep running when only Verilator is killed
+        try:
+            code = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            stop_group(proc)
+            handle.write(f"\nRUNNER: timed out after {timeout} s\n")
+            code = "timeout"
+        except BaseException:
+            stop_group(proc)
+            raise
     return code, time.time() - start
+
+
+def stop_group(proc):
+    try:
+        os.killpg(proc.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+    proc.wait()
 
 
 def read_filelist(path):
