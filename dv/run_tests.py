@@ -446,31 +446,64 @@ def run_logged(command, log, timeout, cwd=ROOT, env=None):
                 stdout=handle,
                 stderr=subprocess.STDOUT,
                 env=env,
-                start_new_session=True,
             )
         except OSError as err:
             handle.write(f"\nRUNNER: cannot run: {err}\n")
             return "oserror", time.time() - start
-        # Stop the whole process group on a time-out, because make, the compilers and the
+        # Stop every process under the command on a time-out, because make, the compilers and the
         # link-time optimiser keep running when only Verilator is killed
         try:
             code = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            stop_group(proc)
+            stop_tree(proc)
             handle.write(f"\nRUNNER: timed out after {timeout} s\n")
             code = "timeout"
         except BaseException:
-            stop_group(proc)
+            stop_tree(proc)
             raise
     return code, time.time() - start
 
 
-def stop_group(proc):
+def descendants(pid):
+    """Process ids below pid, read from /proc."""
+    children = {}
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            parent = int((entry / "stat").read_text().rsplit(")", 1)[1].split()[1])
+        except (OSError, IndexError, ValueError):
+            continue
+        children.setdefault(parent, []).append(int(entry.name))
+    found = []
+    stack = [pid]
+    while stack:
+        for child in children.get(stack.pop(), []):
+            found.append(child)
+            stack.append(child)
+    return found
+
+
+def stop_tree(proc):
+    # Freeze the tree before killing it, so that no process starts a child that escapes
+    frozen = set()
+    for _ in range(5):
+        fresh = [p for p in [proc.pid] + descendants(proc.pid) if p not in frozen]
+        if not fresh:
+            break
+        for pid in fresh:
+            signal_quietly(pid, signal.SIGSTOP)
+        frozen.update(fresh)
+    for pid in frozen:
+        signal_quietly(pid, signal.SIGKILL)
+    proc.wait()
+
+
+def signal_quietly(pid, number):
     try:
-        os.killpg(proc.pid, signal.SIGKILL)
+        os.kill(pid, number)
     except ProcessLookupError:
         pass
-    proc.wait()
 
 
 def read_filelist(path):
