@@ -37,13 +37,16 @@ VERILATOR_COMMON = [
     "1ps/1ps",
     "--error-limit",
     "50",
-    # Build the model and the runtime library at the same level, because GCC inlines the runtime's
-    # assertion-control lookup at link time only when the two levels match
+    # Build the runtime library at -O3, because its assertion-control lookup runs for every
+    # assertion in every cycle
     "-MAKEFLAGS",
-    "OPT_FAST=-O2",
-    "-MAKEFLAGS",
-    "OPT_GLOBAL=-O2",
+    "OPT_GLOBAL=-O3",
 ]
+
+# The top-level bench is linked with link-time optimisation, with the model and the runtime library
+# at the same level, because GCC inlines the assertion-control lookup only when the two levels
+# match. The unit benches run for seconds, so they keep the cheaper build above.
+TOP_OPTIMISE = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 
 # Coverage builds count RTL lines and branches and the cover points bound in from dv/cover
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/coverage.vlt"]
@@ -549,13 +552,14 @@ def generate_top_sources(gen_dir, variant):
     return classes
 
 
-def verilator_command(threads):
+def verilator_command(threads, top=False):
     """Common Verilator arguments for a build on the given number of threads."""
     command = list(VERILATOR_COMMON)
     command[command.index("-j") + 1] = str(max(1, threads))
-    # Link with link-time optimisation so that Verilator's assertion-control lookup, called for every
-    # assertion in every cycle, is inlined with its constant arguments folded
-    command += ["-CFLAGS", f"-flto={max(1, threads)}", "-LDFLAGS", f"-flto={max(1, threads)}"]
+    if top:
+        at = command.index("OPT_GLOBAL=-O3")
+        del command[at - 1 : at + 1]
+        command += TOP_OPTIMISE + ["-CFLAGS", f"-flto={max(1, threads)}", "-LDFLAGS", f"-flto={max(1, threads)}"]
     return command
 
 
@@ -581,7 +585,7 @@ def build_top(build_dir, variant, filelist=None, threads=2):
     ]
     if COVERAGE:
         tb_files += [str(p.relative_to(ROOT)) for p in sorted((DV / "cover").glob("*.sv"))]
-    command = verilator_command(threads) + [
+    command = verilator_command(threads, top=True) + [
         "--top-module",
         "lat_tb_top",
         "-Mdir",
