@@ -15,8 +15,8 @@ python3 dv/run_tests.py --variant rail|ivr [--jobs N] [--filter REGEX]
 | Option | Meaning |
 |---|---|
 | `--variant` | Build to test. The ivr build compiles with `+define+LAT_VARIANT_IVR` |
-| `--jobs` | Parallel simulations (default `nproc`). Builds run `jobs / 2` at a time |
-| `--build-jobs` | Verilator build threads per bench (default 2) |
+| `--jobs` | Job slots shared by builds and simulations (default `nproc`). The top-level bench builds first, and a bench's tests start as soon as it is built, longest wall-clock limit first |
+| `--build-jobs` | Verilator build threads per bench, and link-time optimisation jobs of the top-level bench (default 2) |
 | `--filter` | Regular expression on the test name (unit tests are named `<unit>:<test>`) |
 | `--build-dir` | Build folder, `build/<variant>` by default |
 | `--list` | Print the selected tests and stop |
