@@ -116,7 +116,7 @@ not exist yet.
 | Frequency never exceeds the VF-table entry for the acknowledged voltage | Proved against the bounds, k-induction depth 4, one regulator and two PLLs, with VF-table writes under the register rule | `make formal`, `dvfs_freq` |
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4 | `make formal`, `tlm_slot` |
-| One 400 MHz clock on ASAP7 | rail: 267,771 cells, 32,643 um2, worst setup slack +423.6 ps. ivr: 617,669 cells, 71,781 um2, worst setup slack +369.2 ps. Slow corner, before placement, reset fan-out left out | `make synth` |
+| One 400 MHz clock on ASAP7 | rail: 288,757 cells, 35,404 um2, worst setup slack +443.5 ps. ivr: 643,728 cells, 74,777 um2, worst setup slack +421.2 ps. Slow corner, before placement, reset fan-out left out | `make synth` |
 | 90% of lines and branches, and the test plan's cover points | rail: lines 1,891 of 1,891, branches 680 of 680, cover points 85 of 85. ivr: lines 1,797 of 1,797, branches 660 of 660, cover points 85 of 85. 43 (rail) and 41 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
 
 The step of the long limit itself has no target. `ep_limit_step` measures
