@@ -77,6 +77,19 @@ def variant_of(stem):
     return "ivr" if stem.endswith("_ivr") else "rail"
 
 
+def build_files(variant):
+    """Name the RTL files in the file list of one build."""
+    listing = RTL / f"lat_pmc_{variant}.f"
+    if not listing.exists():
+        raise SystemExit(f"draw: {listing.relative_to(ROOT)} is missing")
+    names = set()
+    for line in listing.read_text().splitlines():
+        text = line.strip()
+        if text.startswith("rtl/"):
+            names.add(Path(text).name)
+    return names
+
+
 def test_of(stem, unit, variant, text):
     lower = text.lower()
     if unit == "droop":
@@ -324,17 +337,17 @@ def random_source(path, seed):
     path.write_bytes(b"".join(blocks))
 
 
-def make_row(number, key, info):
+def make_row(number, key, info, build=None):
     path, line, text, kind = info[key]
     operator, new_text = mutate(text)
     stem = path.stem
     unit = unit_of(stem)
-    variant = variant_of(stem)
+    variant = build or variant_of(stem)
     return [f"M{number:02d}", unit, f"rtl/{path.name}", str(line), kind, operator, text.strip(), new_text.strip(),
             test_of(stem, unit, variant, text), variant, ""]
 
 
-def add_rows(pool, info, kind, count, files, match):
+def add_rows(pool, info, kind, count, files, match, build):
     """Append rows drawn from lines that no row has used, seeded by the highest id."""
     if kind not in pool or count < 1:
         raise SystemExit("draw: --add takes control or data and a positive count")
@@ -357,6 +370,9 @@ def add_rows(pool, info, kind, count, files, match):
         left = [key for key in left if key.split(":")[0] in files]
     if match:
         left = [key for key in left if re.search(match, info[key][2])]
+    if build:
+        compiled = build_files(build)
+        left = [key for key in left if key.split(":")[0] in compiled]
     if len(left) < count:
         raise SystemExit(f"draw: only {len(left)} unused {kind} lines to draw from")
     WORK.mkdir(parents=True, exist_ok=True)
@@ -364,7 +380,7 @@ def add_rows(pool, info, kind, count, files, match):
     random_source(source, f"{SEED}:{last}")
     added = []
     for offset, key in enumerate(draw(left, count, source), 1):
-        row = make_row(last + offset, key, info)
+        row = make_row(last + offset, key, info, build)
         added.append("\t".join(row))
         print(f"draw: added {row[0]} {kind} {key} {row[5]}", flush=True)
     TABLE.write_text("\n".join(lines + added) + "\n")
@@ -391,6 +407,7 @@ def main():
     parser.add_argument("--add", nargs=2, metavar=("CLASS", "COUNT"), help="append COUNT new rows of CLASS to the table")
     parser.add_argument("--files", nargs="+", default=[], help="draw added rows only from these RTL files")
     parser.add_argument("--match", default=None, help="draw added rows only from lines that match this regular expression")
+    parser.add_argument("--variant", choices=["rail", "ivr"], default=None, help="build that the added rows run in (default the build of each file)")
     args = parser.parse_args()
 
     # List the candidate lines
@@ -415,7 +432,11 @@ def main():
         missing = sorted(name for name in files if not (RTL / name).exists())
         if missing:
             raise SystemExit(f"draw: {' '.join(missing)} not in rtl/")
-        return add_rows(pool, info, args.add[0], int(args.add[1]), files, args.match)
+        if args.variant:
+            outside = sorted(files - build_files(args.variant))
+            if outside:
+                raise SystemExit(f"draw: the {args.variant} build does not compile {' '.join(outside)}")
+        return add_rows(pool, info, args.add[0], int(args.add[1]), files, args.match, args.variant)
     if TABLE.exists():
         print(f"draw: {TABLE.relative_to(ROOT)} exists, and these rows are never drawn again")
         return 1
