@@ -13,7 +13,9 @@ only the ivr build compiles, three control and three data lines. All six
 are in `lat_alloc_ivr.sv`, because `lat_dvfs_ivr.sv` only instantiates the
 shared sequencer core and has no line the draw can change. The shared units
 run with the ivr parameters in that build, but none of their lines has an
-ivr row yet.
+ivr row yet. The killed ivr rows build the ivr allocator bench, whose
+largest C++ file needs about 3 GB of memory and most of the 13 CPU minutes
+that a row takes, so two of them side by side need about 6 GB.
 
 ## Running the mutants
 
@@ -105,7 +107,7 @@ wrapper the proof reads.
 |---|---|---|
 | M02 | `lat_droop_pair` (front end and sequencer as the top level connects them), flattened, both sides started from the state after one reset cycle with `sim -w`, the sequencer and the front-end `cross` and `tripped` registers left unmatched, PDR (`abc pdr`) | The scope register is read in the first cycle after reset, and the sequencer alone is not equivalent. The front end holds its cross and trip outputs low in that cycle, which only a proof that contains both modules can use |
 | M35 | `lat_evt_log` alone, both sides started from the state after one reset cycle with `sim -w`, `time_r`, `cross_r` and `accept` left unmatched, the entries (`entry_r`) matched by name, PDR (`abc pdr`) | The timestamp register reaches an entry only through an accepted crossing, and `cross_r` is clear after reset. The default cuts the design at `cross_r` and `accept`, so it cannot use that. The entries have no reset and are matched so that both sides start with the same contents, which holds because they are the same flops and the mutant does not change how they are written |
-| M41, M42, M44, M45 | `lat_alloc_ivr` with the submodules that do not read the changed register read as black boxes (`--blackboxed-module` of `read_slang`), every matched signal in one partition (`group *`), every flop started at its reset value with `setundef -init` and `setattr`, `xprop off`, the changed registers left unmatched, PDR (`abc pdr`) | The default setup cuts the 64-core allocator into about 35,000 fragments. `sim -w` cannot run with black boxes, so the initial state is written directly. M41, M42 and M44 change a counter, a reset value or a register that only the surrounding phase logic hides |
+| M41, M42, M44, M45 | `lat_alloc_ivr` with the submodules that do not read the changed register read as black boxes (`--blackboxed-module` of `read_slang`), every matched signal in one partition (`group *`), every flop started at its reset value in the shipped design (flops without a reset at 0) with `setundef -init` and `setattr`, `xprop off`, the changed registers left unmatched, PDR (`abc pdr`) | The default setup cuts the 64-core allocator into about 35,000 fragments. `sim -w` cannot run with black boxes, so the initial state is written directly. M41, M42 and M44 change a counter, a reset value or a register that only the surrounding phase logic hides |
 
 Logs are kept in `build/mutants/<id>/`: `run.log` holds the runner output,
 and `build/` holds the build and simulation logs of the test. The baselines
@@ -152,8 +154,8 @@ given rows of its own. `--variant` draws only from the files in the file
 list of that build (`rtl/lat_pmc_<variant>.f`), writes the build into the
 `variant` column and picks the test of that build. A named file that the
 build does not compile is refused. Without it, a row runs in the ivr build
-when its file name ends in `_ivr` and in the rail build otherwise. The script stops when fewer unused lines are left
-than were asked for. Commit the table before the new rows are run.
+when its file name ends in `_ivr` and in the rail build otherwise. The
+script stops when fewer unused lines are left than were asked for. Commit the table before the new rows are run.
 
 The candidate lines are the lines of `rtl/*.sv` outside the packages that
 carry logic. Blank lines, comments, declarations, enum members, port lists,
