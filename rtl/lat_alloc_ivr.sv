@@ -268,6 +268,12 @@ module lat_alloc_ivr
 
   a_tables_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ptab_done |-> phase_r == PH_LEVEL);
+
+  a_count_held_outside_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r != PH_TOTAL |-> cnt_r == '0);
+
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_r <= SUM_READY);
 `endif
 
 endmodule

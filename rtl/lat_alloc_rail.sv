@@ -391,6 +391,14 @@ module lat_alloc_rail
   a_tables_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ptab_done |-> phase_r == PH_LEVEL);
 
+  a_count_held_outside_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r != PH_LOWER && phase_r != PH_STAGE |-> cnt_r == '0);
+
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cnt_r <= ((phase_r == PH_LOWER) ? TOTAL_READY : COST_READY));
+
   for (genvar g = 0; g < NRAIL; g++) begin : g_rail_check
     a_one_trial_per_rail :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PH_STAGE |-> $onehot0(
