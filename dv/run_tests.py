@@ -863,6 +863,11 @@ def main():
                     note = f" {reason}"
                 print(f"{verdict:5} {test.display} {test.variant} seed={test.seed} {seconds:.1f}s{note}", flush=True)
 
+    # Count a test that never started as a failure
+    for test in waiting:
+        failed += 1
+        print(f"FAIL  {test.display} {test.variant} seed={test.seed} never started", flush=True)
+
     print(f"{known_failed} known issue(s) failed")
     print(f"{passed} passed, {failed} failed")
     if failed > 0 or passed + known_failed == 0:
