@@ -46,7 +46,7 @@ formal:
 	python3 dv/formal/run_formal.py --variant $(VARIANT)
 
 mutants:
-	python3 dv/mutants/run_mutants.py --variant $(VARIANT) --jobs $(JOBS) $(if $(UNITS),--units "$(UNITS)")
+	python3 dv/mutants/run_mutants.py --variant $(VARIANT) --jobs $(JOBS) $(if $(UNITS),--units "$(UNITS)") $(if $(SKIP),--skip "$(SKIP)")
 
 SYNTH_DIR := build/synth/$(VARIANT)
 SYNTH_CORES ?= 2

@@ -298,6 +298,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=4, help="mutants run at once (default 4)")
     parser.add_argument("--build-jobs", type=int, default=1, help="Verilator build threads and eqy jobs per mutant (default 1)")
     parser.add_argument("--filter", default=None, help="regular expression on mutant ids")
+    parser.add_argument("--skip", default="", help="mutant ids to leave out, separated by spaces or commas")
     parser.add_argument("--timeout", type=int, default=2400, help="wall-clock limit of one mutant in seconds")
     parser.add_argument("--keep", action="store_true", help="keep the Verilator object folders")
     parser.add_argument("--table", default=str(TABLE), help="mutant table (default dv/mutants/mutants.tsv)")
@@ -327,6 +328,16 @@ def main():
     if args.filter:
         pattern = re.compile(args.filter)
         rows = [row for row in rows if pattern.search(row["id"])]
+
+    # Leave out the rows named by --skip, and say so in the report
+    skip = [name for name in re.split(r"[\s,]+", args.skip) if name]
+    missing = sorted(set(skip) - {row["id"] for row in rows})
+    if missing:
+        print(f"mutants: --skip names no selected row: {' '.join(missing)}")
+        print("0 passed, 1 failed")
+        return 1
+    skipped = [row for row in rows if row["id"] in skip]
+    rows = [row for row in rows if row["id"] not in skip]
     if not rows:
         print("mutants: no row selected")
         print("0 passed, 1 failed")
@@ -406,13 +417,23 @@ def main():
             if outcomes[key][0] != "PASS":
                 unit_bad.setdefault(unit, []).append(f"{key} {outcomes[key][0]}")
 
+    # List the rows left out, which are neither passed nor failed
+    for row in skipped:
+        print(f"{'LEFT-OUT':9} {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']} "
+              f"{row['test']} {row['variant']} not run (--skip)", flush=True)
+
     # Report the units whose rows all pass, and the time spent
+    left_out = {}
+    for row in skipped:
+        left_out.setdefault(row["unit"], []).append(row["id"])
     for unit in sorted(unit_cpu):
         state = "FAIL " + ", ".join(unit_bad[unit]) if unit in unit_bad else "PASS"
+        if unit in left_out:
+            state += f", {' '.join(left_out[unit])} left out"
         print(f"unit {unit:10} cpu {unit_cpu[unit]:.0f}s {state}", flush=True)
-    clean = [unit for unit in sorted(unit_cpu) if unit not in unit_bad]
+    clean = [unit for unit in sorted(unit_cpu) if unit not in unit_bad and unit not in left_out]
     print(f"units whose rows all pass: {' '.join(clean) if clean else 'none'}")
-    print(f"{proved} survivor(s) proved equivalent, {waived} waived")
+    print(f"{proved} survivor(s) proved equivalent, {waived} waived, {len(skipped)} left out")
     print(f"cpu time {sum(unit_cpu.values()):.0f}s, wall time {time.time() - begin:.0f}s")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

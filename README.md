@@ -80,12 +80,13 @@ Only the allocator and the DVFS sequencer differ.
 | `make lint VARIANT=rail` | Verilator `-Wall` and slang `-Weverything` on the whole build |
 | `make elab VARIANT=rail` | Yosys reads the whole build and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal VARIANT=ivr` | Runs the SymbiYosys proofs |
-| `make mutants VARIANT=rail UNITS="droop dvfs"` | Applies each mutant row of the named units (`dv/mutants/mutants.tsv`) to a copy of the RTL and runs its test or its eqy proof |
+| `make mutants VARIANT=rail UNITS="droop dvfs"` | Applies each mutant row of the build, or of the named units (`dv/mutants/mutants.tsv`), to a copy of the RTL and runs its test or its eqy proof. `SKIP="M44"` leaves rows out and lists them |
 | `make synth VARIANT=rail` | Synthesizes the full build with the OpenROAD flow on ASAP7 (`syn/config.mk`, `syn/lat_pmc.sdc`) and prints cells, area, worst setup slack and the ten worst paths at the slow corner |
 
 `.ci/run` installs SciPy and runs lint, elab and formal, `make test
 COVERAGE=1` for both builds (the instrumented run is the test run) and the
-mutants of the units whose rows all pass. `make synth` runs outside CI. `make pnr` is
+mutant rows of both builds except M44, whose equivalence proof has not been
+seen to finish. `make synth` runs outside CI. `make pnr` is
 not provided yet. Both builds are far past the 40,000 cells that the flow
 takes whole, so a layout will have to run at reduced size or unit by unit.
 The flows expect Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
@@ -117,7 +118,7 @@ not exist yet.
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4 | `make formal`, `tlm_slot` |
 | One 400 MHz clock on ASAP7 | rail: 288,757 cells, 35,404 um2, worst setup slack +443.5 ps. ivr: 643,728 cells, 74,777 um2, worst setup slack +421.2 ps. Slow corner, before placement, reset fan-out left out | `make synth` |
-| 90% of lines and branches, and the test plan's cover points | rail: lines 1,891 of 1,891, branches 680 of 680, cover points 85 of 85. ivr: lines 1,797 of 1,797, branches 660 of 660, cover points 85 of 85. 43 (rail) and 41 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
+| 90% of lines and branches, and the test plan's cover points | rail: lines 1,885 of 1,885, branches 681 of 681, cover points 123 of 123. ivr: lines 1,791 of 1,791, branches 661 of 661, cover points 122 of 123 (`c_pll_yield_to_vreg` is not hit). 42 (rail) and 40 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
 
 The step of the long limit itself has no target. `ep_limit_step` measures
 it: from 160,000 to 120,000 mW the long window is within 2% of the limit in

@@ -14,19 +14,21 @@ are in `lat_alloc_ivr.sv`, because `lat_dvfs_ivr.sv` only instantiates the
 shared sequencer core and has no line the draw can change. The shared units
 run with the ivr parameters in that build, but none of their lines has an
 ivr row yet. M41 and M42 leave the allocator's outputs unchanged, and the
-counter assertions at the end of `lat_alloc_ivr` catch them.
+counter assertions at the end of `lat_alloc_ivr` catch them. `.ci/run` runs
+every row of both builds except M44, whose proof has not been seen to
+finish.
 
 ## Running the mutants
 
 ```
-make mutants VARIANT=rail [UNITS="droop dvfs"] [JOBS=2]
+make mutants VARIANT=rail [UNITS="droop dvfs"] [SKIP="M44"] [JOBS=2]
 python3 dv/mutants/run_mutants.py [--variant rail|ivr|all] [--units "UNIT ..."] [--jobs N]
-                                  [--filter REGEX] [--build-jobs N] [--timeout S] [--keep]
-                                  [--table FILE]
+                                  [--filter REGEX] [--skip "ID ..."] [--build-jobs N]
+                                  [--timeout S] [--keep] [--table FILE]
 ```
 
 `make mutants` calls `run_mutants.py` with the rows of that build, and of
-the units in `UNITS` when it is given. For every row the runner copies `rtl/` to `build/mutants/<id>/rtl`, checks that the
+the units in `UNITS` when it is given, leaving out the rows in `SKIP`. For every row the runner copies `rtl/` to `build/mutants/<id>/rtl`, checks that the
 line still holds the old text, replaces it with the new text and writes a
 design file list of the copy (`files_<variant>.f`). It then runs only the
 row's test through `dv/run_tests.py`, with the runner's root moved to the
@@ -51,6 +53,7 @@ a failing test can never pass for a kill.
 | `--jobs` | Mutants run at once (default 4) |
 | `--build-jobs` | Verilator build threads and eqy jobs per mutant (default 1) |
 | `--filter` | Regular expression on the mutant id |
+| `--skip` | Mutant ids to leave out. Each is listed as `LEFT-OUT`, counts neither as passed nor as failed, and keeps its unit off the list of units whose rows all pass |
 | `--timeout` | Wall-clock limit of one mutant, build included (default 2400 s) |
 | `--keep` | Keep the Verilator object folders, which are otherwise removed |
 | `--table` | Another table in the same format, for a trial run |
@@ -61,8 +64,8 @@ row started (slang, the test runner with its Verilator build and simulation,
 or eqy), so it stays correct when rows run side by side. It then prints one
 line per unit with the CPU time of its rows and baselines and `PASS` when
 every row of the unit was killed, proved equivalent or waived, the list of
-those units, the number of survivors proved equivalent and waived, and the
-total CPU and wall-clock time. The last line is exactly `N passed, M failed`,
+those units, the number of survivors proved equivalent, waived and left out,
+and the total CPU and wall-clock time. The last line is exactly `N passed, M failed`,
 where N counts the killed mutants. The exit status is non-zero when M is above
 zero, so a run restricted with `--units` passes when the selected units are
 clean even while another unit still has a survivor.
