@@ -109,7 +109,7 @@ wrapper the proof reads.
 |---|---|---|
 | M02 | `lat_droop_pair` (front end and sequencer as the top level connects them), flattened, both sides started from the state after one reset cycle with `sim -w`, the sequencer and the front-end `cross` and `tripped` registers left unmatched, PDR (`abc pdr`) | The scope register is read in the first cycle after reset, and the sequencer alone is not equivalent. The front end holds its cross and trip outputs low in that cycle, which only a proof that contains both modules can use |
 | M35 | `lat_evt_log` alone, both sides started from the state after one reset cycle with `sim -w`, `time_r`, `cross_r` and `accept` left unmatched, the entries (`entry_r`) matched by name, PDR (`abc pdr`) | The timestamp register reaches an entry only through an accepted crossing, and `cross_r` is clear after reset. The default cuts the design at `cross_r` and `accept`, so it cannot use that. The entries have no reset and are matched so that both sides start with the same contents, which holds because they are the same flops and the mutant does not change how they are written |
-| M44 | `lat_alloc_ivr` with the submodules that do not read the changed register read as black boxes, every flop started at its reset value in its own design with `setundef -init` (the gate increments at all ones, flops without a reset at 0), the increment and candidate registers (`inc_r`, `cand_r`) and the promotion ports that alias them left unmatched, the aliases of each bus and the prefix sums merged into one partition each (`merge`). The masked increments are proved by k-induction (`smtbmc yices`, depth 2), the prefix sums and both rotated vectors with PDR (`abc pdr`) and the other partitions by one step of SAT induction. The run proves 465 partitions in about 250 CPU seconds | The default setup cuts the 64-core allocator into about 35,000 fragments, and `sim -w` cannot run with black boxes. The increment register differs from reset until its first load, and only the candidate mask, which resets to 0 and is loaded with it, keeps that difference from the promotion. The default cuts the design at the candidate mask, so it cannot use that |
+| M44 | `lat_alloc_ivr` with the submodules that do not read the changed register read as black boxes, every flop started at its reset value in its own design with `setundef -init` (the gate increments at all ones, flops without a reset at 0), the increment and candidate registers (`inc_r`, `cand_r`) and the promotion ports that alias them left unmatched, the aliases of each bus and the prefix sums merged into one partition each (`merge`). The masked increments are proved by k-induction (`smtbmc yices`, depth 2), the prefix sums and both rotated vectors with PDR (`abc pdr`) and the other partitions by one step of SAT induction. The run proves 465 partitions in about 260 CPU seconds | The default setup cuts the 64-core allocator into about 35,000 fragments, and `sim -w` cannot run with black boxes. The increment register differs from reset until its first load, and only the candidate mask, which resets to 0 and is loaded with it, keeps that difference from the promotion. The default cuts the design at the candidate mask, so it cannot use that |
 | M45 | `lat_alloc_ivr` with every submodule read as a black box, the candidate and increment registers merged into one partition and the run control, totals and P-states into another (`merge`), the other partitions as the default splits them, one step of SAT induction (`use sat`, `depth 1`). The run proves 322 partitions in about 150 CPU seconds | The default reads every submodule, which cuts the allocator into about 35,000 fragments, and proves each with `sby`. The change lies between matched registers, so a combinational check of each partition is enough |
 
 M26 has its own setup only to save time. The default proves it, but splits the copies of the
