@@ -80,13 +80,12 @@ Only the allocator and the DVFS sequencer differ.
 | `make lint VARIANT=rail` | Verilator `-Wall` and slang `-Weverything` on the whole build |
 | `make elab VARIANT=rail` | Yosys reads the whole build and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal VARIANT=ivr` | Runs the SymbiYosys proofs |
-| `make mutants VARIANT=rail UNITS="droop dvfs"` | Applies each mutant row of the build, or of the named units (`dv/mutants/mutants.tsv`), to a copy of the RTL and runs its test or its eqy proof. `SKIP="M44"` leaves rows out and lists them |
+| `make mutants VARIANT=rail UNITS="droop dvfs"` | Applies each mutant row of the build, or of the named units (`dv/mutants/mutants.tsv`), to a copy of the RTL and runs its test or its eqy proof. `SKIP="ID ..."` leaves rows out and lists them |
 | `make synth VARIANT=rail` | Synthesizes the full build with the OpenROAD flow on ASAP7 (`syn/config.mk`, `syn/lat_pmc.sdc`) and prints cells, area, worst setup slack and the ten worst paths at the slow corner |
 
 `.ci/run` installs SciPy and runs lint, elab and formal, `make test
 COVERAGE=1` for both builds (the instrumented run is the test run) and the
-mutant rows of both builds except M44, whose equivalence proof has not been
-seen to finish. `make synth` runs outside CI. `make pnr` is
+mutant rows of both builds. `make synth` runs outside CI. `make pnr` is
 not provided yet. Both builds are far past the 40,000 cells that the flow
 takes whole, so a layout will have to run at reduced size or unit by unit.
 The flows expect Verilator 5.052, slang, Yosys 0.69 with `read_slang`,

@@ -15,13 +15,12 @@ shared sequencer core and has no line the draw can change. The shared units
 run with the ivr parameters in that build, but none of their lines has an
 ivr row yet. M41 and M42 leave the allocator's outputs unchanged, and the
 counter assertions at the end of `lat_alloc_ivr` catch them. `.ci/run` runs
-every row of both builds except M44, whose proof has not been seen to
-finish.
+every row of both builds.
 
 ## Running the mutants
 
 ```
-make mutants VARIANT=rail [UNITS="droop dvfs"] [SKIP="M44"] [JOBS=2]
+make mutants VARIANT=rail [UNITS="droop dvfs"] [SKIP="ID ..."] [JOBS=2]
 python3 dv/mutants/run_mutants.py [--variant rail|ivr|all] [--units "UNIT ..."] [--jobs N]
                                   [--filter REGEX] [--skip "ID ..."] [--build-jobs N]
                                   [--timeout S] [--keep] [--table FILE]
