@@ -124,10 +124,15 @@ it: from 160,000 to 120,000 mW the long window is within 2% of the limit in
 20 epochs (rail and ivr), and back up in 21 (rail) and 20 (ivr) epochs, with
 overshoots of 19.8% and 13.8% of the step in the rail build.
 
-`make test COVERAGE=1` in `.ci/run` ran 100 tests in the rail build and 94
-in the ivr build, all passing. `.ci/run` took 28 minutes 35 seconds on 8 cores (7,255 CPU
-seconds) on a fresh clone, most of it in the rail build's `long_run` under
-coverage (907 s). Its time on 2 cores has not been measured.
+`make test COVERAGE=1` in `.ci/run` ran 107 tests in the rail build and 100
+in the ivr build, all passing. On a fresh clone with an empty HOME,
+`.ci/run` took 34 minutes 16 seconds on six cores (`taskset -c 2-7`, 8,495
+CPU seconds), measured with `/usr/bin/time`. On two cores (`taskset -c 0,1`)
+it took 1 hour 16 minutes 34 seconds (8,891 CPU seconds). That run left out
+mutant M44, whose proof joined CI afterwards and takes about 270 CPU seconds,
+and its mutants had ended 20 minutes before its tests. For its first 38
+minutes the six-core run used the other cores. The longest single item is
+the rail build's `long_run` under coverage (1,153 s on six cores).
 
 ## Known issues
 
