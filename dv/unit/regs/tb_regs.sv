@@ -339,18 +339,27 @@ module tb_regs;
     wait (!apb_pending);
   endtask
 
+  // Fill in the request fields and serve the request
+  task automatic request(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                         input logic [3:0] strobe, input logic [2:0] prot,
+                         input logic check_error, input logic expect_error,
+                         input logic check_data);
+    apb_write        = write;
+    apb_addr         = addr;
+    apb_data         = data;
+    apb_strobe       = strobe;
+    apb_prot         = prot;
+    apb_check_error  = check_error;
+    apb_expect_error = expect_error;
+    apb_check_data   = check_data;
+    serve();
+  endtask
+
   // Run one transfer with no check, setup phase in the current cycle
   task automatic transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
                           input logic [3:0] strobe, input logic [2:0] prot,
                           output logic [31:0] read_data, output logic error);
-    apb_write       = write;
-    apb_addr        = addr;
-    apb_data        = data;
-    apb_strobe      = strobe;
-    apb_prot        = prot;
-    apb_check_error = 1'b0;
-    apb_check_data  = 1'b0;
-    serve();
+    request(write, addr, data, strobe, prot, 1'b0, 1'b0, 1'b0);
     read_data = apb_read_data;
     error     = apb_error;
   endtask
@@ -358,44 +367,20 @@ module tb_regs;
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
                            input logic expect_error = 1'b0, input logic [3:0] strobe = 4'hF,
                            input logic [2:0] prot = 3'b001);
-    apb_write        = 1'b1;
-    apb_addr         = addr;
-    apb_data         = data;
-    apb_strobe       = strobe;
-    apb_prot         = prot;
-    apb_check_error  = 1'b1;
-    apb_expect_error = expect_error;
-    apb_check_data   = 1'b0;
-    serve();
+    request(1'b1, addr, data, strobe, prot, 1'b1, expect_error, 1'b0);
   endtask
 
   task automatic read_reg(input logic [11:0] addr, output logic [31:0] data,
                           input logic expect_error = 1'b0);
-    apb_write        = 1'b0;
-    apb_addr         = addr;
-    apb_data         = '0;
-    apb_strobe       = 4'h0;
-    apb_prot         = 3'b000;
-    apb_check_error  = 1'b1;
-    apb_expect_error = expect_error;
-    apb_check_data   = 1'b0;
-    serve();
+    request(1'b0, addr, '0, 4'h0, 3'b000, 1'b1, expect_error, 1'b0);
     data = apb_read_data;
   endtask
 
   task automatic expect_reg(input string what, input logic [11:0] addr,
                             input logic [31:0] expected);
-    apb_write        = 1'b0;
-    apb_addr         = addr;
-    apb_data         = '0;
-    apb_strobe       = 4'h0;
-    apb_prot         = 3'b000;
-    apb_check_error  = 1'b1;
-    apb_expect_error = 1'b0;
-    apb_check_data   = 1'b1;
-    apb_expected     = expected;
-    apb_what         = what;
-    serve();
+    apb_expected = expected;
+    apb_what     = what;
+    request(1'b0, addr, '0, 4'h0, 3'b000, 1'b1, 1'b0, 1'b1);
   endtask
 
   // Wait for the falling edge in a given timebase cycle
