@@ -401,13 +401,29 @@ module tb_alloc;
     return total;
   endfunction
 
+  // Model total plus the increments of the first take candidates in pointer order
+  function automatic longint prefix_budget(int ptr, int take);
+    longint budget;
+    int taken;
+    budget = exp_total;
+    taken  = 0;
+    for (int j = 0; j < NA && taken < take; j++) begin
+      int k;
+      k = (ptr + j) % NA;
+      if (exp_cand[k]) begin
+        budget += exp_inc[k];
+        taken++;
+      end
+    end
+    return budget;
+  endfunction
+
   // Pin every allocation to its floor and put ceilings and the remainder on their boundaries
   task automatic edge_setup(int index, int ptr, output longint budget);
     int n[NA];
     int q[NA];
     int count;
     int take;
-    int taken;
 
     // Floors at the price of a chosen P-state, weight 0 so the budget leaves them alone
     for (int c = 0; c < NCORE; c++) core_pg[c] = (rand_range(0, 7) == 0);
@@ -452,23 +468,13 @@ module tb_alloc;
     count = 0;
     for (int k = 0; k < NA; k++) count += exp_cand[k];
     take   = (index % 2 == 1) ? count : rand_range(1, (count > 0) ? count : 1);
-    budget = exp_total;
-    taken  = 0;
-    for (int j = 0; j < NA && taken < take; j++) begin
-      int k;
-      k = (ptr + j) % NA;
-      if (exp_cand[k]) begin
-        budget += exp_inc[k];
-        taken++;
-      end
-    end
+    budget = prefix_budget(ptr, take);
   endtask
 
   // Put a promoted ceiling and the remainder exactly on their limits
   task automatic tie_setup(int index, int ptr, output longint budget);
     int q[NA];
     int take;
-    int taken;
 
     // Floors at one P-state price per rail, weight 0 so every allocation is its floor
     core_pg = '0;
@@ -485,16 +491,7 @@ module tb_alloc;
     // Budget the total plus the increments of a prefix, so its last candidate ties
     model_run(64'hFFFFF, ptr);
     take   = (index % 2 == 0) ? NA : NA / 2 - 1;
-    budget = exp_total;
-    taken  = 0;
-    for (int j = 0; j < NA && taken < take; j++) begin
-      int k;
-      k = (ptr + j) % NA;
-      if (exp_cand[k]) begin
-        budget += exp_inc[k];
-        taken++;
-      end
-    end
+    budget = prefix_budget(ptr, take);
   endtask
 
   // Set up one run of the selected mode
