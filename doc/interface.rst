@@ -2573,6 +2573,48 @@ APB transfers are serial, so a lock write and a write to its group never meet
 in one cycle. A write whose access phase follows the lock write's access
 phase sees the lock, and a write that completed before it is kept.
 
+Build identification
+~~~~~~~~~~~~~~~~~~~~
+
+``BUILD_ID`` (0x038) is a constant of the build. Firmware reads it to tell
+the rail build from the ivr build and one release of the block from the next.
+It reads the same from the first cycle after reset, and a write to it answers
+``PSLVERR`` like every other RO register.
+
+.. list-table:: BUILD_ID fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - rail
+     - ivr
+   * - [7:0]
+     - ``CORES``, core count
+     - 64
+     - 64
+   * - [15:8]
+     - ``FDOMS``, frequency-domain count ``NF``
+     - 16
+     - 64
+   * - [23:16]
+     - ``VDOMS``, voltage-domain count ``NV``
+     - 4
+     - 64
+   * - [27:24]
+     - ``MINOR``, minor version
+     - 0
+     - 0
+   * - [30:28]
+     - ``MAJOR``, major version
+     - 1
+     - 1
+   * - [31]
+     - ``VARIANT``, 0 for rail and 1 for ivr
+     - 0
+     - 1
+
+The word is 0x10041040 in the rail build and 0x90404040 in the ivr build.
+
 Register map
 ~~~~~~~~~~~~
 
@@ -2646,6 +2688,12 @@ its word.
      - --
      - 0x4000, 0
      - Cycle of the next long-window boundary
+   * - 0x038
+     - ``BUILD_ID``
+     - RO
+     - --
+     - 0x10041040 (rail), 0x90404040 (ivr)
+     - Build, version and domain counts, see Build identification
    * - 0x040
      - ``IRQ_STATUS``
      - W1C
