@@ -67,5 +67,25 @@ synth:
 		LAT_SDC=syn/lat_pmc.sdc sta -no_splash -exit syn/report.tcl > $(SYNTH_DIR)/report.txt; \
 		status=$$?; cat $(SYNTH_DIR)/report.txt; exit $$status
 
+# Lay out every partition of the build, or PART=name alone, and check the figures
+include syn/partitions.mk
+PNR_DIR := build/pnr/$(VARIANT)
+PNR_PARTS := $(if $(PART),$(PART),$(PARTS))
+PNR_CORES ?= 4
+PNR_JOBS ?= 1
+PNR_STEP ?=
+
+.PHONY: pnr
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@status=0; printf '%s\n' $(PNR_PARTS) | xargs -P $(PNR_JOBS) -I{} sh -c '\
+	  mkdir -p $(PNR_DIR)/{} && echo "pnr: $(VARIANT) partition {} started" && \
+	  cd $(PNR_DIR)/{} && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    VARIANT=$(VARIANT) PART={} NUM_CORES=$(PNR_CORES) $(PNR_STEP) > flow.log 2>&1 \
+	  && echo "pnr: $(VARIANT) partition {} finished" \
+	  || { echo "pnr: $(VARIANT) partition {} failed, see $(PNR_DIR)/{}/flow.log"; exit 1; }' || status=1; \
+	python3 syn/pnr_report.py --variant $(VARIANT) --dir $(PNR_DIR) $(PNR_PARTS) || status=1; \
+	exit $$status
+
 clean:
 	rm -rf build

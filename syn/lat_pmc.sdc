@@ -1,43 +1,196 @@
 # Latina-PMC timing constraints
-current_design lat_pmc
+# One file serves the whole block (make synth) and every layout partition
+# (make pnr). A partition's ports are either ports of the block, passed to
+# the unit by a wire, or wires to another unit.
+if {[info exists ::env(DESIGN_NAME)]} {
+  set design $::env(DESIGN_NAME)
+} else {
+  set design lat_pmc
+}
 
 # Controller clock, 400 MHz (ASAP7 libraries work in picoseconds)
-# The 100 ps uncertainty covers jitter and the skew of a clock tree that is
-# not yet built.
+# The 100 ps setup uncertainty covers jitter and the skew of a clock tree
+# that is not yet built. In a partition it also covers the skew between the
+# clock trees of two partitions, which are built apart. Jitter does not
+# reach a hold check, which launches and captures on one edge, so the hold
+# uncertainty of 30 ps covers that skew alone.
 set clk_period 2500.0
 create_clock -name clk -period $clk_period [get_ports i_clk]
-set_clock_uncertainty 100.0 [get_clocks clk]
 
-# Synchronous inputs
+# Clock of the flops beyond the ports
+# Port delays are timed from a virtual clock whose latency is the insertion
+# delay of a partition's own tree (150 ps at the slow corner, 70 ps at the
+# fast one), because the flops on the other side of a port sit on a tree
+# balanced to the same delay. Timed from the ideal edge instead, every input
+# would need hold buffers for the whole insertion delay.
+create_clock -name io_clk -period $clk_period
+set_clock_latency -max 150.0 [get_clocks io_clk]
+set_clock_latency -min 70.0 [get_clocks io_clk]
+# Until the tree is built the block's own flops are given the same delay,
+# and the flow replaces it with the built tree's.
+set_clock_latency -max 150.0 [get_clocks clk]
+set_clock_latency -min 70.0 [get_clocks clk]
+set_clock_uncertainty -setup 100.0 [get_clocks {clk io_clk}]
+set_clock_uncertainty -hold 30.0 [get_clocks {clk io_clk}]
+
+# Ports of the block
+set block_patterns {
+  i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*
+  o_prdata* o_pready o_pslverr o_irq
+  i_drp_code* i_tlm_valid* i_tlm_data* i_core_pg*
+  i_cur_valid* i_cur_sample* i_therm_valid* i_therm_code*
+  o_core_thr_level* o_core_thr_update* o_core_pstate* o_core_pstate_update*
+  o_core_epoch* o_vreg_req* o_vreg_code* o_pll_req* o_pll_code*
+}
+set block_inputs {}
+set block_outputs {}
+foreach pattern $block_patterns {
+  foreach port [get_ports -quiet $pattern] {
+    if {[get_property $port direction] eq "input"} {
+      lappend block_inputs $port
+    } else {
+      lappend block_outputs $port
+    }
+  }
+}
+
+# Acknowledges from the regulators and PLLs
+# They come from other clock domains and reach only the first flop of their
+# two-flop synchronizer (through its reset gate), which is there to absorb
+# any arrival time, so they carry no timing. In the block they are the
+# acknowledge ports and in a synchronizer partition its asynchronous input.
+# Elsewhere a port of that name is the synchronizer's output and is timed.
+if {$design eq "lat_pmc"} {
+  set async_inputs [get_ports -quiet {i_vreg_ack* i_pll_ack*}]
+} else {
+  set async_inputs [get_ports -quiet {i_async*}]
+}
+
+set unit_inputs {}
+set unit_outputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[lsearch -exact $block_inputs $port] < 0 && [lsearch -exact $async_inputs $port] < 0} {
+    lappend unit_inputs $port
+  }
+}
+foreach port [all_outputs] {
+  if {[lsearch -exact $block_outputs $port] < 0} {
+    lappend unit_outputs $port
+  }
+}
+
+# Block inputs
 # The detectors, sensors, cores and the APB bridge launch from their own
 # flops on this clock and cross some routing to reach the block, so 30% of
-# the period is given to them at most. The minimum of 50 ps is the
-# clock-to-output time of a launching flop placed next to the block.
-set sync_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max [expr {0.30 * $clk_period}] $sync_inputs
-set_input_delay -clock clk -min 50.0 $sync_inputs
+# the period is given to them at most. The minimum of 20 ps is the
+# clock-to-output time of a launching flop at the fast corner.
+if {[llength $block_inputs] > 0} {
+  set_input_delay -clock io_clk -max [expr {0.30 * $clk_period}] $block_inputs
+  set_input_delay -clock io_clk -min 20.0 $block_inputs
+}
 
-# Outputs
+# Block outputs
 # The core ports cross the die to the farthest core, so 30% of the period
-# is left for the wire and the capture setup. The minimum of 20 ps is the
-# shortest wire to a capture flop next to the block beyond that flop's hold
-# time.
+# is left for the wire and the capture setup. The minimum of -20 ps keeps
+# every output steady for 20 ps after the edge, the clock-to-output time
+# that the inputs assume.
 # Every output is driven by a flop except the APB response. The bridge
 # expects o_pready, o_pslverr and o_prdata in the access phase itself, so
 # they are decoded from i_psel, i_penable, i_pwrite, i_pstrb, i_pprot and
 # the address decoded in the setup phase. That path is bounded by the input
 # and output budgets above and leaves 40% of the period to the block.
-set_output_delay -clock clk -max [expr {0.30 * $clk_period}] [all_outputs]
-set_output_delay -clock clk -min 20.0 [all_outputs]
+if {[llength $block_outputs] > 0} {
+  set_output_delay -clock io_clk -max [expr {0.30 * $clk_period}] $block_outputs
+  set_output_delay -clock io_clk -min -20.0 $block_outputs
+}
 
-# Asynchronous acknowledges
-# The regulator and PLL acknowledges come from other clock domains and reach
-# only the first flop of their two-flop synchronizer (through its reset
-# gate), which is there to absorb any arrival time, so they carry no timing.
-set async_inputs [concat [get_ports {i_vreg_ack[*]}] [get_ports {i_pll_ack[*]}]]
-set_false_path -from $async_inputs
+# Wires between units
+# A wire between two units settles at a fixed fraction of the period, the
+# same on both sides. The sending partition must settle it by then (output
+# delay of the rest of the period) and the receiving one has the rest of the
+# period after it (input delay of the fraction), so a path across two
+# partitions that each meet their budgets meets the period.
+# Most units send from a flop, so a wire settles by 20% of the period
+# (clock-to-output and a buffer to the partition edge). The wires below are
+# decoded in the cycle itself and settle later, or pass straight through one
+# partition to the next and settle earlier. Each fraction is the arrival
+# seen in the partition's synthesis with some margin, and the names cover
+# both ends of the wire.
+set settle_table {
+  0.10 {lat_cut_u_tables__o_est_cfg* lat_cut_u_tables__o_alloc_cfg*
+        lat_cut_u_level__o_alloc* lat_cut_u_ptab__o_price*}
+  0.30 {lat_cut_u_tables__i_alloc_target*
+        lat_cut_u_level__i_start lat_cut_u_ptab__i_start lat_cut_u_rail_price__i_pstate*
+        lat_cut_u_level__i_weight* lat_cut_u_level__i_floor* lat_cut_u_level__i_ceil*
+        lat_cut_u_ptab__i_pcoef* lat_cut_u_ptab__i_vsq*
+        lat_cut_u_rail_price__i_pcoef* lat_cut_u_rail_price__i_vsq*
+        lat_cut_u_ptab__o_done lat_cut_u_level__o_done o_busy i_dvfs_busy}
+  0.36 {lat_cut_u_tables__i_addr*}
+  0.50 {o_cur_trip* i_cur_trip* o_therm_over* i_therm_over* o_ps_gnt* i_ps_gnt*
+        o_short_boundary i_short_boundary o_long_boundary i_long_boundary
+        o_head* i_evt_head* o_overflow i_evt_overflow
+        lat_cut_u_tables__i_load i_load}
+  0.60 {lat_cut_g_quant_*__o_pstate* o_pstate*}
+  0.70 {lat_cut_u_tables__o_hit lat_cut_u_tables__o_read_only lat_cut_u_tables__o_lock*
+        lat_cut_u_tables__o_value* lat_cut_u_tables__o_base*}
+  0.75 {o_evt_pop i_pop o_evt_drop_clear i_drop_clear o_vreg_err_clr* i_vreg_err_clr*
+        o_pll_err_clr* i_pll_err_clr* lat_cut_u_tables__i_write lat_cut_u_tables__i_write_value*}
+}
+# Ports of the register tables as a partition, named from its own side
+if {$design eq "lat_regs_tables"} {
+  lappend settle_table 0.10 {o_est_cfg* o_alloc_cfg*} 0.30 {i_alloc_target*} 0.36 {i_addr*} \
+    0.70 {o_hit o_read_only o_lock* o_value* o_base*} 0.75 {i_write i_write_value*}
+}
+if {$design eq "lat_alloc_level"} {
+  lappend settle_table 0.10 {o_alloc*} 0.30 {i_start i_weight* i_floor* i_ceil* o_done}
+}
+if {$design eq "lat_alloc_ptab"} {
+  lappend settle_table 0.10 {o_price*} 0.30 {i_start i_pcoef* i_vsq* o_done}
+}
+if {$design eq "lat_alloc_rail_price"} {
+  lappend settle_table 0.30 {i_pstate* i_pcoef* i_vsq*}
+}
+
+set settled {}
+foreach {fraction patterns} $settle_table {
+  foreach pattern $patterns {
+    foreach port [get_ports -quiet $pattern] {
+      if {[lsearch -exact $unit_inputs $port] >= 0} {
+        set_input_delay -clock io_clk -max [expr {$fraction * $clk_period}] $port
+        lappend settled $port
+      } elseif {[lsearch -exact $unit_outputs $port] >= 0} {
+        set_output_delay -clock io_clk -max [expr {(1.0 - $fraction) * $clk_period}] $port
+        lappend settled $port
+      }
+    }
+  }
+}
+foreach port $unit_inputs {
+  if {[lsearch -exact $settled $port] < 0} {
+    set_input_delay -clock io_clk -max [expr {0.20 * $clk_period}] $port
+  }
+}
+foreach port $unit_outputs {
+  if {[lsearch -exact $settled $port] < 0} {
+    set_output_delay -clock io_clk -max [expr {0.80 * $clk_period}] $port
+  }
+}
+
+# For hold, a unit output must stay steady for 20 ps after the edge (the
+# minimum output delay of -20 ps), and a unit input is taken to change 20 ps
+# after the edge at the earliest, so the two sides agree.
+if {[llength $unit_inputs] > 0} {
+  set_input_delay -clock io_clk -min 20.0 $unit_inputs
+}
+if {[llength $unit_outputs] > 0} {
+  set_output_delay -clock io_clk -min -20.0 $unit_outputs
+}
+
+if {[llength $async_inputs] > 0} {
+  set_false_path -from $async_inputs
+}
 
 # Drive and load
 # Every output is taken to carry 2 fF, the input of a buffer at the block
-# edge and a short wire.
+# edge or at the next unit and a short wire.
 set_load 2.0 [all_outputs]

@@ -1,0 +1,81 @@
+# Layout partitions of both builds
+# Each partition is the module at an instance of the build, with its child
+# instances that are laid out on their own cut away. PART_INST is the path
+# below lat_pmc and PART_CUT a list of regular expressions on child names.
+# A partition without an instance is the module alone at PART_PARAMS.
+
+# Units the same in both builds, laid out from the rail build
+SHARED_PARTS = timebase droop_fe droop_seq evt_log cur_therm tlm_tree limit_avg cap_ctrl
+PART_MODULE_timebase = lat_timebase
+PART_INST_timebase = u_timebase
+PART_MODULE_droop_fe = lat_droop_fe
+PART_INST_droop_fe = u_droop_fe
+PART_MODULE_droop_seq = lat_droop_seq
+PART_INST_droop_seq = u_droop_seq
+PART_MODULE_evt_log = lat_evt_log
+PART_INST_evt_log = u_evt_log
+PART_MODULE_cur_therm = lat_cur_therm
+PART_INST_cur_therm = u_cur_therm
+PART_MODULE_tlm_tree = lat_tlm_tree
+PART_INST_tlm_tree = u_tlm_tree
+PART_MODULE_limit_avg = lat_limit_avg
+PART_INST_limit_avg = u_limit_avg
+PART_MODULE_cap_ctrl = lat_cap_ctrl
+PART_INST_cap_ctrl = u_cap_ctrl
+
+# Units whose ports or tables follow the build's domain counts
+BUILD_PARTS = sync_vreg sync_pll thr_tree estimator regs regs_tables
+PART_MODULE_sync_vreg = lat_sync
+PART_INST_sync_vreg = u_sync_vreg
+PART_MODULE_sync_pll = lat_sync
+PART_INST_sync_pll = u_sync_pll
+# The synchronizers are a few flops under many pins, so give them room
+PART_UTIL_sync_vreg = 20
+PART_UTIL_sync_pll = 20
+PART_MODULE_thr_tree = lat_thr_tree
+PART_INST_thr_tree = u_thr_tree
+PART_MODULE_estimator = lat_estimator
+PART_INST_estimator = u_estimator
+PART_MODULE_regs = lat_regs
+PART_INST_regs = u_regs
+PART_CUT_regs = u_tables
+PART_MODULE_regs_tables = lat_regs_tables
+PART_INST_regs_tables = u_regs.u_tables
+
+# Allocator and DVFS sequencer of each build
+ifeq ($(VARIANT),ivr)
+VARIANT_PARTS = alloc alloc_level alloc_ptab alloc_quant dvfs
+PART_MODULE_alloc = lat_alloc_ivr
+PART_INST_alloc = g_ivr.u_alloc
+PART_CUT_alloc = u_level u_ptab g_quant.*
+PART_MODULE_alloc_level = lat_alloc_level
+PART_INST_alloc_level = g_ivr.u_alloc.u_level
+PART_MODULE_alloc_ptab = lat_alloc_ptab
+PART_INST_alloc_ptab = g_ivr.u_alloc.u_ptab
+PART_MODULE_alloc_quant = lat_alloc_quant
+PART_INST_alloc_quant = g_ivr.u_alloc.g_quant[0].u_quant
+# The sequencer at 16 of its 64 regulator and PLL domains
+PART_MODULE_dvfs = lat_dvfs_core
+PART_PARAMS_dvfs = NVD 16 FPV 1 PS_MODE lat_pkg::PS_MODE_CORE
+else
+VARIANT_PARTS = alloc alloc_level alloc_ptab alloc_quant alloc_rail_price dvfs
+PART_MODULE_alloc = lat_alloc_rail
+PART_INST_alloc = g_rail.u_alloc
+PART_CUT_alloc = u_level u_ptab g_quant.* u_rail_price
+PART_MODULE_alloc_level = lat_alloc_level
+PART_INST_alloc_level = g_rail.u_alloc.u_level
+PART_MODULE_alloc_ptab = lat_alloc_ptab
+PART_INST_alloc_ptab = g_rail.u_alloc.u_ptab
+PART_MODULE_alloc_quant = lat_alloc_quant
+PART_INST_alloc_quant = g_rail.u_alloc.g_quant[0].u_quant
+PART_MODULE_alloc_rail_price = lat_alloc_rail_price
+PART_INST_alloc_rail_price = g_rail.u_alloc.u_rail_price
+PART_MODULE_dvfs = lat_dvfs_rail
+PART_INST_dvfs = g_rail.u_dvfs
+endif
+
+ifeq ($(VARIANT),ivr)
+PARTS = $(BUILD_PARTS) $(VARIANT_PARTS)
+else
+PARTS = $(SHARED_PARTS) $(BUILD_PARTS) $(VARIANT_PARTS)
+endif
