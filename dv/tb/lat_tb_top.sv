@@ -68,4 +68,15 @@ module lat_tb_top;
     $finish;
   end
 
+  // Zero the coverage counts at the first edge out of reset
+  // Code run on the random power-up values would otherwise be counted as covered. The call
+  // compiles to nothing without coverage.
+  bit coverage_zeroed = 1'b0;
+  always @(posedge bus.clk) begin
+    if (!coverage_zeroed && bus.rst_n === 1'b1) begin
+      coverage_zeroed <= 1'b1;
+      $c("\n#if VM_COVERAGE\n", "Verilated::threadContextp()->coveragep()->zero();", "\n#endif\n");
+    end
+  end
+
 endmodule
