@@ -233,6 +233,7 @@ module tb_dvfs_fdom;
     if (!coverage_zeroed && rst_n === 1'b1) begin
       coverage_zeroed <= 1'b1;
       $c("\n#if VM_COVERAGE\n", "Verilated::threadContextp()->coveragep()->zero();", "\n#endif\n");
+      if ($c32("VM_COVERAGE") != 0) $display("coverage counts zeroed at %0t", $time);
     end
   end
 
