@@ -48,8 +48,10 @@ VERILATOR_COMMON = [
 # match. The unit benches run for seconds, so they keep the cheaper build above.
 TOP_OPTIMISE = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 
-# Coverage builds count RTL lines and branches and the cover points bound in from dv/cover
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/coverage.vlt"]
+# Coverage builds count RTL lines and branches and the cover points bound in from dv/cover.
+# Splitting is turned off because it moves the line counter of a split always_comb block into
+# the initial evaluation, where it counts once before reset and never again.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-fno-split", "dv/coverage/coverage.vlt"]
 COVERAGE = False
 
 DEFAULT_TIMEOUT = 600
