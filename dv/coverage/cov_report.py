@@ -15,6 +15,7 @@ EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 TARGET = 90.0
 DAT_LINE = re.compile(r"^C '(.*)' (\d+)$")
 BRANCH_KINDS = {"if", "else", "elsif", "case"}
+ZEROED = "coverage counts zeroed at"
 
 
 def parse_key(key):
@@ -192,6 +193,12 @@ def main():
         if not path.exists():
             problems.append(f"no coverage file for {test.display} ({path.relative_to(ROOT) if path.is_relative_to(ROOT) else path})")
             continue
+
+        # Count only runs whose bench zeroed the counts at the first edge out of reset
+        log = path.parent / "sim.log"
+        if not log.exists() or ZEROED not in log.read_text(errors="replace"):
+            problems.append(f"{test.display} has no '{ZEROED}' line in its sim.log, so its counts may include the power-up state")
+
         read_dat(path, points, problems)
         files += 1
     print(f"coverage {args.variant}: {files} of {len(tests)} coverage files read", flush=True)
