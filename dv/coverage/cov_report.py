@@ -109,10 +109,10 @@ def block_lines(lines, start):
 def read_exclusions(variant, problems):
     """Read the exclusion file into rules of one file and a set of line numbers.
 
-    A line is 'file | line | source text | build | reason'. The line field is a number, or
-    'block' to take every line from each line equal to the text through its `endif
-    or endfunction, in every file that matches the file pattern. The build is rail, ivr
-    or any.
+    A line is 'file | line | source text | build | reason'. The line field is a number, a
+    number and the kind of one point on that line (193 cond_then), or 'block' to take every
+    line from each line equal to the text through its `endif or endfunction, in every file
+    that matches the file pattern. The build is rail, ivr or any.
     """
     rules = []
     if not EXCLUSIONS.exists():
@@ -123,9 +123,10 @@ def read_exclusions(variant, problems):
             continue
         fields = [f.strip() for f in line.split("|")]
         where = f"{EXCLUSIONS.relative_to(ROOT)}:{number}"
+        numbered = re.fullmatch(r"(\d+)(?: (\w+))?", fields[1]) if len(fields) == 5 else None
         if (
             len(fields) != 5
-            or not (fields[1].isdigit() or fields[1] == "block")
+            or not (numbered or fields[1] == "block")
             or not fields[2]
             or fields[3] not in ("rail", "ivr", "any")
             or not fields[4]
@@ -151,12 +152,21 @@ def read_exclusions(variant, problems):
                             continue
                         chosen |= block
             else:
-                index = int(fields[1])
+                index = int(numbered.group(1))
                 if 1 <= index <= len(lines) and fields[2] in lines[index - 1]:
                     chosen.add(index)
             if chosen:
                 found = True
-                rules.append({"file": source.relative_to(ROOT).as_posix(), "lines": chosen, "where": where, "used": False})
+                rules.append(
+                    {
+                        "file": source.relative_to(ROOT).as_posix(),
+                        "lines": chosen,
+                        "kind": numbered.group(2) if numbered else None,
+                        "block": fields[1] == "block",
+                        "where": where,
+                        "used": False,
+                    }
+                )
         if not found:
             problems.append(f"{where}: no line of {fields[0]} holds '{fields[2]}' where given")
     return rules
@@ -211,7 +221,8 @@ def main():
     excluded = 0
     excluded_lines = defaultdict(set)
     for rule in rules:
-        excluded_lines[rule["file"]] |= rule["lines"]
+        if rule["kind"] is None:
+            excluded_lines[rule["file"]] |= rule["lines"]
     for (kind, name, line, column, comment), entry in points.items():
         path = rtl_file(name)
         if kind == "user":
@@ -220,14 +231,25 @@ def main():
             continue
         if kind not in ("line", "branch") or path is None:
             continue
-        # A point is excluded when the lines it stands for, from its own line on, are all excluded
+        # A point is excluded when the lines it stands for, from its own line on, are all excluded,
+        # or when an entry names its line and its kind
         own = {number for number in entry["span"] if number >= line} or {line}
-        skip = own <= excluded_lines[path]
-        if skip:
-            for rule in rules:
-                if rule["file"] == path and own & rule["lines"]:
-                    rule["used"] = True
+        if own <= excluded_lines[path]:
+            matched = [r for r in rules if r["kind"] is None and r["file"] == path and own & r["lines"]]
+        else:
+            matched = [r for r in rules if r["kind"] == comment and r["file"] == path and line in r["lines"]]
+        if matched:
+            for rule in matched:
+                rule["used"] = True
             excluded += 1
+
+            # Fail an unreachable point that was counted after reset, except checker code and functions
+            if entry["count"] > 0 and not all(rule["block"] for rule in matched):
+                where = ", ".join(sorted({rule["where"] for rule in matched}))
+                problems.append(
+                    f"{where}: excluded {comment} point at {path}:{line} was counted {entry['count']} times,"
+                    " so it is reachable or was counted before reset"
+                )
             continue
         for number in entry["span"]:
             lines[(path, number)] += entry["count"]
@@ -236,8 +258,9 @@ def main():
             branches[branch_key] = branches.get(branch_key, 0) + entry["count"]
     used = {rule["where"] for rule in rules if rule["used"]}
     for rule in rules:
-        for number in rule["lines"]:
-            lines.pop((rule["file"], number), None)
+        if rule["kind"] is None:
+            for number in rule["lines"]:
+                lines.pop((rule["file"], number), None)
         if rule["where"] not in used:
             problems.append(f"{rule['where']}: no coverage point on the lines it names")
             used.add(rule["where"])
