@@ -48,7 +48,6 @@ def prog_pll_yield(prog, epochs):
         p.add("IDLE 400")
         for q in range(1, ref.NPSTATE):
             p.write("DVFS_VF", table[q], q)
-        p.add("IDX")
 
     ep_program.setup_tables(prog, extra={"LIM_FAST_MW": 0xFFFFF, "ALLOC_MANUAL": 1},
                             hold=load_table)
