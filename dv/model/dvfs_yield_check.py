@@ -228,6 +228,10 @@ def main():
         if not checker.yields.get(epoch):
             checker.fail(f"no PLL start yielded to its regulator in epoch {epoch}, where "
                          f"targets move inside a frequency pair")
+    if checker.counts.get("errors", 0) < 2:
+        checker.fail(f"the faults of {meta['faults']} did not put a regulator and a PLL in error")
+    if not checker.counts.get("regulator_fresh") or not checker.counts.get("pll_fresh"):
+        checker.fail("no regulator or no PLL started afresh after the errors were cleared")
     if checker.shared == 0:
         checker.fail("no PLL start used a shared frequency code")
     if checker.counts.get("landings", 0) == 0:

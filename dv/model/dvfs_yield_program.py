@@ -16,6 +16,10 @@ import lat_ref as ref  # noqa: E402
 EPOCH = ref.EPOCH_CYCLES
 SETTLE_EPOCHS = 3
 
+# Device faults from the jump that applies in epoch 9, repaired and cleared in epoch 12
+FAULT_EPOCH = 8
+REPAIR_EPOCHS = 4
+
 # Each round jumps to an even P-state, then moves inside the pair up and back down
 ROUND = ("jump", "up", "down")
 
@@ -65,6 +69,7 @@ def prog_pll_yield(prog, epochs):
         step = ROUND[(epoch - ep_program.FIRST_HOOK_EPOCH) % len(ROUND)]
 
         # Targets written here apply from the next epoch's allocator run
+        before = list(current)
         for k in range(nf):
             if step == "jump":
                 if rng.random() < 0.2:
@@ -88,6 +93,25 @@ def prog_pll_yield(prog, epochs):
             p.write_refused("DVFS_VF", table[5], 5)
         p.at(base + 20)
         if epoch % 3 == 0:
+            p.add("ERRS")
+
+        # A regulator and a PLL that move next fail their handshakes until repaired and cleared
+        if epoch == FAULT_EPOCH:
+            per_v = nf // prog.nv
+            rails = [d for d in range(prog.nv) if max(current[d * per_v:(d + 1) * per_v]) !=
+                     max(before[d * per_v:(d + 1) * per_v])]
+            plls = [k for k in range(nf) if current[k] != before[k] and k // per_v not in rails[:1]]
+            if not rails or not plls:
+                raise SystemExit("dvfs_yield_program: no regulator or PLL moves in the fault epoch")
+            prog.meta["faults"] = {"regulator": rails[0], "pll": plls[0]}
+            p.at(base + 420)
+            p.add(f"VFAULT {rails[0]} {traffic.FAULT_MISSING} 0")
+            p.add(f"PFAULT {plls[0]} {traffic.FAULT_MISSING} 0")
+        if epoch == FAULT_EPOCH + REPAIR_EPOCHS:
+            p.add("ERRS")
+            p.add("REPAIR")
+            p.at(base + 200)
+            traffic.clear_errors(p)
             p.add("ERRS")
 
     ep_program.run_epochs(prog, 1, epochs, hook)
@@ -125,7 +149,7 @@ def main():
     table = " ".join(f"{word:04x}" for word in prog.meta["table"])
     print(f"dvfs_yield_program: {args.epochs} epochs, VF table {table}")
     print(f"dvfs_yield_program: target moves {prog.meta['moves']}, pair moves applied in "
-          f"epochs {prog.meta['pair_epochs']}")
+          f"epochs {prog.meta['pair_epochs']}, faults {prog.meta['faults']}")
     return 0
 
 
