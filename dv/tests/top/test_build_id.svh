@@ -13,7 +13,7 @@ class test_build_id extends test_drp_base;
     void'($value$plusargs("ROUNDS=%d", rounds));
     pick = new(env.seed ^ 64'hB1D);
     for (int i = 0; i < 10 * rounds; i++) begin
-      droop = env.detector.random_droop(longint'(3000 + 1100 * i + pick.range(0, 600)),
+      droop = env.detector.random_droop(longint'(400 + 500 * i + pick.range(0, 300)),
                                         16'(1) << pick.range(0, 15), 24);
       env.detector.add_droop(droop);
     end
@@ -97,13 +97,10 @@ class test_build_id extends test_drp_base;
     write_refused(when, ~expected, 4'h0, 3'b011);
   endtask
 
-  // Reset for some cycles and read with setup phases in cycles 0, 2, 4 and 6
-  task read_from_cycle_zero(string when, int cycles);
+  // Read with setup phases in cycles 0, 2, 4 and 6 after a reset released in a given tick
+  task read_from_cycle_zero(string when, longint unsigned release_tick);
     logic [31:0] values[$];
     longint unsigned setups[$];
-    longint unsigned release_tick;
-    release_tick = env.tick + 3 + longint'(cycles);
-    env.reset_at(env.tick + 3, cycles);
     env.apb.burst_read(addr, 4, release_tick, values, setups);
     if (env.reset_release_tick != release_tick)
       error($sformatf("%s: reset released in tick %0d, planned for %0d", when,
@@ -125,11 +122,12 @@ class test_build_id extends test_drp_base;
     dvfs_targets(seed_value);
   endtask
 
-  // Reset in the access phase of a BUILD_ID read, then read again from cycle 0
+  // Reset in the access phase of a BUILD_ID read under traffic, then read from cycle 0
   task reset_in_traffic(int round);
     logic [31:0] value;
     bit slverr;
     longint unsigned reset_tick;
+    int cycles;
     int waited;
     dvfs_targets(pick.range(1, 1000));
     while (env.vif.vreg_req == '0 && env.vif.pll_req == '0 && waited < 8000) begin
@@ -138,18 +136,18 @@ class test_build_id extends test_drp_base;
     end
     if (env.vif.vreg_req == '0 && env.vif.pll_req == '0)
       note("no handshake in flight, resetting anyway");
+    env.wait_cycles(pick.range(0, 40));
     note($sformatf("round %0d: reset at epoch cycle %0d in a BUILD_ID access phase", round,
                    env.cycle % 1024));
     reset_tick = env.tick + 3;
-    env.reset_at(reset_tick, 3 + pick.range(0, 4));
+    cycles = 3 + pick.range(0, 4);
+    env.reset_at(reset_tick, cycles);
     env.apb.read(addr, value, slverr, -1, reset_tick - 1);
     if (!env.apb.last_aborted) error("the read whose access phase was in reset completed");
-    while (!env.in_reset) env.wait_cycles(1);
-    while (env.in_reset) env.wait_cycles(1);
-    read_checked($sformatf("round %0d, first read after the reset", round));
+    read_from_cycle_zero($sformatf("round %0d, reset in traffic", round),
+                         reset_tick + longint'(cycles));
 
-    // A second reset with reads from its first cycle
-    read_from_cycle_zero($sformatf("round %0d, reset after traffic", round), 2 + pick.range(0, 3));
+    // Traffic again, then reads and refused writes
     start_traffic(pick.range(1, 1000));
     env.wait_cycles(pick.range(200, 2000));
     read_checked($sformatf("round %0d, under traffic", round));
@@ -171,7 +169,8 @@ class test_build_id extends test_drp_base;
 
     // Reads in the first cycles after a reset
     note("BUILD_ID from cycle 0");
-    read_from_cycle_zero("second reset", 2);
+    env.reset_at(env.tick + 3, 2);
+    read_from_cycle_zero("second reset", env.tick + 3 + 2);
 
     // A read whose setup phase is in reset is refused
     env.reset_at(env.tick + 3, 3);
