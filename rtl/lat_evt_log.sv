@@ -39,6 +39,11 @@ module lat_evt_log
   evt_fill_t                     written;
   rank_t                         dropped;
 
+  // Entry writes
+  logic      [EVT_LOG_DEPTH-1:0][NCLUSTER-1:0] match;
+  cluster_t  [EVT_LOG_DEPTH-1:0]               match_cluster;
+  drp_code_t [EVT_LOG_DEPTH-1:0]               match_code;
+
   // Storage
   drp_evt_t  [EVT_LOG_DEPTH-1:0] entry_r;
   drp_evt_t  [EVT_LOG_DEPTH-1:0] entry_nxt;
@@ -93,18 +98,37 @@ module lat_evt_log
     end
   end
 
-  // Write each entry from the crossing ranked at its distance from the tail.
-  // The distance comes straight from the tail flops, so only the rank, one
-  // small compare and a 16-way select sit on the path to the entry flops.
+  // Match each entry to the crossing ranked at its distance from the tail.
+  // The distance comes straight from the tail flops, so only the rank and one
+  // small compare sit on the path to the entry write enables.
   always_comb begin
     ptr_t distance;
-    entry_nxt = entry_r;
     for (int e = 0; e < EVT_LOG_DEPTH; e++) begin
       distance = ptr_t'(e) - tail_r;
       for (int k = 0; k < NCLUSTER; k++) begin
-        if (accept[k] && (ptr_t'(rank[k]) == distance)) begin
-          entry_nxt[e] = '{stamp: time_r, cluster: cluster_t'(k), code: code_r[k]};
-        end
+        match[e][k] = accept[k] && (ptr_t'(rank[k]) == distance);
+      end
+    end
+  end
+
+  // Select cluster and code of the matching crossing
+  always_comb begin
+    for (int e = 0; e < EVT_LOG_DEPTH; e++) begin
+      match_cluster[e] = '0;
+      match_code[e]    = '0;
+      for (int k = 0; k < NCLUSTER; k++) begin
+        match_cluster[e] = match_cluster[e] | (cluster_t'(k) & {$bits(cluster_t){match[e][k]}});
+        match_code[e]    = match_code[e] | (code_r[k] & {$bits(drp_code_t){match[e][k]}});
+      end
+    end
+  end
+
+  // Write the cycle's timestamp into every matched entry
+  always_comb begin
+    entry_nxt = entry_r;
+    for (int e = 0; e < EVT_LOG_DEPTH; e++) begin
+      if (match[e] != '0) begin
+        entry_nxt[e] = '{stamp: time_r, cluster: match_cluster[e], code: match_code[e]};
       end
     end
   end
@@ -172,6 +196,13 @@ module lat_evt_log
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fill_r >= evt_fill_t'(2) |->
       {o_head.stamp, o_head.cluster} < {next_stamp, next_cluster});
+
+  // Accepted crossings have distinct ranks below the depth, so the AND-OR
+  // select of cluster and code sees at most one match per entry.
+  for (genvar e = 0; e < EVT_LOG_DEPTH; e++) begin : g_match_check
+    a_one_match :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(match[e]));
+  end
 `endif
 
 endmodule
