@@ -117,6 +117,7 @@ module lat_regs
   localparam reg_addr_t ADDR_WIN_LONG_LAST_HI = 12'h02C;
   localparam reg_addr_t ADDR_WIN_LONG_NEXT_LO = 12'h030;
   localparam reg_addr_t ADDR_WIN_LONG_NEXT_HI = 12'h034;
+  localparam reg_addr_t ADDR_BUILD_ID = 12'h038;
   localparam reg_addr_t ADDR_IRQ_STATUS = 12'h040;
   localparam reg_addr_t ADDR_IRQ_ENABLE = 12'h044;
   localparam reg_addr_t ADDR_TLM_MISSING_LO = 12'h050;
@@ -142,6 +143,13 @@ module lat_regs
 
   // Identifier
   localparam data_t ID_VALUE = 32'h4C41_5401;
+
+  // Build identification, version 1.0
+  localparam int BUILD_MAJOR = 1;
+  localparam int BUILD_MINOR = 0;
+  localparam data_t BUILD_ID_VALUE = {
+    BUILD_VARIANT == VARIANT_IVR, 3'(BUILD_MAJOR), 4'(BUILD_MINOR), 8'(NV), 8'(NF), 8'(NCORE)
+  };
 
   // Widest setting written here (the limit enables)
   localparam int SETTING_W = NLIMIT;
@@ -363,6 +371,7 @@ module lat_regs
     };
     case (paddr_word)
       ADDR_ID[11:2]: decode.value = ID_VALUE;
+      ADDR_BUILD_ID[11:2]: decode.value = BUILD_ID_VALUE;
       ADDR_LIM_COMMIT[11:2]: begin
         decode.read_only = 1'b0;
         decode.lock[LOCK_LIM] = 1'b1;

@@ -23,8 +23,9 @@
  * Register names are the <REG> parts of the _ADDR macros. Every constant
  * carries a u suffix, which a parser strips. A reset expression uses only
  * constants, i, parentheses, + * << and |. LAT_NA, LAT_NV and LAT_NF are
- * the build's domain counts, selected by LAT_VARIANT_IVR. Reserved
- * addresses answer as unmapped and have no macros.
+ * the build's domain counts, selected by LAT_VARIANT_IVR. A reset value
+ * that differs between the builds (BUILD_ID) is selected the same way.
+ * Reserved addresses answer as unmapped and have no macros.
  */
 
 /* Build domain counts */
@@ -170,6 +171,29 @@
 #define LAT_WIN_LONG_NEXT_HI_ACCESS LAT_ACCESS_RO
 #define LAT_WIN_LONG_NEXT_HI_CLASS LAT_CLASS_NONE
 #define LAT_WIN_LONG_NEXT_HI_BITS 0xFFFFFFFFu
+
+/* BUILD_ID */
+#define LAT_BUILD_ID_ADDR 0x038u
+#ifdef LAT_VARIANT_IVR
+#define LAT_BUILD_ID_RESET 0x90404040u
+#else
+#define LAT_BUILD_ID_RESET 0x10041040u
+#endif
+#define LAT_BUILD_ID_ACCESS LAT_ACCESS_RO
+#define LAT_BUILD_ID_CLASS LAT_CLASS_NONE
+#define LAT_BUILD_ID_BITS 0xFFFFFFFFu
+#define LAT_BUILD_ID_CORES_SHIFT 0
+#define LAT_BUILD_ID_CORES_MASK 0xFFu
+#define LAT_BUILD_ID_FDOMS_SHIFT 8
+#define LAT_BUILD_ID_FDOMS_MASK 0xFF00u
+#define LAT_BUILD_ID_VDOMS_SHIFT 16
+#define LAT_BUILD_ID_VDOMS_MASK 0xFF0000u
+#define LAT_BUILD_ID_MINOR_SHIFT 24
+#define LAT_BUILD_ID_MINOR_MASK 0xF000000u
+#define LAT_BUILD_ID_MAJOR_SHIFT 28
+#define LAT_BUILD_ID_MAJOR_MASK 0x70000000u
+#define LAT_BUILD_ID_VARIANT_SHIFT 31
+#define LAT_BUILD_ID_VARIANT_MASK 0x80000000u
 
 /* IRQ_STATUS */
 #define LAT_IRQ_STATUS_ADDR 0x040u

@@ -17,6 +17,7 @@ module tb_regs;
   localparam logic [11:0] WIN_SHORT_NEXT_HI = 12'h024;
   localparam logic [11:0] WIN_LONG_LAST_LO = 12'h028;
   localparam logic [11:0] WIN_LONG_NEXT_LO = 12'h030;
+  localparam logic [11:0] BUILD_ID = 12'h038;
   localparam logic [11:0] IRQ_STATUS = 12'h040;
   localparam logic [11:0] IRQ_ENABLE = 12'h044;
   localparam logic [11:0] TLM_MISSING_LO = 12'h050;
@@ -459,6 +460,65 @@ module tb_regs;
     check("alloc_cfg manual", 32'(alloc_cfg.manual), 0);
     check("est_cfg scale", 32'(est_cfg.dyn_scale), 0);
     check("dvfs_cfg boot", 32'(dvfs_cfg.boot_pstate), 0);
+  endtask
+
+  // Build identification word, its refused writes and the read right after reset
+  task automatic test_build_id();
+    logic [31:0] expected;
+    logic [31:0] data;
+    logic        irq_before;
+    drp_cfg_t    drp_before;
+    ct_cfg_t     ct_before;
+    avg_cfg_t    avg_before;
+    win_cfg_t    win_before;
+    cap_cfg_t    cap_before;
+    est_cfg_t    est_before;
+    alloc_cfg_t  alloc_before;
+    dvfs_cfg_t   dvfs_before;
+    expected = BUILD_VARIANT == VARIANT_IVR ? 32'h9040_4040 : 32'h1004_1040;
+
+    // Read in the first cycle after reset
+    $display("[%0d] BUILD_ID in the first cycle after reset, expecting 0x%08h", cycle, expected);
+    read_reg(BUILD_ID, data);
+    if (cycle != 2) fail("first read did not start in cycle 0");
+    check("BUILD_ID after reset", data, expected);
+    read_reg(BUILD_ID + 12'd4, data, 1'b1);
+
+    // Write it and check that nothing changed
+    $display("[%0d] writes to BUILD_ID", cycle);
+    irq_before   = irq;
+    drp_before   = drp_cfg;
+    ct_before    = ct_cfg;
+    avg_before   = avg_cfg;
+    win_before   = win_cfg;
+    cap_before   = cap_cfg;
+    est_before   = est_cfg;
+    alloc_before = alloc_cfg;
+    dvfs_before  = dvfs_cfg;
+    write_reg(BUILD_ID, ~expected, 1'b1);
+    write_reg(BUILD_ID, 32'h0, 1'b1, 4'b0001);
+    write_reg(BUILD_ID, 32'hFFFF_FFFF, 1'b1, 4'hF, 3'b000);
+    expect_reg("BUILD_ID after writes", BUILD_ID, expected);
+    expect_reg("pending unchanged", LIM_PENDING, 0);
+    expect_reg("lock unchanged", LOCK, 0);
+    expect_reg("interrupts unchanged", IRQ_STATUS, 0);
+    expect_reg("ID unchanged", ID, 32'h4C41_5401);
+    if (irq !== irq_before) fail("interrupt changed by a BUILD_ID write");
+    if (drp_cfg !== drp_before) fail("drp_cfg changed by a BUILD_ID write");
+    if (ct_cfg !== ct_before) fail("ct_cfg changed by a BUILD_ID write");
+    if (avg_cfg !== avg_before) fail("avg_cfg changed by a BUILD_ID write");
+    if (win_cfg !== win_before) fail("win_cfg changed by a BUILD_ID write");
+    if (cap_cfg !== cap_before) fail("cap_cfg changed by a BUILD_ID write");
+    if (est_cfg !== est_before) fail("est_cfg changed by a BUILD_ID write");
+    if (alloc_cfg !== alloc_before) fail("alloc_cfg changed by a BUILD_ID write");
+    if (dvfs_cfg !== dvfs_before) fail("dvfs_cfg changed by a BUILD_ID write");
+
+    // Read again in the first cycle after a second reset
+    $display("[%0d] BUILD_ID after a second reset", cycle);
+    do_reset();
+    read_reg(BUILD_ID, data);
+    if (cycle != 2) fail("read after the second reset did not start in cycle 0");
+    check("BUILD_ID after the second reset", data, expected);
   endtask
 
   // Byte strobes on direct and shadowed registers
@@ -1299,6 +1359,7 @@ module tb_regs;
     rst_n = 1'b1;
     case (name)
       "reset": test_reset();
+      "build_id": test_build_id();
       "strobe": test_strobe();
       "errors": test_errors();
       "commit": begin
