@@ -2,9 +2,9 @@
 #
 # The changed register is copied into an entry only when cross_r is set, and cross_r resets to 0,
 # so the reset value is overwritten before it can be stored. Both designs start from the state
-# after one reset cycle (sim -w). The registers time_r and cross_r and the accept vector that
-# gates the entry writes are left unmatched, so that PDR can find the invariant that ties them
-# together.
+# after one reset cycle (sim -w). The registers time_r and cross_r, the accept vector and the
+# match vectors (match, match_cluster, match_code) that gate and fill the entry writes are left
+# unmatched, so that PDR can find the invariant that ties them together.
 #
 # The entries (entry_r) have no reset, and sim leaves them undefined. They stay matched by name,
 # which makes eqy assume that both copies hold the same entries. That is sound because gold and
@@ -29,6 +29,7 @@ sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w
 gold-nomatch *time_r*
 gold-nomatch *cross_r*
 gold-nomatch *accept*
+gold-nomatch *match*
 
 [strategy sby]
 use sby

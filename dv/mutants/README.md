@@ -7,6 +7,10 @@ The mutants are listed in `mutants.tsv`. The first 30 rows were drawn half
 in control logic and half in data paths, and later rows were added for new
 logic (M32 to M35 in the droop event log, M36 to M39 in the register lock
 bits, which have only control lines). These rows all run in the rail build.
+M34 follows its statement through the rewrite of the event log's entry
+write, so the index-plus-one change it made to `code_r[k]` in `entry_nxt[e] =
+'{stamp: time_r, cluster: cluster_t'(k), code: code_r[k]};` is now made to
+`code_r[k]` in the code select (`match_code`).
 
 M40 to M45 run in the ivr build. They were drawn from the two files that
 only the ivr build compiles, three control and three data lines. All six
@@ -107,7 +111,7 @@ wrapper the proof reads.
 | Row | Setup | Why the default cannot prove it |
 |---|---|---|
 | M02 | `lat_droop_pair` (front end and sequencer as the top level connects them), flattened, both sides started from the state after one reset cycle with `sim -w`, the sequencer and the front-end `cross` and `tripped` registers left unmatched, PDR (`abc pdr`) | The scope register is read in the first cycle after reset, and the sequencer alone is not equivalent. The front end holds its cross and trip outputs low in that cycle, which only a proof that contains both modules can use |
-| M35 | `lat_evt_log` alone, both sides started from the state after one reset cycle with `sim -w`, `time_r`, `cross_r` and `accept` left unmatched, the entries (`entry_r`) matched by name, PDR (`abc pdr`) | The timestamp register reaches an entry only through an accepted crossing, and `cross_r` is clear after reset. The default cuts the design at `cross_r` and `accept`, so it cannot use that. The entries have no reset and are matched so that both sides start with the same contents, which holds because they are the same flops and the mutant does not change how they are written |
+| M35 | `lat_evt_log` alone, both sides started from the state after one reset cycle with `sim -w`, `time_r`, `cross_r`, `accept` and the match vectors (`match*`) left unmatched, the entries (`entry_r`) matched by name, PDR (`abc pdr`) | The timestamp register reaches an entry only through an accepted crossing, and `cross_r` is clear after reset. The default cuts the design at `cross_r`, `accept` and `match`, so it cannot use that. The entries have no reset and are matched so that both sides start with the same contents, which holds because they are the same flops and the mutant does not change how they are written |
 | M44 | `lat_alloc_ivr` with the submodules that do not read the changed register read as black boxes, every flop started at its reset value in its own design with `setundef -init` (the gate increments at all ones, flops without a reset at 0), the increment and candidate registers (`inc_r`, `cand_r`) and the promotion ports that alias them left unmatched, the aliases of each bus and the prefix sums merged into one partition each (`merge`). The masked increments are proved by k-induction (`smtbmc yices`, depth 2), the prefix sums and both rotated vectors with PDR (`abc pdr`) and the other partitions by one step of SAT induction. The run proves 465 partitions in about 260 CPU seconds | The default setup cuts the 64-core allocator into about 35,000 fragments, and `sim -w` cannot run with black boxes. The increment register differs from reset until its first load, and only the candidate mask, which resets to 0 and is loaded with it, keeps that difference from the promotion. The default cuts the design at the candidate mask, so it cannot use that |
 | M45 | `lat_alloc_ivr` with every submodule read as a black box, the candidate and increment registers merged into one partition and the run control, totals and P-states into another (`merge`), the other partitions as the default splits them, one step of SAT induction (`use sat`, `depth 1`). The run proves 322 partitions in about 150 CPU seconds | The default reads every submodule, which cuts the allocator into about 35,000 fragments, and proves each with `sby`. The change lies between matched registers, so a combinational check of each partition is enough |
 
