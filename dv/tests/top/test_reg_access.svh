@@ -139,7 +139,7 @@ class test_reg_access extends lat_test_base;
 
     // Refused transfers change nothing
     note("refused transfers");
-    unmapped = '{12'h038, 12'h03C, 12'h064, 12'h0FC, 12'hED4, 12'hEFC};
+    unmapped = '{12'h03C, 12'h064, 12'h0FC, 12'hED4, 12'hEFC};
     if (NA < 64) begin
       unmapped.push_back(reg_addr("ALLOC_WEIGHT", 0) + 4 * NA);
       unmapped.push_back(reg_addr("ALLOC_TARGET", 0) + 4 * NA);
@@ -148,6 +148,7 @@ class test_reg_access extends lat_test_base;
     end
     foreach (unmapped[i]) refused(unmapped[i], 1);
     refused(reg_addr("ID"), 0);
+    refused(reg_addr("BUILD_ID"), 0);
     refused(reg_addr("LIM_PENDING"), 0);
     refused(reg_addr("DRP_TRIPPED"), 0);
     refused(reg_addr("DRP_RELEASE_DWELL"), 0, 0);
