@@ -41,3 +41,47 @@ if {[info exists ::env(LAT_PART_CUT)] && [string trim $::env(LAT_PART_CUT)] ne "
   yosys delete -port $top/w:lat_cut_*__i_clk $top/w:lat_cut_*__i_rst_n
   yosys hierarchy -top $top
 }
+
+# Drop outputs that only pass an input through, or repeat another output.
+# Such a wire runs from its source to its sinks outside this partition.
+set text_file [file join $::env(RESULTS_DIR) partition_ports.v]
+yosys opt_clean
+yosys select $top
+yosys write_verilog -noattr -selected $text_file
+yosys select -clear
+set handle [open $text_file r]
+set text [read $handle]
+close $handle
+set inputs {}
+set outputs {}
+foreach {line direction name} [regexp -all -inline -line {^\s*(input|output)\s+(?:\[[0-9:]+\]\s+)?(\S+);} $text] {
+  if {$direction eq "input"} {
+    lappend inputs $name
+  } else {
+    lappend outputs $name
+  }
+}
+set seen {}
+set dropped 0
+foreach {line name source} [regexp -all -inline -line {^\s*assign\s+(\S+)\s*=\s*(.+);\s*$} $text] {
+  if {[lsearch -exact $outputs $name] < 0} {
+    continue
+  }
+  set passed 1
+  foreach word [regexp -all -inline {[A-Za-z_][A-Za-z0-9_]*} $source] {
+    if {[lsearch -exact $inputs $word] < 0} {
+      set passed 0
+    }
+  }
+  if {[regexp {'} $source]} {
+    set passed 0
+  }
+  if {$passed || [dict exists $seen $source]} {
+    yosys delete -port $top/w:$name
+    incr dropped
+  } else {
+    dict set seen $source $name
+  }
+}
+puts "partition: dropped $dropped pass-through or repeated outputs of $top"
+yosys hierarchy -top $top

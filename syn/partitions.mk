@@ -29,9 +29,6 @@ PART_MODULE_sync_vreg = lat_sync
 PART_INST_sync_vreg = u_sync_vreg
 PART_MODULE_sync_pll = lat_sync
 PART_INST_sync_pll = u_sync_pll
-# The synchronizers are a few flops under many pins, so give them room
-PART_UTIL_sync_vreg = 20
-PART_UTIL_sync_pll = 20
 PART_MODULE_thr_tree = lat_thr_tree
 PART_INST_thr_tree = u_thr_tree
 PART_MODULE_estimator = lat_estimator
@@ -73,6 +70,17 @@ PART_INST_alloc_rail_price = g_rail.u_alloc.u_rail_price
 PART_MODULE_dvfs = lat_dvfs_rail
 PART_INST_dvfs = g_rail.u_dvfs
 endif
+
+# Lower utilization where the pins need a longer edge than the cells give.
+# The placer fits about ten pins on each micrometre of the edge.
+PART_UTIL_estimator = $(if $(filter ivr,$(VARIANT)),14,25)
+PART_UTIL_tlm_tree = 28
+PART_UTIL_thr_tree = $(if $(filter ivr,$(VARIANT)),18,50)
+PART_UTIL_regs_tables = 40
+PART_UTIL_alloc = 35
+PART_UTIL_alloc_quant = 25
+PART_UTIL_sync_vreg = 5
+PART_UTIL_sync_pll = 5
 
 ifeq ($(VARIANT),ivr)
 PARTS = $(BUILD_PARTS) $(VARIANT_PARTS)
