@@ -5,6 +5,7 @@ import argparse
 import bisect
 import json
 import sys
+from functools import partial
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -50,6 +51,7 @@ class DvfsChecker:
         self.reads = []
         self.vf_notes = []
         self.starts = None
+        self.target_runs = None
         self.read_extra(case / "bench.log")
 
     def fail(self, text):
@@ -135,12 +137,24 @@ class DvfsChecker:
             self.count("retries", engine.retries)
             self.count("errors", len(engine.errors))
             self.count("unexpected", len(engine.unexpected))
-        self.vstate = [dv.bounds(e, self.table, 0, 0, min) for e in self.vreg]
-        self.fstate = [dv.bounds(e, self.table, 1, 0xFF, max) for e in self.pll]
         print(f"dvfs_check: {self.counts['starts']} starts, {self.counts['acknowledges']} "
               f"acknowledges, {self.counts['timeouts']} timeouts, {self.counts['retries']} "
               f"retries, {self.counts['errors']} errors, {self.counts['unexpected']} "
               f"unexpected acknowledges replayed through the handshake engines", flush=True)
+
+        # Bounds and modes, with every code resolved to its P-state
+        self.vstate = [dv.Domain(e, self.table, 0, 0, min, partial(self.regulator_wanted, d))
+                       for d, e in enumerate(self.vreg)]
+        self.fstate = [dv.Domain(e, self.table, 1, 0xFF, max, partial(self.pll_wanted, f))
+                       for f, e in enumerate(self.pll)]
+        for domain in self.vstate + self.fstate:
+            for text in domain.problems:
+                self.fail(text)
+        shared = {"regulator": sum(d.shared for d in self.vstate),
+                  "PLL": sum(d.shared for d in self.fstate)}
+        self.count("shared_starts", sum(shared.values()))
+        print(f"dvfs_check: {shared['regulator']} regulator and {shared['PLL']} PLL starts on a "
+              f"code that several P-states share, resolved through the start rules", flush=True)
 
     # P-state landings at the core ports
 
@@ -164,10 +178,11 @@ class DvfsChecker:
             pending = list(landings[f])
             previous = 0
             for ack, code, kind in self.pll[f].acks:
-                q = dv.index_of(self.table(ack), code, 1)
+                q = self.fstate[f].acks[ack]
                 if q is None:
-                    self.fail(f"PLL {f} locked at code {code:#04x} in cycle {ack}, which "
-                              f"is not in the VF table")
+                    if not dv.matches(self.table(ack), code, 1):
+                        self.fail(f"PLL {f} locked at code {code:#04x} in cycle {ack}, which "
+                                  f"is not in the VF table")
                     continue
                 first = ack + 4
                 last = ack + 3 + self.nf
@@ -213,26 +228,51 @@ class DvfsChecker:
             out[epoch] = info["target"]
         return out
 
+    def boot_of(self, cycle):
+        return self.reg("DVFS_BOOT_PSTATE", cycle) & 0xF
+
+    def choices(self, f, cycle):
+        """Targets of PLL f that may be in force in a cycle."""
+        if self.target_runs is None:
+            self.target_runs = self.targets()
+        return [self.boot_of(cycle) if t is None else t[f]
+                for t in dv.target_choices(self.target_runs, cycle, TARGET_FROM, TARGET_TO)]
+
+    def regulator_wanted(self, d, cycle, mode, held, bound):
+        """P-states that regulator d may start to in a mode, bound being its low bound."""
+        if mode == "boot":
+            return {self.boot_of(cycle)}
+        if mode == "fresh":
+            return {bound}
+        plls = range(d * self.f_per_v, (d + 1) * self.f_per_v)
+        per_epoch = [self.choices(f, cycle) for f in plls]
+        return {max(column) for column in zip(*per_epoch)}
+
+    def pll_wanted(self, f, cycle, mode, held, bound=None):
+        """P-states that PLL f may start to in a mode, held being its locked P-state."""
+        if mode == "boot":
+            return {self.boot_of(cycle)}
+        if mode == "fresh":
+            return {min(t, held) for t in self.choices(f, cycle)}
+        return set(self.choices(f, cycle))
+
+    def start_index(self, where, domain, table, start, code, field):
+        """P-state of a start, or None once the failure is reported."""
+        q = domain.starts[start]
+        if q is None and not dv.matches(table, code, field):
+            self.fail(f"{where}: code {code:#04x} is not in the VF table")
+        return q
+
     def check_starts(self):
-        targets = self.targets()
-
-        def boot_of(cycle):
-            return self.reg("DVFS_BOOT_PSTATE", cycle) & 0xF
-
-        def choices(f, cycle):
-            return [boot_of(cycle) if t is None else t[f]
-                    for t in dv.target_choices(targets, cycle, TARGET_FROM, TARGET_TO)]
-
         vstarts = {}
         for d, engine in enumerate(self.vreg):
             index, bound, mode = self.vstate[d]
             for start, code in engine.starts:
                 vstarts.setdefault(d, set()).add(start)
                 table = self.table(start)
-                q = dv.index_of(table, code, 0)
                 where = f"regulator {d} start in cycle {start}"
+                q = self.start_index(where, self.vstate[d], table, start, code, 0)
                 if q is None:
-                    self.fail(f"{where}: code {code:#04x} is not in the VF table")
                     continue
                 self.count("regulator_starts")
                 self.count(f"regulator_{mode.at(start)}")
@@ -240,17 +280,12 @@ class DvfsChecker:
                     self.fail(f"{where}: the sequencer is disabled")
                 plls = range(d * self.f_per_v, (d + 1) * self.f_per_v)
                 m = mode.at(start)
+                wanted = self.regulator_wanted(d, start, m, index.at(start), bound.at(start))
                 if m == "boot":
-                    wanted = {boot_of(start)}
                     if any(self.fstate[f][2].at(start) == "boot" for f in plls):
                         self.fail(f"{where}: a PLL of the regulator is still in boot mode")
-                elif m == "fresh":
-                    wanted = {bound.at(start)}
-                else:
-                    per_epoch = [choices(f, start) for f in plls]
-                    wanted = {max(column) for column in zip(*per_epoch)}
-                    if q == index.at(start):
-                        self.fail(f"{where}: requests P{q}, which it already holds")
+                elif m == "normal" and q == index.at(start):
+                    self.fail(f"{where}: requests P{q}, which it already holds")
                 if q not in wanted:
                     self.fail(f"{where} ({m} mode): requests P{q}, expected "
                               f"{' or '.join(f'P{w}' for w in sorted(wanted))}")
@@ -276,10 +311,9 @@ class DvfsChecker:
             index, bound, mode = self.fstate[f]
             for start, code in engine.starts:
                 table = self.table(start)
-                q = dv.index_of(table, code, 1)
                 where = f"PLL {f} start in cycle {start}"
+                q = self.start_index(where, self.fstate[f], table, start, code, 1)
                 if q is None:
-                    self.fail(f"{where}: code {code:#04x} is not in the VF table")
                     continue
                 self.count("pll_starts")
                 self.count(f"pll_{mode.at(start)}")
@@ -292,13 +326,9 @@ class DvfsChecker:
                 m = mode.at(start)
                 ceiling = table[vbound.at(start)][1]
                 held = index.at(start)
-                if m == "boot":
-                    wanted = {boot_of(start)}
-                else:
-                    wanted = set(choices(f, start))
-                    if m == "fresh":
-                        wanted = {min(t, held) for t in wanted}
-                    elif q == held:
+                wanted = self.pll_wanted(f, start, m, held)
+                if m != "boot":
+                    if m == "normal" and q == held:
                         self.fail(f"{where}: requests P{q}, which it already holds")
                     if table[q][1] > ceiling:
                         self.fail(f"{where}: frequency {table[q][1]:#04x} above the ceiling "
@@ -310,11 +340,20 @@ class DvfsChecker:
                 if q not in wanted:
                     self.fail(f"{where} ({m} mode): requests P{q}, expected "
                               f"{' or '.join(f'P{w}' for w in sorted(wanted))}")
+
+                # A raise needs an acknowledged voltage that carries its frequency. The
+                # ceiling comes from the low bound, which never sits above the acknowledged
+                # index, so with codes that never fall this follows from the ceiling rule.
+                # P-states that share a code may therefore raise before their own voltage.
                 if q > held:
                     self.count("frequency_raises")
-                    if vindex.at(start) < q and m != "boot":
-                        self.fail(f"{where}: raises to P{q} before regulator {d} "
-                                  f"acknowledged a voltage for it")
+                    voltage = vindex.at(start)
+                    if m != "boot" and table[q][1] > table[voltage][1]:
+                        self.fail(f"{where}: raises to P{q} (frequency {table[q][1]:#04x}) "
+                                  f"before regulator {d} acknowledged a voltage for it, the "
+                                  f"acknowledged P{voltage} carries {table[voltage][1]:#04x}")
+                    elif m != "boot" and q > voltage:
+                        self.count("early_raises")
                 elif q < held:
                     self.count("frequency_lowerings")
         print(f"dvfs_check: {self.counts.get('regulator_starts', 0)} regulator starts "

@@ -247,49 +247,121 @@ class Track:
         return self.values[bisect.bisect_right(self.cycles, cycle) - 1]
 
 
-def index_of(table, code, field):
-    """P-state whose code matches, with the table's codes rising strictly."""
-    matches = [q for q in range(NPSTATE) if table[q][field] == code]
-    return matches[0] if matches else None
+def matches(table, code, field):
+    """Every P-state whose code in field matches, lowest first."""
+    return [q for q in range(NPSTATE) if table[q][field] == code]
 
 
-def bounds(engine, table_at, field, reset_bound, widen):
+class Domain:
     """Acknowledged index, safe bound and mode of one domain (Safe bounds, Domain modes).
 
     A start to q widens the bound from the next cycle, an acknowledge of q
     sets the index and the bound from the next cycle, and timeouts, errors
     and clears leave both alone. The mode is boot until the first
     acknowledge or error, fresh from an error until the next acknowledge.
+
+    The port carries only the code, and the table may give several
+    P-states the same code. A shared code of a start is resolved to the one
+    P-state that the start rules allow: wanted(cycle, mode, held, bound)
+    gives the P-states that the mode's rule names, and in normal mode the
+    held index is left out because a start must change it. An acknowledge
+    takes the P-state of the request it answers. A code that no rule
+    decides is reported in problems and left out of the tracks.
+
+    The domain unpacks as (index, bound, mode).
     """
-    events = []
-    for start, code in engine.starts:
-        events.append((start + 1, 0, code, start))
-    for ack, code, _ in engine.acks:
-        events.append((ack + 1, 1, code, ack))
-    for start, _ in engine.errors:
-        events.append((start, 2, None, start))
-    events.sort()
-    index = Track(0)
-    bound = Track(reset_bound)
-    mode = Track("boot")
-    current = reset_bound
-    for effective, kind, code, at in events:
-        if kind == 2:
-            mode.set(effective, "fresh")
-            continue
-        table = table_at(at)
-        q = index_of(table, code, field)
-        if q is None:
-            continue
-        value = q if field == 0 else table[q][1]
-        if kind == 0:
-            current = widen(current, value)
-        else:
-            current = value
-            index.set(effective, q)
-            mode.set(effective, "normal")
-        bound.set(effective, current)
-    return index, bound, mode
+
+    def __init__(self, engine, table_at, field, reset_bound, widen, wanted):
+        self.field = field
+        self.index = Track(0)
+        self.bound = Track(reset_bound)
+        self.mode = Track("boot")
+        self.starts = {}
+        self.acks = {}
+        self.shared = 0
+        self.problems = []
+        self.run(engine, table_at, reset_bound, widen, wanted)
+
+    def __iter__(self):
+        return iter((self.index, self.bound, self.mode))
+
+    def __getitem__(self, position):
+        return (self.index, self.bound, self.mode)[position]
+
+    def run(self, engine, table_at, current, widen, wanted):
+        # order as they take effect, an unexpected acknowledge hides the start that follows
+        events = [(start + 1, 0, start, code) for start, code in engine.starts]
+        events += [(ack + 1, 1, ack, code) for ack, code, _ in engine.acks]
+        events += [(start, 2, start, None) for start, _ in engine.errors]
+        events += [(cycle, 3, cycle, None) for cycle, state in engine.states
+                   if state == UNKNOWN]
+        events.sort(key=lambda event: event[:3])
+        held = 0
+        mode = "boot"
+        pending = None
+        for effective, kind, at, code in events:
+            if kind == 2:
+                mode = "fresh"
+                self.mode.set(effective, mode)
+                continue
+            if kind == 3:
+                pending = None
+                continue
+            table = table_at(at)
+            options = matches(table, code, self.field)
+
+            # start: the start rules pick one of the P-states that share the code
+            if kind == 0:
+                q = options[0] if len(options) == 1 else None
+                if len(options) > 1:
+                    self.shared += 1
+                    allowed = set(wanted(at, mode, held, current))
+                    if mode == "normal":
+                        allowed.discard(held)
+                    hits = [p for p in options if p in allowed]
+                    if len(hits) == 1:
+                        q = hits[0]
+                    else:
+                        self.problems.append(
+                            f"{engine.name} start in cycle {at} ({mode} mode): code "
+                            f"{code:#04x} is shared by {_names(options)}, and the start "
+                            f"rules allow {_names(sorted(allowed)) or 'none'}")
+                self.starts[at] = q
+                pending = q
+                if q is not None:
+                    current = widen(current, self.value(table, q))
+                    self.bound.set(effective, current)
+                continue
+
+            # acknowledge: the P-state of the request it answers
+            if pending is not None and table[pending][self.field] == code:
+                q = pending
+            elif len(options) == 1:
+                q = options[0]
+            else:
+                q = None
+                if options:
+                    self.problems.append(
+                        f"{engine.name} acknowledge in cycle {at}: code {code:#04x} is "
+                        f"shared by {_names(options)} and answers no start that the "
+                        f"rules decide")
+            self.acks[at] = q
+            if q is None:
+                continue
+            held = q
+            mode = "normal"
+            current = self.value(table, q)
+            self.index.set(effective, q)
+            self.mode.set(effective, mode)
+            self.bound.set(effective, current)
+
+    def value(self, table, q):
+        """Bound value of P-state q, its index for a regulator and its code for a PLL."""
+        return q if self.field == 0 else table[q][1]
+
+
+def _names(states):
+    return ", ".join(f"P{q}" for q in states)
 
 
 def target_choices(targets, cycle, valid_from, valid_to):

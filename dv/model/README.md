@@ -19,7 +19,7 @@ results with it on every epoch.
 | `ep_check.py` | Post script of the epoch-loop tests, checks the log against the model |
 | `pi_check.py` | SciPy check of the shipped PI gains against the plant |
 | `droop_model.py` | Droop path model, kept with the bench |
-| `dvfs_ref.py` | Sequencer rules of the DVFS traffic test: the handshake engine, the safe bounds and the domain modes |
+| `dvfs_ref.py` | Sequencer rules of the DVFS tests: the handshake engine, the safe bounds and the domain modes, with every code resolved to its P-state |
 | `dvfs_program.py`, `dvfs_check.py` | Pre and post scripts of `dvfs_traffic` |
 | `dvfs_yield_program.py`, `dvfs_yield_check.py` | Pre and post scripts of `dvfs_pll_yield`, which reuse those of `dvfs_traffic` |
 | `build_id.py` | Pre script of `build_id`, packs the `BUILD_ID` fields from the model's domain counts |
@@ -47,7 +47,7 @@ unless the line says otherwise.
 | `ep_floor_clamp_recovery` | Every domain at its floor with the short limit exceeded, then a load drop. The grant must leave the floor clamp on the first epoch with a positive headroom |
 | `ep_rail_sibling_ceiling` | Rail build only. A pinned grant at which promotion raises a rail past a sibling's ceiling. No design target may lift a sibling over its ceiling |
 | `dvfs_traffic` | 60 epochs of budget, limit, activity and gating changes with device faults and VF-table writes. Every handshake is replayed through the specification's engine, every start is checked against the start rules and the model's targets, and every landing against its lock. The test fails below 600 (rail) or 2,000 (ivr) landings |
-| `dvfs_pll_yield` | A VF table in which P-states 2k and 2k+1 share the frequency code of 2k, and manual targets that jump to an even P-state and then move up and back down inside the pair. Each pair move makes a regulator start and a PLL start due in the same cycle, so the PLL must start one cycle after its regulator. The checks of `dvfs_traffic` run with every shared code resolved to the one P-state that the start rules allow. A PLL raise inside a pair may start before the new voltage is acknowledged, because the acknowledged voltage already carries its frequency. One regulator and one PLL are made to time out twice, then repaired and cleared, so their fresh starts meet the shared codes as well. The test fails when an epoch with pair moves has no such yield, or when the faults leave no error and no fresh start |
+| `dvfs_pll_yield` | A VF table in which P-states 2k and 2k+1 share the frequency code of 2k, and manual targets that jump to an even P-state and then move up and back down inside the pair. Each pair move makes a regulator start and a PLL start due in the same cycle, so the PLL must start one cycle after its regulator. The checks of `dvfs_traffic` run unchanged, and they resolve every shared code as described under DVFS checks. A PLL raise inside a pair may start before the new voltage is acknowledged, because the acknowledged voltage already carries its frequency. One regulator and one PLL are made to time out twice, then repaired and cleared, so their fresh starts meet the shared codes as well. The test fails when an epoch with pair moves has no such yield, or when the faults leave no error and no fresh start |
 
 Every test reads every result and status word at epoch cycle 1000 of epoch
 0, before the first estimate, and compares each with the model's reset
@@ -88,6 +88,25 @@ outputs of that cycle: `S_PG`, `S_BEAT`, `S_THM`, `S_CUR`, `S_VACK`,
 bench's core power averaged over an epoch). Register reads are `RES` lines.
 The post script requires the epoch strobe at epoch cycle 3 of every epoch,
 which ties the sampled cycles to the timebase.
+
+### DVFS checks
+
+The DVFS tests replay every handshake of the log through the engine of
+`dvfs_ref.py` and rebuild the safe bounds and modes of every domain from
+its starts, acknowledges and errors. A port carries only a code, and the VF
+table may give neighbouring P-states the same code. The code of a start is
+resolved to the one P-state that the start rule of the domain's mode names:
+the boot P-state, the fresh choice or the target, and in normal mode never
+the index already held. An acknowledge takes the P-state of the request it
+answers. A shared code that no rule decides is reported as a failure.
+
+A PLL raise must find its new frequency at or below the frequency of its
+regulator's acknowledged voltage. With codes that do not fall with the
+P-state this follows from the ceiling rule, because the low bound never
+lies above the acknowledged index. With strictly rising codes it means that
+the voltage of the new P-state is acknowledged first. Inside a pair of
+P-states that share a frequency, the PLL can raise before the new voltage
+is acknowledged.
 
 ## Plant and gains
 
