@@ -52,6 +52,14 @@ TOP_OPTIMISE = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/coverage.vlt"]
 COVERAGE = False
 
+# Gate-level runs build the top bench on a netlist with LAT_GLS defined, without link-time
+# optimisation, because the flattened netlist makes the optimiser's memory grow past what the
+# machine can spare
+GLS = False
+GLS_DEFINE = "+define+LAT_GLS"
+GLS_BUILD_TIMEOUT = 4 * 3600
+TIMEOUT_SCALE = 1
+
 DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
 
@@ -556,6 +564,8 @@ def verilator_command(threads, top=False):
     """Common Verilator arguments for a build on the given number of threads."""
     command = list(VERILATOR_COMMON)
     command[command.index("-j") + 1] = str(max(1, threads))
+    if top and GLS:
+        return command + [GLS_DEFINE]
     if top:
         at = command.index("OPT_GLOBAL=-O3")
         del command[at - 1 : at + 1]
@@ -602,7 +612,7 @@ def build_top(build_dir, variant, filelist=None, threads=2):
         "-f",
         str(filelist),
     ] + tb_files
-    code, _ = run_logged(command, log, BUILD_TIMEOUT)
+    code, _ = run_logged(command, log, GLS_BUILD_TIMEOUT if GLS else BUILD_TIMEOUT)
     return code == 0 and (out / "lat_tb").exists(), log
 
 
@@ -733,10 +743,11 @@ def run_test(test, build_dir, built):
         command.append(f"+verilator+coverage+file+{case_dir / 'coverage.dat'}")
     command += test.plusargs
     sim_log = case_dir / "sim.log"
-    code, _ = run_logged(command, sim_log, test.timeout, cwd=case_dir)
+    limit = test.timeout * TIMEOUT_SCALE
+    code, _ = run_logged(command, sim_log, limit, cwd=case_dir)
     text = sim_log.read_text(errors="replace")
     if code == "timeout":
-        return test, False, f"wall-clock limit of {test.timeout} s", time.time() - start
+        return test, False, f"wall-clock limit of {limit} s", time.time() - start
     if code != 0:
         return test, False, f"exit code {code} (see {sim_log.relative_to(ROOT)})", time.time() - start
     problem = check_log(text)
@@ -760,9 +771,17 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=2, help="Verilator build threads per bench (default 2)")
     parser.add_argument("--rtl-filelist", default=None, help="file list of the design instead of rtl/lat_pmc_<variant>.f")
     parser.add_argument("--coverage", action="store_true", help="build with coverage and write coverage.dat in every case folder")
+    parser.add_argument("--gls", action="store_true", help="gate-level run: top-level tests only, on the design of --rtl-filelist")
+    parser.add_argument("--timeout-scale", type=int, default=1, help="multiply every wall-clock limit of a test")
+    parser.add_argument("--build-only", action="store_true", help="build the benches of the selected tests and stop")
     args = parser.parse_args()
-    global COVERAGE
+    global COVERAGE, GLS, TIMEOUT_SCALE
     COVERAGE = args.coverage
+    GLS = args.gls
+    TIMEOUT_SCALE = max(1, args.timeout_scale)
+    if GLS and (COVERAGE or not args.rtl_filelist):
+        print("a gate-level run needs --rtl-filelist and cannot count coverage")
+        return 1
 
     build_dir = Path(args.build_dir).resolve() if args.build_dir else ROOT / "build" / args.variant
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -775,6 +794,8 @@ def main():
     if args.filter:
         pattern = re.compile(args.filter)
         tests = [t for t in tests if pattern.search(t.display)]
+    if GLS:
+        tests = [t for t in tests if t.kind == "top"]
     if args.list:
         for test in tests:
             print(f"{test.display} {test.variant} seed={test.seed} {' '.join(test.plusargs)}")
@@ -801,7 +822,7 @@ def main():
     # Share the job slots between builds and tests, and start a bench's tests as soon as it is built.
     # The top bench builds first and the tests with the longest wall-clock limit start first, so the
     # long run overlaps the unit builds and the short tests instead of running alone at the end.
-    waiting = sorted(tests, key=lambda t: -t.timeout)
+    waiting = [] if args.build_only else sorted(tests, key=lambda t: -t.timeout)
     pending_builds = list(benches)
     free = jobs
     running = {}
@@ -862,6 +883,11 @@ def main():
                     verdict = "FAIL"
                     note = f" {reason}"
                 print(f"{verdict:5} {test.display} {test.variant} seed={test.seed} {seconds:.1f}s{note}", flush=True)
+
+    if args.build_only:
+        broken = [bench for bench, (ok, _) in built.items() if not ok]
+        print(f"{len(built) - len(broken)} bench(es) built, {len(broken) + len(errors)} failed")
+        return 1 if broken or errors or not built else 0
 
     # Count a test that never started as a failure
     for test in waiting:

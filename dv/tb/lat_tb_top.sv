@@ -61,6 +61,9 @@ module lat_tb_top;
     test.name = name;
     $display("running test %s on the %s build, seed %0d", name,
              BUILD_VARIANT == VARIANT_IVR ? "ivr" : "rail", env.seed);
+`ifdef LAT_GLS
+    $display("design under test: synthesized netlist of lat_pmc");
+`endif
     test.configure();
     env.start();
     test.run();
