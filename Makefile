@@ -67,5 +67,23 @@ synth:
 		LAT_SDC=syn/lat_pmc.sdc sta -no_splash -exit syn/report.tcl > $(SYNTH_DIR)/report.txt; \
 		status=$$?; cat $(SYNTH_DIR)/report.txt; exit $$status
 
+# Gate-level checks of the synthesized netlist, outside CI
+NETLIST ?= $(SYNTH_RESULTS)/1_2_yosys.v
+GLS_DIR := build/gls/$(VARIANT)
+GLS_CHECK ?= all
+
+.PHONY: gls
+gls:
+	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
+	@if [ ! -f "$(NETLIST)" ]; then \
+		if [ "$(NETLIST)" = "$(SYNTH_RESULTS)/1_2_yosys.v" ]; then \
+			echo "gls: no netlist in $(SYNTH_RESULTS), running make synth"; \
+			$(MAKE) synth VARIANT=$(VARIANT) || exit 1; \
+		else echo "gls: netlist $(NETLIST) is missing"; exit 1; fi; \
+	fi
+	python3 dv/gls/run_gls.py --variant $(VARIANT) --netlist $(NETLIST) \
+		--cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --build-dir $(GLS_DIR) \
+		--check $(GLS_CHECK) --build-jobs $(BUILD_JOBS)
+
 clean:
 	rm -rf build
