@@ -83,7 +83,7 @@ gls:
 	fi
 	python3 dv/gls/run_gls.py --variant $(VARIANT) --netlist $(NETLIST) \
 		--cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --build-dir $(GLS_DIR) \
-		--check $(GLS_CHECK) --build-jobs $(BUILD_JOBS)
+		--check $(GLS_CHECK) --build-jobs $(BUILD_JOBS) $(if $(GLS_TESTS),--tests '$(GLS_TESTS)')
 
 clean:
 	rm -rf build

@@ -107,7 +107,9 @@ module lat_gls_reset_tb;
       for (int i = 0; i < width; i++) if (value[i] !== 1'b0 && value[i] !== 1'b1) unknown++;
     if (unknown > 0) begin
       errors++;
-      $display("  %-22s %0d of %0d bits X or Z: %h", name, unknown, width, value);
+      if (!show && bad_cycles >= 8) return;
+      if (width <= 64) $display("  %-22s %0d of %0d bits X or Z, %h", name, unknown, width, value[63:0]);
+      else $display("  %-22s %0d of %0d bits X or Z", name, unknown, width);
     end else if (show) begin
       if (width <= 64) $display("  %-22s known, %h", name, value[63:0]);
       else $display("  %-22s known, %0d bits, %0d set", name, width, $countones(value));
@@ -116,8 +118,8 @@ module lat_gls_reset_tb;
 
   // Check every control output, return the number of groups with X or Z
   task automatic check_outputs(output int bad);
-    int before;
-    before = errors;
+    int errors_at_start;
+    errors_at_start = errors;
     check_group("o_pready", 512'(pready), 1);
     check_group("o_pslverr", 512'(pslverr), 1);
     check_group("o_irq", 512'(irq), 1);
@@ -131,7 +133,7 @@ module lat_gls_reset_tb;
     check_group("o_pll_req", 512'(pll_req), NF);
     check_group("o_pll_code", 512'(pll_code), NF * 8);
     check_group("o_prdata", 512'(prdata), 32);
-    bad = errors - before;
+    bad = errors - errors_at_start;
   endtask
 
   // Report the flops that hold X or Z
@@ -184,9 +186,12 @@ module lat_gls_reset_tb;
     if (!$value$plusargs("RESET_CYCLES=%d", reset_cycles)) reset_cycles = 1;
     if (!$value$plusargs("FLOP_FILE=%s", flop_file)) flop_file = "x_flops.txt";
     do_read = $value$plusargs("READ_ADDR=%h", read_addr);
-    $display("reset from X: %0d reset cycle(s), then %0d cycles%s", reset_cycles, cycles,
-             do_read ? $sformatf(", APB read of 0x%03x set up in cycle 0", read_addr) :
-                       " with idle inputs");
+    if (do_read)
+      $display("reset from X: %0d reset cycle(s), then %0d cycles with an APB read of 0x%03x set up in cycle 0",
+               reset_cycles, cycles, read_addr);
+    else
+      $display("reset from X: %0d reset cycle(s), then %0d cycles with idle inputs", reset_cycles,
+               cycles);
 
     // Confirm the flops start at X before the first edge
     #(HALF_PERIOD / 2);
@@ -256,8 +261,8 @@ module lat_gls_reset_tb;
     census($sformatf("after %0d cycles", cycles), 1);
 
     // Print the verdict
-    $display("%0d of %0d cycles had an output with X or Z%s", bad_cycles, cycles,
-             first_bad >= 0 ? $sformatf(", the first in cycle %0d", first_bad) : "");
+    $display("%0d of %0d cycles had an output with X or Z", bad_cycles, cycles);
+    if (first_bad >= 0) $display("the first was cycle %0d", first_bad);
     if (errors == 0) $display("RESET CHECK PASSED");
     else $display("RESET CHECK FAILED with %0d error(s)", errors);
     $finish;
