@@ -9,7 +9,7 @@ that build, runs their tests in parallel and prints one line per test.
 ```
 python3 dv/run_tests.py --variant rail|ivr [--jobs N] [--filter REGEX]
                         [--build-dir DIR] [--build-jobs N] [--list] [--no-build]
-                        [--coverage]
+                        [--coverage] [--gls] [--timeout-scale N] [--build-only]
 ```
 
 | Option | Meaning |
@@ -23,6 +23,9 @@ python3 dv/run_tests.py --variant rail|ivr [--jobs N] [--filter REGEX]
 | `--no-build` | Reuse the binaries already in the build folder |
 | `--rtl-filelist` | Design file list instead of `rtl/lat_pmc_<variant>.f` |
 | `--coverage` | Build with coverage and the cover points, and write `coverage.dat` per test |
+| `--gls` | Gate-level run of the top-level tests on the design of `--rtl-filelist`, with `LAT_GLS` defined (see Gate-level checks) |
+| `--timeout-scale` | Multiply every test's wall-clock limit |
+| `--build-only` | Build the benches of the selected tests and stop |
 
 Each test prints `PASS`, `FAIL` or `KNOWN` with its name, build, seed and
 run time. The line before the last gives the number of known issues that
@@ -437,3 +440,99 @@ request until the cycle after the grant, and the request must then rise in
 the cycle after that with the code of the new target. A retry after a
 timeout in Fall that is acknowledged in the grant cycle of the waiting
 command must keep the command up with its index until a second grant.
+
+## Gate-level checks
+
+`make gls VARIANT=rail` (or `ivr`) runs two checks on the netlist that
+`make synth` writes to
+`build/synth/<variant>/results/asap7/lat_pmc_<variant>/base/1_2_yosys.v`.
+They are not part of CI. The target runs `make synth` first when that
+netlist is missing. `NETLIST=<file>` points it at another netlist, and
+`GLS_CHECK=top` or `GLS_CHECK=reset` runs one check only. Use
+`BUILD_JOBS=2` on a shared machine. Results and logs are written to
+`build/gls/<variant>/`, and the target fails when either check fails or
+cannot run.
+
+Both checks simulate the platform's cell models from
+`$FLOW_HOME/platforms/asap7/verilog/stdcell` (the `*RVT*.v` files and
+`empty.v`) with zero delay. Verilator and Icarus both ignore the specify
+blocks, and Icarus prints a `sorry` line for each `ifnone` path of
+`DFFASRHQNx1`, which the netlist does not use. The flops are the models' own
+UDPs.
+
+### Netlist top-level tests
+
+`dv/gls/run_gls.py` writes a file list of the two build packages, the netlist
+and the cell models, and calls `dv/run_tests.py --gls` with it. The runner
+builds the same top-level bench, test classes, monitors and post scripts as
+on the RTL, with `LAT_GLS` defined and without link-time optimisation. The
+tests run one at a time, with their wall-clock limits multiplied by 40.
+
+No test of the list is checked by both the droop model and the reference
+model, so two tests are run:
+
+| Test | Reason |
+|---|---|
+| `droop_during_vramp` | Crossings on every group while a regulator slews and a PLL waits for its lock. The test checks level 2 exactly 6 cycles after each crossing, the droop model checks every `THR` line at the core ports, and the handshake checks and safety monitor run throughout |
+| `ep_random_a` | 20 epochs of the whole epoch loop with the epoch-group settings, limits, gating and activity changed by register writes every epoch. Telemetry, estimator, averages, PI loop, allocator, P-state commands and DVFS handshakes all run, and `ep_check.py` compares every result register with the reference model bit for bit, the estimator included |
+
+`GLS_TESTS=<regex>` runs other top-level tests instead.
+
+The following are left out of the netlist build, because they name signals
+inside the RTL:
+
+| Left out | How |
+|---|---|
+| The cover modules of `dv/cover/lat_cover_bind.sv`, bound to `lat_droop_seq`, `lat_cur_therm`, `lat_thr_tree`, `lat_tlm_tree`, `lat_cap_ctrl`, `lat_alloc_level`, `lat_alloc_promote`, `lat_dvfs_hs`, `lat_dvfs_vdom`, `lat_dvfs_fdom`, `lat_regs`, `lat_evt_log`, `lat_regs_evt`, `lat_alloc_rail` and `lat_alloc_ivr` | The runner refuses `--coverage` with `--gls`, so the bind file is never compiled |
+| The 158 assertions and their checker flops under `` `ifndef SYNTHESIS `` in 26 RTL files | Synthesis drops them, so the netlist has none |
+
+The top bench itself names no signal inside the design. Every check it makes
+works on the ports: the APB agent, the port monitor, the regulator and PLL
+handshake checks, the DVFS safety monitor and the post scripts. With
+`LAT_GLS` the bench only adds a line to `sim.log` that names the netlist. A
+reference to an internal signal added to the bench must go under
+`` `ifndef LAT_GLS ``.
+
+### Reset from X
+
+`dv/gls/lat_gls_reset_tb.sv` runs the netlist in Icarus. Every flop and net
+starts at X. The bench holds `i_rst_n` low for one cycle, because the
+specification resets the whole block at the first reset edge, releases it
+and checks these outputs in every cycle from cycle 0 to cycle 2,047 with the
+inputs idle (APB idle, detector codes at 48, no telemetry, sensors or
+acknowledges):
+
+`o_pready`, `o_pslverr`, `o_irq`, `o_core_thr_update`, `o_core_thr_level`,
+`o_core_pstate_update`, `o_core_pstate`, `o_core_epoch`, `o_vreg_req`,
+`o_vreg_code`, `o_pll_req`, `o_pll_code` and `o_prdata`
+
+Every group with an X or Z bit is an error. The state of every group is
+printed in the reset cycle, in cycle 0 and in the last cycle. A second run
+starts from X again and sets up an APB read of `DRP_EVENT_LOG` (0xEC0) in
+cycle 0, whose entries are flops without reset, and checks `o_pready`,
+`o_prdata` and `o_pslverr` in its access phase and every output for 64
+cycles. `--read-addr` of `run_gls.py` reads another address.
+
+Flops without reset may hold X inside the block. The check is that no X
+reaches an output. To show that the flops really start at X, the script
+generates a census task from the netlist that reads the output of every
+sequential cell instance. The bench fails unless every flop is X before the
+first clock edge, and prints the number still X after the reset edge and at
+the end. The flops left at X at the end are listed by instance and output
+net in `build/gls/<variant>/reset/x_flops_<run>.txt`.
+
+### Figures
+
+These figures were measured with `make gls VARIANT=rail BUILD_JOBS=2` on the
+rail netlist of `make synth` (288,757 cells, 25,351 flops, every flop a
+`DFFHQx4`), on a shared machine.
+
+| Step | Result | Wall time | Peak memory |
+|---|---|---|---|
+| Icarus compile of the reset bench | Built | 34 s | 2.98 GB |
+| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 7,135 still X after the reset edge, 2,368 at the end (`u_evt_log.entry_r` only) | 179 s | 1.01 GB |
+| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low | 33 s | 1.01 GB |
+| Verilator build of the netlist bench | Did not finish. `verilator_bin` was still elaborating after 12 minutes at 2.8 GB, and the C++ compile had not started | | |
+
+The top-level tests have not yet run on a netlist, and no check has run on
+the ivr netlist (643,728 cells).
