@@ -532,7 +532,10 @@ rail netlist of `make synth` (288,757 cells, 25,351 flops, every flop a
 | Icarus compile of the reset bench | Built | 34 s | 2.98 GB |
 | Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 7,135 still X after the reset edge, 2,368 at the end (`u_evt_log.entry_r` only) | 179 s | 1.01 GB |
 | Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low | 33 s | 1.01 GB |
-| Verilator build of the netlist bench | Did not finish. `verilator_bin` was still elaborating after 12 minutes at 2.8 GB, and the C++ compile had not started | | |
+| Verilator build of the netlist bench | Stopped before any test ran. `verilator_bin` took 27 CPU minutes to write 564 C++ files (738 MB) and stays resident during the C++ compile. Each of the two compiler processes grew to 3.8 GB, no model file was compiled within 5 minutes, and the machine was down to 2 GB free, so the build was stopped | 32 min when stopped | 6.4 GB for `verilator_bin`, 13.7 GB with both compilers |
 
-The top-level tests have not yet run on a netlist, and no check has run on
-the ivr netlist (643,728 cells).
+The top-level tests have therefore not run on a netlist, and no check has
+run on the ivr netlist (643,728 cells). At this rate a netlist bench build
+needs hours on two jobs and more memory than a shared machine can spare, so
+the next step is a netlist with the cell functions flattened into plain
+gates before Verilator reads it.
