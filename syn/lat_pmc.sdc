@@ -17,21 +17,25 @@ if {[info exists ::env(DESIGN_NAME)]} {
 set clk_period 2500.0
 create_clock -name clk -period $clk_period [get_ports i_clk]
 
-# Clock of the flops beyond the ports
-# Port delays are timed from a virtual clock whose latency is the insertion
-# delay of a partition's own tree (150 ps at the slow corner, 70 ps at the
-# fast one), because the flops on the other side of a port sit on a tree
-# balanced to the same delay. Timed from the ideal edge instead, every input
-# would need hold buffers for the whole insertion delay.
-create_clock -name io_clk -period $clk_period
-set_clock_latency -max 150.0 [get_clocks io_clk]
-set_clock_latency -min 70.0 [get_clocks io_clk]
-# Until the tree is built the block's own flops are given the same delay,
-# and the flow replaces it with the built tree's.
+# Until the tree is built every flop is given the insertion delay of a
+# partition's tree (150 ps at the slow corner, 70 ps at the fast one), and
+# the flow replaces it with the built tree's.
 set_clock_latency -max 150.0 [get_clocks clk]
 set_clock_latency -min 70.0 [get_clocks clk]
-set_clock_uncertainty -setup 100.0 [get_clocks {clk io_clk}]
-set_clock_uncertainty -hold 30.0 [get_clocks {clk io_clk}]
+set_clock_uncertainty -setup 100.0 [get_clocks clk]
+set_clock_uncertainty -hold 30.0 [get_clocks clk]
+
+# Port delays are timed from the clock at one register of the partition, so
+# they follow its own tree's insertion delay like the flops beyond the port,
+# whose tree is balanced to the same delay at the block's clock pin. Timed
+# from the ideal edge instead, every input would need hold buffers for the
+# whole insertion delay. A partition without a register is timed from the
+# ideal edge.
+set reference {}
+set clock_pins [all_registers -clock_pins]
+if {[llength $clock_pins] > 0} {
+  set reference [list -reference_pin [lindex $clock_pins 0]]
+}
 
 # Ports of the block
 set block_patterns {
@@ -85,8 +89,8 @@ foreach port [all_outputs] {
 # the period is given to them at most. The minimum of 20 ps is the
 # clock-to-output time of a launching flop at the fast corner.
 if {[llength $block_inputs] > 0} {
-  set_input_delay -clock io_clk -max [expr {0.30 * $clk_period}] $block_inputs
-  set_input_delay -clock io_clk -min 20.0 $block_inputs
+  set_input_delay -clock clk {*}$reference -max [expr {0.30 * $clk_period}] $block_inputs
+  set_input_delay -clock clk {*}$reference -min 20.0 $block_inputs
 }
 
 # Block outputs
@@ -100,8 +104,8 @@ if {[llength $block_inputs] > 0} {
 # the address decoded in the setup phase. That path is bounded by the input
 # and output budgets above and leaves 40% of the period to the block.
 if {[llength $block_outputs] > 0} {
-  set_output_delay -clock io_clk -max [expr {0.30 * $clk_period}] $block_outputs
-  set_output_delay -clock io_clk -min -20.0 $block_outputs
+  set_output_delay -clock clk {*}$reference -max [expr {0.30 * $clk_period}] $block_outputs
+  set_output_delay -clock clk {*}$reference -min -20.0 $block_outputs
 }
 
 # Wires between units
@@ -112,13 +116,10 @@ if {[llength $block_outputs] > 0} {
 # partitions that each meet their budgets meets the period.
 # Most units send from a flop, so a wire settles by 20% of the period
 # (clock-to-output and a buffer to the partition edge). The wires below are
-# decoded in the cycle itself and settle later, or pass straight through one
-# partition to the next and settle earlier. Each fraction is the arrival
+# decoded in the cycle itself and settle later. Each fraction is the arrival
 # seen in the partition's synthesis with some margin, and the names cover
 # both ends of the wire.
 set settle_table {
-  0.10 {lat_cut_u_tables__o_est_cfg* lat_cut_u_tables__o_alloc_cfg*
-        lat_cut_u_level__o_alloc* lat_cut_u_ptab__o_price*}
   0.30 {lat_cut_u_tables__i_alloc_target*
         lat_cut_u_level__i_start lat_cut_u_ptab__i_start lat_cut_u_rail_price__i_pstate*
         lat_cut_u_level__i_weight* lat_cut_u_level__i_floor* lat_cut_u_level__i_ceil*
@@ -138,14 +139,14 @@ set settle_table {
 }
 # Ports of the register tables as a partition, named from its own side
 if {$design eq "lat_regs_tables"} {
-  lappend settle_table 0.10 {o_est_cfg* o_alloc_cfg*} 0.30 {i_alloc_target*} 0.36 {i_addr*} \
+  lappend settle_table 0.30 {i_alloc_target*} 0.36 {i_addr*} \
     0.70 {o_hit o_read_only o_lock* o_value* o_base*} 0.75 {i_write i_write_value*}
 }
 if {$design eq "lat_alloc_level"} {
-  lappend settle_table 0.10 {o_alloc*} 0.30 {i_start i_weight* i_floor* i_ceil* o_done}
+  lappend settle_table 0.30 {i_start i_weight* i_floor* i_ceil* o_done}
 }
 if {$design eq "lat_alloc_ptab"} {
-  lappend settle_table 0.10 {o_price*} 0.30 {i_start i_pcoef* i_vsq* o_done}
+  lappend settle_table 0.30 {i_start i_pcoef* i_vsq* o_done}
 }
 if {$design eq "lat_alloc_rail_price"} {
   lappend settle_table 0.30 {i_pstate* i_pcoef* i_vsq*}
@@ -156,10 +157,10 @@ foreach {fraction patterns} $settle_table {
   foreach pattern $patterns {
     foreach port [get_ports -quiet $pattern] {
       if {[lsearch -exact $unit_inputs $port] >= 0} {
-        set_input_delay -clock io_clk -max [expr {$fraction * $clk_period}] $port
+        set_input_delay -clock clk {*}$reference -max [expr {$fraction * $clk_period}] $port
         lappend settled $port
       } elseif {[lsearch -exact $unit_outputs $port] >= 0} {
-        set_output_delay -clock io_clk -max [expr {(1.0 - $fraction) * $clk_period}] $port
+        set_output_delay -clock clk {*}$reference -max [expr {(1.0 - $fraction) * $clk_period}] $port
         lappend settled $port
       }
     }
@@ -167,12 +168,12 @@ foreach {fraction patterns} $settle_table {
 }
 foreach port $unit_inputs {
   if {[lsearch -exact $settled $port] < 0} {
-    set_input_delay -clock io_clk -max [expr {0.20 * $clk_period}] $port
+    set_input_delay -clock clk {*}$reference -max [expr {0.20 * $clk_period}] $port
   }
 }
 foreach port $unit_outputs {
   if {[lsearch -exact $settled $port] < 0} {
-    set_output_delay -clock io_clk -max [expr {0.80 * $clk_period}] $port
+    set_output_delay -clock clk {*}$reference -max [expr {0.80 * $clk_period}] $port
   }
 }
 
@@ -180,10 +181,10 @@ foreach port $unit_outputs {
 # minimum output delay of -20 ps), and a unit input is taken to change 20 ps
 # after the edge at the earliest, so the two sides agree.
 if {[llength $unit_inputs] > 0} {
-  set_input_delay -clock io_clk -min 20.0 $unit_inputs
+  set_input_delay -clock clk {*}$reference -min 20.0 $unit_inputs
 }
 if {[llength $unit_outputs] > 0} {
-  set_output_delay -clock io_clk -min -20.0 $unit_outputs
+  set_output_delay -clock clk {*}$reference -min -20.0 $unit_outputs
 }
 
 if {[llength $async_inputs] > 0} {

@@ -24,7 +24,7 @@ PART_MODULE_cap_ctrl = lat_cap_ctrl
 PART_INST_cap_ctrl = u_cap_ctrl
 
 # Units whose ports or tables follow the build's domain counts
-BUILD_PARTS = sync_vreg sync_pll thr_tree estimator regs regs_tables
+BUILD_PARTS = sync_vreg sync_pll thr_tree estimator regs regs_tables regs_direct regs_limits regs_evt
 PART_MODULE_sync_vreg = lat_sync
 PART_INST_sync_vreg = u_sync_vreg
 PART_MODULE_sync_pll = lat_sync
@@ -35,9 +35,17 @@ PART_MODULE_estimator = lat_estimator
 PART_INST_estimator = u_estimator
 PART_MODULE_regs = lat_regs
 PART_INST_regs = u_regs
-PART_CUT_regs = u_tables
+# The register block's settings outputs need more edge than its cells give,
+# so its four sub-blocks are laid out apart from its APB decode and status
+PART_CUT_regs = u_tables u_limits u_direct u_evt
 PART_MODULE_regs_tables = lat_regs_tables
 PART_INST_regs_tables = u_regs.u_tables
+PART_MODULE_regs_direct = lat_regs_direct
+PART_INST_regs_direct = u_regs.u_direct
+PART_MODULE_regs_limits = lat_regs_limits
+PART_INST_regs_limits = u_regs.u_limits
+PART_MODULE_regs_evt = lat_regs_evt
+PART_INST_regs_evt = u_regs.u_evt
 
 # Allocator and DVFS sequencer of each build
 ifeq ($(VARIANT),ivr)
