@@ -4,7 +4,7 @@ set out [open $report_file w]
 
 # Write setup and hold slack at each corner
 foreach scene [sta::scenes] {
-  set name [$scene name]
+  set name $scene
   foreach {check min_max} {setup max hold min} {
     set worst [sta::format_time [sta::worst_slack_scene $scene $min_max] 2]
     set total [sta::format_time [sta::total_negative_slack_scene_cmd $scene $min_max] 2]
