@@ -1,28 +1,35 @@
-# Frequency ceiling of the DVFS sequencer on one regulator with two PLLs: a
-# PLL code that is requested, and the code of every lock, is at most the
-# table frequency of the regulator's voltage low bound, vf[vlb].fcode, and a
-# lock is at most vf[o_vidx].fcode while the regulator is in normal mode.
-# Targets, acknowledges, clears, grants, enable, reset, the epoch position and
-# table writes are free. The wrapper applies the DVFS_VF rule of the register
-# block: a write is taken only with the enable low, nothing busy and no
-# domain error flag set. A taken write is a non-decreasing table that keeps
-# entry 0 and keeps vf[vlb].fcode at or above every PLL high bound. The boot
-# P-state is 0, and the timeouts are 3 (regulator) and 2 (PLL) cycles with a
-# gap of 2.
+# Frequency ceiling of the DVFS sequencer core: every PLL request and every
+# lock is at most the table frequency of its regulator's voltage low bound,
+# vf[vlb].fcode, and a lock is at most vf[o_vidx].fcode of its regulator while
+# that regulator is in normal mode. The rail task runs one regulator with two
+# PLLs in cluster mode and the ivr task two regulators with one PLL each in
+# core mode. Targets, acknowledges, clears, grants, enable, reset, the epoch
+# position and table writes are free. The wrapper applies the DVFS_VF rule of
+# the register block: a write is taken only with the enable low, the core not
+# busy and no domain error flag set. A taken write is a non-decreasing table
+# that keeps entry 0 and keeps every regulator's vf[vlb].fcode at or above the
+# high bound of each PLL on it. The boot P-state is 0, and the timeouts are 3
+# (regulator) and 2 (PLL) cycles with a gap of 2.
 # variants: rail ivr
 # The invariants under the FORMAL define in the voltage and frequency domain
-# modules make the properties inductive.
-# proof: unbounded, k-induction depth 4 (smtbmc yices)
+# modules and the wrapper's immediate checks make the properties inductive in
+# one step.
+# proof: unbounded, k-induction depth 1 (smtbmc yices)
+
+[tasks]
+rail
+ivr
 
 [options]
 mode prove
-depth 4
+depth 1
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D FORMAL lat_cfg_pkg.sv lat_pkg.sv lat_dvfs_hs.sv lat_dvfs_vdom.sv lat_dvfs_fdom.sv lat_dvfs_freq_fv.sv --top lat_dvfs_freq_fv
+rail: read_slang -D FORMAL -G NVD_FV=1 -G FPV_FV=2 -G PS_MODE_FV=1 lat_cfg_pkg.sv lat_pkg.sv lat_dvfs_hs.sv lat_dvfs_vdom.sv lat_dvfs_fdom.sv lat_dvfs_core.sv lat_dvfs_freq_fv.sv --top lat_dvfs_freq_fv
+ivr: read_slang -D FORMAL -G NVD_FV=2 -G FPV_FV=1 -G PS_MODE_FV=0 lat_cfg_pkg.sv lat_pkg.sv lat_dvfs_hs.sv lat_dvfs_vdom.sv lat_dvfs_fdom.sv lat_dvfs_core.sv lat_dvfs_freq_fv.sv --top lat_dvfs_freq_fv
 prep -top lat_dvfs_freq_fv
 
 [files]
@@ -31,4 +38,5 @@ prep -top lat_dvfs_freq_fv
 ../../../rtl/lat_dvfs_hs.sv
 ../../../rtl/lat_dvfs_vdom.sv
 ../../../rtl/lat_dvfs_fdom.sv
+../../../rtl/lat_dvfs_core.sv
 lat_dvfs_freq_fv.sv

@@ -1,9 +1,14 @@
 # Reachability of the frequency ceiling proof: each PLL locks above the
 # table's lowest frequency at a P-state above 1, a table write is taken, and
 # each PLL locks again after an error, a table write refused during it and
-# the clear, so the proof's assumptions leave these paths open.
+# the clear, so the proof's assumptions leave these paths open. The tasks
+# use the same shapes as the proof.
 # variants: rail ivr
 # cover: bounded, depth 60 (smtbmc yices)
+
+[tasks]
+rail
+ivr
 
 [options]
 mode cover
@@ -13,7 +18,8 @@ depth 60
 smtbmc yices
 
 [script]
-read_slang -D FORMAL lat_cfg_pkg.sv lat_pkg.sv lat_dvfs_hs.sv lat_dvfs_vdom.sv lat_dvfs_fdom.sv lat_dvfs_freq_fv.sv --top lat_dvfs_freq_fv
+rail: read_slang -D FORMAL -G NVD_FV=1 -G FPV_FV=2 -G PS_MODE_FV=1 lat_cfg_pkg.sv lat_pkg.sv lat_dvfs_hs.sv lat_dvfs_vdom.sv lat_dvfs_fdom.sv lat_dvfs_core.sv lat_dvfs_freq_fv.sv --top lat_dvfs_freq_fv
+ivr: read_slang -D FORMAL -G NVD_FV=2 -G FPV_FV=1 -G PS_MODE_FV=0 lat_cfg_pkg.sv lat_pkg.sv lat_dvfs_hs.sv lat_dvfs_vdom.sv lat_dvfs_fdom.sv lat_dvfs_core.sv lat_dvfs_freq_fv.sv --top lat_dvfs_freq_fv
 prep -top lat_dvfs_freq_fv
 
 [files]
@@ -22,4 +28,5 @@ prep -top lat_dvfs_freq_fv
 ../../../rtl/lat_dvfs_hs.sv
 ../../../rtl/lat_dvfs_vdom.sv
 ../../../rtl/lat_dvfs_fdom.sv
+../../../rtl/lat_dvfs_core.sv
 lat_dvfs_freq_fv.sv

@@ -1,8 +1,11 @@
-// Frequency ceiling proof on one regulator with two PLLs
+// Frequency ceiling proof on the DVFS sequencer
 module lat_dvfs_freq_fv
   import lat_pkg::*;
 #(
-    parameter int FPV_FV = 2
+    parameter int NVD_FV     = 1,
+    parameter int FPV_FV     = 2,
+    parameter int PS_MODE_FV = int'(PS_MODE_CLUSTER),
+    parameter bit ERR_REFUSE = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -13,61 +16,53 @@ module lat_dvfs_freq_fv
     input fcode_t [NPSTATE-1:0] i_fcode,
 
     // Free epoch position and targets
-    input logic                      i_epoch_start,
-    input epoch_cycle_t              i_epoch_cycle,
-    input logic                      i_target_valid,
-    input pstate_t      [FPV_FV-1:0] i_target,
+    input logic                                i_epoch_start,
+    input epoch_cycle_t                        i_epoch_cycle,
+    input logic                                i_target_valid,
+    input pstate_t      [NVD_FV*FPV_FV-1:0]    i_target,
 
     // Free devices, clears and grants
-    input logic              i_vreg_ack,
-    input logic [FPV_FV-1:0] i_pll_ack,
-    input logic              i_vreg_err_clr,
-    input logic [FPV_FV-1:0] i_pll_err_clr,
-    input logic [FPV_FV-1:0] i_ps_gnt
+    input logic [       NVD_FV-1:0] i_vreg_ack,
+    input logic [NVD_FV*FPV_FV-1:0] i_pll_ack,
+    input logic [       NVD_FV-1:0] i_vreg_err_clr,
+    input logic [NVD_FV*FPV_FV-1:0] i_pll_err_clr,
+    input logic [NVD_FV*FPV_FV-1:0] i_ps_gnt
 );
+
+  localparam int NFD = NVD_FV * FPV_FV;
 
   logic init_r = 1'b0;
   logic rst_n;
   fcode_t [NPSTATE-1:0] fcode_r;
-  vf_entry_t [NPSTATE-1:0] vf;
+  dvfs_cfg_t cfg;
 
   // Table writes as the register block answers them
   logic any_err;
-  logic vf_busy;
   logic vf_accept;
   logic vf_refused_err;
-  logic [FPV_FV:0] err_prev_r;
+  logic [NVD_FV+NFD-1:0] err_prev_r;
   logic refused_r;
   logic cleared_r;
 
-  // Regulator to PLL links
-  fcode_t ceiling;
-  logic vnormal;
-  logic vstart;
-  fcode_t [FPV_FV-1:0] fhb;
-  logic [FPV_FV-1:0] fboot;
-  pstate_t [FPV_FV-1:0] ftarget;
+  // Sequencer ports
+  logic    [NVD_FV-1:0] vreg_req;
+  vcode_t  [NVD_FV-1:0] vreg_code;
+  logic    [   NFD-1:0] pll_req;
+  fcode_t  [   NFD-1:0] pll_code;
+  logic    [   NFD-1:0] ps_req;
+  ps_cmd_t [   NFD-1:0] ps_cmd;
+  vrep_t   [NVD_FV-1:0] vrep;
+  pstate_t [NVD_FV-1:0] vidx;
+  pstate_t [   NFD-1:0] fidx;
+  logic    [NVD_FV-1:0] vreg_err;
+  logic    [   NFD-1:0] pll_err;
+  logic                 busy;
+  logic                 ack_unexpected;
 
-  // Ports
-  logic vreg_req;
-  vcode_t vreg_code;
-  logic [FPV_FV-1:0] pll_req;
-  fcode_t [FPV_FV-1:0] pll_code;
-  logic [FPV_FV-1:0] ps_req;
-  pstate_t [FPV_FV-1:0] ps_pstate;
-  pstate_t vidx;
-  vrep_t vrep;
-  pstate_t [FPV_FV-1:0] fidx;
-  logic vreg_err;
-  logic [FPV_FV-1:0] pll_err;
-  logic vbusy;
-  logic vunexpected;
-  logic [FPV_FV-1:0] fbusy;
-  logic [FPV_FV-1:0] funexpected;
-
-  // Locked codes seen at the ports, for the cover
-  logic [FPV_FV-1:0] locked_r;
-  fcode_t [FPV_FV-1:0] locked_code_r;
+  // Regulator modes and locked codes seen at the ports
+  logic   [NVD_FV-1:0] normal_r;
+  logic   [   NFD-1:0] locked_r;
+  fcode_t [   NFD-1:0] locked_code_r;
 
   // Force reset in the first cycle, free afterwards
   always_ff @(posedge i_clk) begin
@@ -77,11 +72,10 @@ module lat_dvfs_freq_fv
   assign rst_n = init_r && i_rst_n;
 
   // Refuse a table write while enabled, busy or in error
-  // This wrapper stands in for the register block, so it applies the DVFS_VF rule itself: a write
-  // is taken only with the enable low, no domain busy and no regulator or PLL error flag set.
-  assign any_err = vreg_err || (|pll_err);
-  assign vf_busy = vbusy || (|fbusy);
-  assign vf_accept = i_vf_write && !i_enable && !vf_busy && !any_err;
+  // This wrapper stands in for the register block, so it applies the DVFS_VF rule itself. Clearing
+  // ERR_REFUSE drops the domain error term, to see whether the property rests on it.
+  assign any_err = (|vreg_err) || (|pll_err);
+  assign vf_accept = i_vf_write && !i_enable && !busy && !(ERR_REFUSE && any_err);
   assign vf_refused_err = i_vf_write && any_err;
 
   always_ff @(posedge i_clk) begin
@@ -90,13 +84,51 @@ module lat_dvfs_freq_fv
     end
   end
 
-  // Table with fixed voltage codes and the written frequency codes
+  // Build the settings from fixed voltage codes and the written frequency codes
   always_comb begin
+    cfg              = '0;
+    cfg.enable       = i_enable;
+    cfg.boot_pstate  = '0;
+    cfg.vreg_timeout = 16'd3;
+    cfg.pll_timeout  = 16'd2;
+    cfg.req_gap      = 16'd2;
     for (int q = 0; q < NPSTATE; q++) begin
-      vf[q].vcode = vcode_t'(q * 8);
-      vf[q].fcode = fcode_r[q];
+      cfg.vf[q].vcode = vcode_t'(q * 8);
+      cfg.vf[q].fcode = fcode_r[q];
     end
   end
+
+  lat_dvfs_core #(
+      .NVD    (NVD_FV),
+      .FPV    (FPV_FV),
+      .PS_MODE(ps_mode_e'(PS_MODE_FV))
+  ) u_core (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_epoch_start   (i_epoch_start),
+      .i_epoch_cycle   (i_epoch_cycle),
+      .i_vreg_err_clr  (i_vreg_err_clr),
+      .i_pll_err_clr   (i_pll_err_clr),
+      .i_target_valid  (i_target_valid),
+      .i_target        (i_target),
+      .o_vreg_req      (vreg_req),
+      .o_vreg_code     (vreg_code),
+      .i_vreg_ack      (i_vreg_ack),
+      .o_pll_req       (pll_req),
+      .o_pll_code      (pll_code),
+      .i_pll_ack       (i_pll_ack),
+      .o_ps_req        (ps_req),
+      .o_ps_cmd        (ps_cmd),
+      .i_ps_gnt        (i_ps_gnt),
+      .o_vrep          (vrep),
+      .o_vidx          (vidx),
+      .o_fidx          (fidx),
+      .o_vreg_err      (vreg_err),
+      .o_pll_err       (pll_err),
+      .o_busy          (busy),
+      .o_ack_unexpected(ack_unexpected)
+  );
 
   // Track an error, a refused write and the clear, for the cover
   always_ff @(posedge i_clk) begin
@@ -115,130 +147,115 @@ module lat_dvfs_freq_fv
     end
   end
 
-  lat_dvfs_vdom #(
-      .FPV(FPV_FV)
-  ) u_vdom (
-      .i_clk        (i_clk),
-      .i_rst_n      (rst_n),
-      .i_enable     (i_enable),
-      .i_vf         (vf),
-      .i_boot_pstate('0),
-      .i_timeout    (16'd3),
-      .i_gap        (16'd2),
-      .i_epoch_start(i_epoch_start),
-      .i_epoch_cycle(i_epoch_cycle),
-      .i_target     (ftarget),
-      .i_fhb        (fhb),
-      .i_fboot      (fboot),
-      .o_ceiling    (ceiling),
-      .o_normal     (vnormal),
-      .o_start      (vstart),
-      .i_err_clr    (i_vreg_err_clr),
-      .o_err        (vreg_err),
-      .o_busy       (vbusy),
-      .o_unexpected (vunexpected),
-      .o_req        (vreg_req),
-      .o_code       (vreg_code),
-      .i_ack        (i_vreg_ack),
-      .o_vidx       (vidx),
-      .o_vrep       (vrep)
-  );
-
-  for (genvar f = 0; f < FPV_FV; f++) begin : g_fdom
-    lat_dvfs_fdom u_fdom (
-        .i_clk         (i_clk),
-        .i_rst_n       (rst_n),
-        .i_enable      (i_enable),
-        .i_vf          (vf),
-        .i_boot_pstate ('0),
-        .i_timeout     (16'd2),
-        .i_gap         (16'd2),
-        .i_target_valid(i_target_valid),
-        .i_target      (i_target[f]),
-        .i_ceiling     (ceiling),
-        .i_vnormal     (vnormal),
-        .i_vstart      (vstart),
-        .o_fhb         (fhb[f]),
-        .o_boot        (fboot[f]),
-        .o_target      (ftarget[f]),
-        .i_err_clr     (i_pll_err_clr[f]),
-        .o_err         (pll_err[f]),
-        .o_busy        (fbusy[f]),
-        .o_unexpected  (funexpected[f]),
-        .o_req         (pll_req[f]),
-        .o_code        (pll_code[f]),
-        .i_ack         (i_pll_ack[f]),
-        .o_fidx        (fidx[f]),
-        .o_ps_req      (ps_req[f]),
-        .o_ps_pstate   (ps_pstate[f]),
-        .i_ps_gnt      (i_ps_gnt[f])
-    );
-
-    // Record the code of the last lock, whose bound the frequency domain asserts
-    always_ff @(posedge i_clk) begin
-      if (!rst_n) begin
-        locked_r[f]      <= 1'b0;
-        locked_code_r[f] <= '0;
-      end else if (pll_req[f] && i_pll_ack[f]) begin
-        locked_r[f]      <= 1'b1;
-        locked_code_r[f] <= pll_code[f];
+  // Track each regulator's mode from its acknowledges and error flag
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      normal_r <= '0;
+    end else begin
+      for (int d = 0; d < NVD_FV; d++) begin
+        if (vreg_req[d] && i_vreg_ack[d]) begin
+          normal_r[d] <= 1'b1;
+        end else if (vreg_err[d]) begin
+          normal_r[d] <= 1'b0;
+        end
       end
     end
-
-    // A requested code is at most the ceiling
-    a_request_ceiling :
-    assert property (@(posedge i_clk) disable iff (!rst_n) !pll_req[f] || (pll_code[f] <= ceiling));
-
-    // Tie the recorded lock to the domain's own record, for k-induction
-    a_lock_record :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
-        (locked_r[f] == u_fdom.locked_once_r) && (locked_code_r[f] == u_fdom.locked_code_r));
-
-    // A locked frequency fits the acknowledged voltage
-    a_locked_fits :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
-        !(vnormal && locked_r[f]) || (locked_code_r[f] <= vf[vidx].fcode));
-
-    // A raise above the lowest entry is reached
-    c_raise :
-    cover property (@(posedge i_clk) disable iff (!rst_n)
-        locked_r[f] && (locked_code_r[f] > vf[0].fcode) && (fidx[f] > 4'd1));
-
-    // A lock follows an error, a refused table write and the clear
-    c_lock_after_clear :
-    cover property (@(posedge i_clk) disable iff (!rst_n) cleared_r && pll_req[f] && i_pll_ack[f]);
   end
 
-  // A written table changes the frequency codes
-  c_table_written :
-  cover property (@(posedge i_clk) disable iff (!rst_n) vf_accept && (i_fcode != fcode_r));
-
-  // Keep the held table in order, which k-induction needs as a fact
-  always_comb begin
-    if (init_r) begin
-      for (int q = 1; q < NPSTATE; q++) begin
-        assert (fcode_r[q-1] <= fcode_r[q]);
+  // Record the code of each PLL's last lock
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      locked_r      <= '0;
+      locked_code_r <= '0;
+    end else begin
+      for (int f = 0; f < NFD; f++) begin
+        if (pll_req[f] && i_pll_ack[f]) begin
+          locked_r[f]      <= 1'b1;
+          locked_code_r[f] <= pll_code[f];
+        end
       end
     end
   end
 
   // Environment: frequency codes that do not decrease
   always_comb begin
-    for (int q = 1; q < NPSTATE; q++) begin
-      assume (i_fcode[q-1] <= i_fcode[q]);
+    for (int q = 0; q < NPSTATE; q++) begin
+      for (int r = q + 1; r < NPSTATE; r++) begin
+        assume (i_fcode[q] <= i_fcode[r]);
+      end
     end
   end
 
   // Environment: software writes only a table that is safe for the bounds in force
-  // A taken write keeps entry 0, which a PLL in boot mode may hold, and keeps the ceiling at or
-  // above every PLL high bound, so the bounds stay valid under the new table.
-  always_comb begin
-    if (init_r && vf_accept) begin
-      assume (i_fcode[0] == fcode_r[0]);
-      for (int f = 0; f < FPV_FV; f++) begin
-        assume (fhb[f] <= i_fcode[u_vdom.vlb_r]);
+  // A taken write keeps entry 0, which a PLL in boot mode may hold, and keeps each regulator's
+  // ceiling at or above the high bound of every PLL on it, so the bounds stay valid.
+  for (genvar f = 0; f < NFD; f++) begin : g_table_rule
+    always_comb begin
+      if (init_r && vf_accept) begin
+        assume (i_fcode[0] == fcode_r[0]);
+        assume (u_core.fhb[f] <= i_fcode[u_core.g_vdom[f/FPV_FV].u_vdom.vlb_r]);
       end
     end
   end
+
+  // Keep the held table in order, which k-induction needs as a fact
+  // Every pair of entries is compared, not only neighbours, so the solver never has to chain the
+  // order across the table to compare two indices.
+  always_comb begin
+    if (init_r) begin
+      for (int q = 0; q < NPSTATE; q++) begin
+        for (int r = q + 1; r < NPSTATE; r++) begin
+          assert (fcode_r[q] <= fcode_r[r]);
+        end
+      end
+    end
+  end
+
+  // Check each regulator
+  // The checks are immediate, so k-induction sees them in every step rather than one cycle late.
+  for (genvar d = 0; d < NVD_FV; d++) begin : g_vcheck
+    always_comb begin
+      if (rst_n) begin
+        // Tie the request and mode to the regulator's own state, for k-induction
+        a_vreq_rise : assert (vreg_req[d] == (u_core.g_vdom[d].u_vdom.u_hs.state_r == 3'd3));
+        a_mode_record : assert (normal_r[d] == u_core.g_vdom[d].u_vdom.known_r);
+      end
+    end
+  end
+
+  // Check each PLL
+  for (genvar f = 0; f < NFD; f++) begin : g_fcheck
+    always_comb begin
+      if (rst_n) begin
+        // Tie the request and last lock to the PLL's own state, for k-induction
+        a_pll_req_rise : assert (pll_req[f] == (u_core.g_fdom[f].u_fdom.u_hs.state_r == 3'd3));
+        a_lock_record :
+        assert ((locked_r[f] == u_core.g_fdom[f].u_fdom.locked_once_r)
+            && (locked_code_r[f] == u_core.g_fdom[f].u_fdom.locked_code_r));
+
+        // Keep a requested code at most the ceiling of its regulator
+        a_request_ceiling : assert (!pll_req[f] || (pll_code[f] <= u_core.ceiling[f/FPV_FV]));
+
+        // Keep a locked frequency within the acknowledged voltage
+        a_locked_fits :
+        assert (!(normal_r[f/FPV_FV] && locked_r[f])
+            || (locked_code_r[f] <= cfg.vf[vidx[f/FPV_FV]].fcode));
+      end
+    end
+
+    // Reach a raise above the lowest entry
+    c_raise :
+    cover property (@(posedge i_clk) disable iff (!rst_n)
+        locked_r[f] && (locked_code_r[f] > cfg.vf[0].fcode) && (fidx[f] > 4'd1));
+
+    // Reach a lock after an error, a refused table write and the clear
+    c_lock_after_clear :
+    cover property (@(posedge i_clk) disable iff (!rst_n)
+        cleared_r && pll_req[f] && i_pll_ack[f]);
+  end
+
+  // Reach a table write that changes the frequency codes
+  c_table_written :
+  cover property (@(posedge i_clk) disable iff (!rst_n) vf_accept && (i_fcode != fcode_r));
 
 endmodule
