@@ -14,22 +14,28 @@
 # The invariants under the FORMAL define in the voltage and frequency domain
 # modules and the wrapper's immediate checks make the properties inductive in
 # one step.
-# proof: unbounded, k-induction depth 1 (smtbmc yices)
+# proof: unbounded, k-induction depth 1 (smtbmc bitwuzla)
+# The rail_noref and ivr_noref tasks take table writes also while a domain
+# error flag is set. make formal does not run them, see README.md.
 
 [tasks]
 rail
 ivr
+rail_noref
+ivr_noref
 
 [options]
 mode prove
 depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 rail: read_slang -D FORMAL -G NVD_FV=1 -G FPV_FV=2 -G PS_MODE_FV=1 lat_cfg_pkg.sv lat_pkg.sv lat_dvfs_hs.sv lat_dvfs_vdom.sv lat_dvfs_fdom.sv lat_dvfs_core.sv lat_dvfs_freq_fv.sv --top lat_dvfs_freq_fv
 ivr: read_slang -D FORMAL -G NVD_FV=2 -G FPV_FV=1 -G PS_MODE_FV=0 lat_cfg_pkg.sv lat_pkg.sv lat_dvfs_hs.sv lat_dvfs_vdom.sv lat_dvfs_fdom.sv lat_dvfs_core.sv lat_dvfs_freq_fv.sv --top lat_dvfs_freq_fv
+rail_noref: read_slang -D FORMAL -G NVD_FV=1 -G FPV_FV=2 -G PS_MODE_FV=1 -G ERR_REFUSE=0 lat_cfg_pkg.sv lat_pkg.sv lat_dvfs_hs.sv lat_dvfs_vdom.sv lat_dvfs_fdom.sv lat_dvfs_core.sv lat_dvfs_freq_fv.sv --top lat_dvfs_freq_fv
+ivr_noref: read_slang -D FORMAL -G NVD_FV=2 -G FPV_FV=1 -G PS_MODE_FV=0 -G ERR_REFUSE=0 lat_cfg_pkg.sv lat_pkg.sv lat_dvfs_hs.sv lat_dvfs_vdom.sv lat_dvfs_fdom.sv lat_dvfs_core.sv lat_dvfs_freq_fv.sv --top lat_dvfs_freq_fv
 prep -top lat_dvfs_freq_fv
 
 [files]
