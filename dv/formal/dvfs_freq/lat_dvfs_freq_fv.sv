@@ -43,6 +43,7 @@ module lat_dvfs_freq_fv
   logic [NVD_FV+NFD-1:0] err_prev_r;
   logic refused_r;
   logic cleared_r;
+  logic written_in_err_r;
 
   // Sequencer ports
   logic    [NVD_FV-1:0] vreg_req;
@@ -130,16 +131,20 @@ module lat_dvfs_freq_fv
       .o_ack_unexpected(ack_unexpected)
   );
 
-  // Track an error, a refused write and the clear, for the cover
+  // Track an error, a refused or taken write and the clear, for the cover
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      err_prev_r <= '0;
-      refused_r  <= 1'b0;
-      cleared_r  <= 1'b0;
+      err_prev_r       <= '0;
+      refused_r        <= 1'b0;
+      cleared_r        <= 1'b0;
+      written_in_err_r <= 1'b0;
     end else begin
       err_prev_r <= {vreg_err, pll_err};
       if (vf_refused_err) begin
         refused_r <= 1'b1;
+      end
+      if (vf_accept && any_err && (i_fcode != fcode_r)) begin
+        written_in_err_r <= 1'b1;
       end
       if (refused_r && !any_err && (err_prev_r != '0)) begin
         cleared_r <= 1'b1;
@@ -257,5 +262,20 @@ module lat_dvfs_freq_fv
   // Reach a table write that changes the frequency codes
   c_table_written :
   cover property (@(posedge i_clk) disable iff (!rst_n) vf_accept && (i_fcode != fcode_r));
+
+  // Reach locks after a table changed during an error, when such writes are taken
+  if (!ERR_REFUSE) begin : g_err_write_cover
+    c_write_in_err :
+    cover property (@(posedge i_clk) disable iff (!rst_n)
+        vf_accept && any_err && (i_fcode != fcode_r));
+
+    c_pll_lock_after_err_write :
+    cover property (@(posedge i_clk) disable iff (!rst_n)
+        written_in_err_r && !any_err && (|(pll_req & i_pll_ack)));
+
+    c_vreg_ack_after_err_write :
+    cover property (@(posedge i_clk) disable iff (!rst_n)
+        written_in_err_r && !any_err && (|(vreg_req & i_vreg_ack)) && (|locked_r));
+  end
 
 endmodule

@@ -101,6 +101,12 @@ with `sby -f dvfs_freq.sby rail_noref` in this folder.
 | ivr | smtbmc bitwuzla | k-induction, 1 | pass | 36 s | 32 s |
 | ivr | smtbmc yices | k-induction, 1 | pass | 213 s | 196 s |
 
+The cover tasks of the same names show that these runs are not vacuous. In
+both shapes a table that changes the frequency codes is taken while an error
+flag is set (step 12), and a PLL lock and a regulator acknowledge with a
+locked PLL follow after the clear (steps 14 and 15), all within the cover's
+depth of 60.
+
 The abc pdr run used an earlier form of the wrapper on the same core and the
 same environment, with the checks written as clocked assertions and the
 table order stated for neighbouring entries only. abc pdr was not run on the
