@@ -109,8 +109,9 @@ depth of 60.
 
 The abc pdr run used an earlier form of the wrapper on the same core and the
 same environment, with the checks written as clocked assertions and the
-table order stated for neighbouring entries only. abc pdr was not run on the
-ivr shape.
+table order stated for neighbouring entries only. On the ivr shape abc pdr
+was stopped undecided after its limit of 2,880 s, with 144 of its outputs
+proved, so it gives no result there.
 
 In both shapes the property holds without the refusal. It rests on the rule
 that a taken table is safe for the bounds held, which already covers a
