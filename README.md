@@ -113,7 +113,7 @@ not exist yet.
 | Closed-loop stability of the shipped gains Kp 0x1400, Ki 0x0600 (SciPy, floating-point plant with two epochs of dead time, regulator and PLL times and P-state quantization) | Stable, pole radius at most 0.911, activity step settling in 20 epochs in both builds | `make test`, `ep_closed_loop` (runs `dv/model/pi_check.py`) |
 | A command that enters the throttle tree at t is at every addressed port at t+3 and at no other | Proved, k-induction depth 6, both builds | `make formal`, `thr_tree` |
 | The release ramp never skips a level or leaves a level before its dwell | Proved, unbounded (abc pdr), dwell 0 to 4 | `make formal`, `droop_ramp` |
-| Frequency never exceeds the VF-table entry for the acknowledged voltage | Proved against the bounds, k-induction depth 4, one regulator and two PLLs, with VF-table writes under the register rule | `make formal`, `dvfs_freq` |
+| Frequency never exceeds the VF-table entry for the acknowledged voltage | Proved on `lat_dvfs_core`, k-induction depth 1 (bitwuzla), one regulator with two PLLs (rail) and two regulators with one PLL each (ivr), with VF-table writes under the register rule | `make formal`, `dvfs_freq` |
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4 | `make formal`, `tlm_slot` |
 | One 400 MHz clock on ASAP7 | rail: 288,757 cells, 35,404 um2, worst setup slack +443.5 ps. ivr: 643,728 cells, 74,777 um2, worst setup slack +421.2 ps. Slow corner, before placement, reset fan-out left out | `make synth` |
