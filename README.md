@@ -82,12 +82,13 @@ Only the allocator and the DVFS sequencer differ.
 | `make formal VARIANT=ivr` | Runs the SymbiYosys proofs |
 | `make mutants VARIANT=rail UNITS="droop dvfs"` | Applies each mutant row of the build, or of the named units (`dv/mutants/mutants.tsv`), to a copy of the RTL and runs its test or its eqy proof. `SKIP="ID ..."` leaves rows out and lists them |
 | `make synth VARIANT=rail` | Synthesizes the full build with the OpenROAD flow on ASAP7 (`syn/config.mk`, `syn/lat_pmc.sdc`) and prints cells, area, worst setup slack and the ten worst paths at the slow corner |
+| `make pnr VARIANT=rail` | Lays out every partition of the build with the OpenROAD flow on ASAP7 and checks the figures of each (see Layout). `PART=name` runs one partition |
+| `make gls VARIANT=rail` | Runs the gate-level checks on the netlist of `make synth`: top-level tests under Verilator and a reset from X in Icarus (`dv/README.md`, Gate-level checks) |
 
 `.ci/run` installs SciPy and runs lint, elab and formal, `make test
 COVERAGE=1` for both builds (the instrumented run is the test run) and the
-mutant rows of both builds. `make synth` runs outside CI. `make pnr` is
-not provided yet. Both builds are far past the 40,000 cells that the flow
-takes whole, so a layout will have to run at reduced size or unit by unit.
+mutant rows of both builds. `make synth`, `make pnr` and `make gls` run
+outside CI.
 The flows expect Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
 SymbiYosys and eqy with yices, OpenROAD-flow-scripts with the ASAP7 platform
 and Python 3.11 with NumPy and SciPy. The testbench and the reference model
