@@ -680,8 +680,9 @@ class DvfsChecker:
               flush=True)
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+def run(name, checker_class, description):
+    """Parse the post-script arguments and run the epoch chain and the sequencer checks."""
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("--variant", required=True, choices=["rail", "ivr"])
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--case-dir", required=True)
@@ -691,7 +692,7 @@ def main():
     case = Path(args.case_dir)
     meta = json.loads((case / "program.json").read_text())
     hdr = regs_header.load(args.variant)
-    print(f"dvfs_check: reading {case / 'bench.log'}", flush=True)
+    print(f"{name}: reading {case / 'bench.log'}", flush=True)
     log = ep_log.BenchLog(case / "bench.log", args.variant)
     chain = ep_check.Checker(log, hdr, meta, args.variant)
 
@@ -710,7 +711,7 @@ def main():
         chain.check_alloc()
         chain.check_dvfs_bounds()
 
-    checker = DvfsChecker(log, chain, hdr, args.variant, case)
+    checker = checker_class(log, chain, hdr, args.variant, case)
     checker.build_engines()
     checker.check_landings()
     checker.check_starts()
@@ -718,6 +719,22 @@ def main():
     seen = checker.check_status()
     kinds = checker.check_vf_writes()
     checker.check_settled(meta)
+    return args, meta, chain, checker, seen, kinds
+
+
+def verdict(name, chain, checker):
+    """Print the closing lines and give the exit status."""
+    failures = len(chain.failures) + len(checker.problems)
+    print(f"{name}: {chain.checked} epoch-chain values compared, {failures} failures")
+    if failures:
+        print(f"{name}: FAIL")
+        return 1
+    print(f"{name}: PASS")
+    return 0
+
+
+def main():
+    args, meta, chain, checker, seen, kinds = run("dvfs_check", DvfsChecker, __doc__)
 
     # The stimulus must have reached every case it is written for
     floor = LANDING_FLOOR[args.variant]
@@ -733,13 +750,7 @@ def main():
     if checker.counts.get("retries", 0) == 0:
         checker.fail("no handshake was retried after a timeout")
 
-    failures = len(chain.failures) + len(checker.problems)
-    print(f"dvfs_check: {chain.checked} epoch-chain values compared, {failures} failures")
-    if failures:
-        print("dvfs_check: FAIL")
-        return 1
-    print("dvfs_check: PASS")
-    return 0
+    return verdict("dvfs_check", chain, checker)
 
 
 if __name__ == "__main__":

@@ -1,8 +1,6 @@
 #!/usr/bin/env python3
 """Stimulus program of the DVFS traffic test (pre script)."""
 
-import argparse
-import subprocess
 import sys
 from pathlib import Path
 
@@ -228,19 +226,8 @@ def prog_dvfs_traffic(prog, epochs):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--variant", required=True, choices=["rail", "ivr"])
-    parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--case-dir", required=True)
-    parser.add_argument("--test", required=True)
-    parser.add_argument("--epochs", type=int, default=60)
-    args = parser.parse_args()
-
-    # refuse to write expectations from a model that fails its own checks
-    print("dvfs_program: running the model self-tests", flush=True)
-    code = subprocess.call([sys.executable, str(HERE / "test_lat_ref.py")])
-    if code != 0:
-        print("dvfs_program: model self-tests failed")
+    args = ep_program.program_args("dvfs_program", __doc__, epochs=60)
+    if args is None:
         return 1
     prog = ep_program.Program(args.variant, args.seed)
     prog.meta["test"] = args.test

@@ -1,8 +1,6 @@
 #!/usr/bin/env python3
 """Check the PLL-yield test against the models (post script)."""
 
-import argparse
-import json
 import sys
 from pathlib import Path
 
@@ -11,9 +9,7 @@ sys.path.insert(0, str(HERE))
 
 import dvfs_check  # noqa: E402
 import dvfs_ref as dv  # noqa: E402
-import ep_check  # noqa: E402
 import ep_log  # noqa: E402
-import regs_header  # noqa: E402
 
 EPOCH = dvfs_check.EPOCH
 
@@ -54,43 +50,7 @@ class PairedChecker(dvfs_check.DvfsChecker):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--variant", required=True, choices=["rail", "ivr"])
-    parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--case-dir", required=True)
-    parser.add_argument("--test", required=True)
-    args = parser.parse_args()
-
-    case = Path(args.case_dir)
-    meta = json.loads((case / "program.json").read_text())
-    hdr = regs_header.load(args.variant)
-    print(f"dvfs_yield_check: reading {case / 'bench.log'}", flush=True)
-    log = ep_log.BenchLog(case / "bench.log", args.variant)
-    chain = ep_check.Checker(log, hdr, meta, args.variant)
-
-    # Epoch chain against the reference model, which gives every allocator target
-    chain.check_alignment()
-    if log.errors:
-        chain.fail(f"bench reported {len(log.errors)} errors, first: {log.errors[0]}")
-    if not chain.epochs:
-        chain.fail("no epoch results in the log")
-    else:
-        chain.check_result_status()
-        chain.check_reset_status()
-        chain.check_estimator()
-        chain.check_averager()
-        chain.check_cap()
-        chain.check_alloc()
-        chain.check_dvfs_bounds()
-
-    checker = PairedChecker(log, chain, hdr, args.variant, case)
-    checker.build_engines()
-    checker.check_landings()
-    checker.check_starts()
-    checker.check_prompt_starts()
-    checker.check_status()
-    kinds = checker.check_vf_writes()
-    checker.check_settled(meta)
+    _, meta, chain, checker, _, kinds = dvfs_check.run("dvfs_yield_check", PairedChecker, __doc__)
     checker.count_yields()
     print(f"dvfs_yield_check: {checker.counts.get('early_raises', 0)} PLL raises inside a "
           f"frequency pair started with the acknowledged voltage already carrying their "
@@ -116,13 +76,7 @@ def main():
     if kinds["served"] < dv.NPSTATE - 1 or kinds["enabled"] == 0:
         checker.fail(f"the table writes were not decided as planned {kinds}")
 
-    failures = len(chain.failures) + len(checker.problems)
-    print(f"dvfs_yield_check: {chain.checked} epoch-chain values compared, {failures} failures")
-    if failures:
-        print("dvfs_yield_check: FAIL")
-        return 1
-    print("dvfs_yield_check: PASS")
-    return 0
+    return dvfs_check.verdict("dvfs_yield_check", chain, checker)
 
 
 if __name__ == "__main__":

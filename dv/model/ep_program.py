@@ -624,19 +624,29 @@ PROGRAMS = {
 }
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+def program_args(name, description, epochs=None):
+    """Parse a pre script's arguments, or give None when the model fails its self-tests."""
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("--variant", required=True, choices=["rail", "ivr"])
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--case-dir", required=True)
     parser.add_argument("--test", required=True)
+    if epochs is not None:
+        parser.add_argument("--epochs", type=int, default=epochs)
     args = parser.parse_args()
 
     # refuse to write expectations from a model that fails its own checks
-    print("ep_program: running the model self-tests", flush=True)
+    print(f"{name}: running the model self-tests", flush=True)
     code = subprocess.call([sys.executable, str(HERE / "test_lat_ref.py")])
     if code != 0:
-        print("ep_program: model self-tests failed")
+        print(f"{name}: model self-tests failed")
+        return None
+    return args
+
+
+def main():
+    args = program_args("ep_program", __doc__)
+    if args is None:
         return 1
 
     name = args.test
