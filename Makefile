@@ -102,7 +102,8 @@ gls:
 		else echo "gls: netlist $(NETLIST) is missing"; exit 1; fi; \
 	fi
 	python3 dv/gls/run_gls.py --variant $(VARIANT) --netlist $(NETLIST) \
-		--cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --build-dir $(GLS_DIR) \
+		--cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --liberty $(FLOW_HOME)/platforms/asap7/lib/NLDM \
+		--build-dir $(GLS_DIR) \
 		--check $(GLS_CHECK) --build-jobs $(BUILD_JOBS) $(if $(GLS_TESTS),--tests '$(GLS_TESTS)')
 
 clean:
