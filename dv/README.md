@@ -453,20 +453,54 @@ netlist is missing. `NETLIST=<file>` points it at another netlist, and
 `build/gls/<variant>/`, and the target fails when either check fails or
 cannot run.
 
-Both checks simulate the platform's cell models from
-`$FLOW_HOME/platforms/asap7/verilog/stdcell` (the `*RVT*.v` files and
-`empty.v`) with zero delay. Verilator and Icarus both ignore the specify
-blocks, and Icarus prints a `sorry` line for each `ifnone` path of
-`DFFASRHQNx1`, which the netlist does not use. The flops are the models' own
-UDPs.
+The two checks see the cells in different forms. The reset check simulates
+the platform's cell models from `$FLOW_HOME/platforms/asap7/verilog/stdcell`
+(the `*RVT*.v` files and `empty.v`) in Icarus with zero delay. Icarus
+ignores the specify blocks and prints a `sorry` line for each `ifnone` path
+of `DFFASRHQNx1`, which the netlist does not use. The flops are the models'
+own UDPs. The top-level tests run under Verilator on a copy of the netlist in
+which yosys has replaced every cell with its Liberty function, because
+Verilator cannot build the cell models at this size (see Figures).
 
 ### Netlist top-level tests
 
-`dv/gls/run_gls.py` writes a file list of the two build packages, the netlist
-and the cell models, and calls `dv/run_tests.py --gls` with it. The runner
+`dv/gls/run_gls.py` first runs one yosys call on the netlist. It reads the
+Liberty files of the slow corner that synthesis maps to
+(`$FLOW_HOME/platforms/asap7/lib/NLDM/asap7sc7p5t_<family>_RVT_SS_nldm_*`
+for the `AO`, `INVBUF`, `OA`, `SEQ` and `SIMPLE` families) with
+`read_liberty -ignore_miss_func`, so every cell becomes a module of plain
+gates and flops rather than a blackbox. It then reads the netlist, flattens
+it under `lat_pmc`, removes the wires left inside the cells and writes
+`build/gls/<variant>/top/netlist_flat.v`. This file is generated at run time
+and is never committed. The step fails, and no test runs, when any of the
+following holds:
+
+- a cell of the netlist has no function in the Liberty files (the clock
+  gates `ICG*` are such cells, and the netlist uses none),
+- a cell instance is left after flattening, or `check -assert` finds a
+  driver problem,
+- the flattened netlist holds a cell type other than the generic gates and
+  positive or negative edge flops,
+- the number of flops differs from the number of flop cells in the netlist.
+
+The ASAP7 flops have no reset pin, and synthesis has placed the synchronous
+reset in their D logic, so each `DFFHQx4` becomes one plain flop and the
+reset stays in the gates in front of it. The cell counts before and after
+are kept in `cells_before.txt` and `cells_after.txt`, and the yosys log in
+`flatten.log`.
+
+The script then writes a file list of the two build packages and the
+flattened netlist, and calls `dv/run_tests.py --gls` with it. The runner
 builds the same top-level bench, test classes, monitors and post scripts as
 on the RTL, with `LAT_GLS` defined and without link-time optimisation. The
-tests run one at a time, with their wall-clock limits multiplied by 40.
+file list also passes `--output-groups 0`, so every generated C++ file is
+compiled on its own, and compiles the model code at `-O1`. By default
+Verilator joins the files into one per build job, and each of those needs
+several GB and hours to compile at this size. Every flop starts from a
+seeded random value, as on the RTL. The tests run one at a time, with their
+wall-clock limits multiplied by 40. Each step of this check stops when the
+machine has less than 3 GB of available memory (`--min-free-gb`), and a
+stopped step fails the check.
 
 No test of the list is checked by both the droop model and the reference
 model, so two tests are run:
@@ -523,19 +557,28 @@ net in `build/gls/<variant>/reset/x_flops_<run>.txt`.
 
 ### Figures
 
-These figures were measured with `make gls VARIANT=rail BUILD_JOBS=2` on the
-rail netlist of `make synth` (288,757 cells, 25,351 flops, every flop a
-`DFFHQx4`), on a shared machine.
+These figures were measured with `make gls VARIANT=rail BUILD_JOBS=2`, run
+once with `GLS_CHECK=top` and once with `GLS_CHECK=reset`, on the rail netlist of `make synth` (288,757 cells of 48 types, 25,351 flops, every
+flop a `DFFHQx4`), on a shared machine. That netlist was synthesized from an
+RTL a few commits older than the current one, before the `BUILD_ID` register
+was added, so a test that reads `BUILD_ID` would fail on it. The two tests
+below do not read it.
 
 | Step | Result | Wall time | Peak memory |
 |---|---|---|---|
-| Icarus compile of the reset bench | Built | 34 s | 2.98 GB |
-| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 7,135 still X after the reset edge, 2,368 at the end (`u_evt_log.entry_r` only) | 179 s | 1.01 GB |
-| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low | 33 s | 1.01 GB |
-| Verilator build of the netlist bench | Stopped before any test ran. `verilator_bin` took 27 CPU minutes to write 564 C++ files (738 MB) and stays resident during the C++ compile. Each of the two compiler processes grew to 3.8 GB, no model file was compiled within 5 minutes, and the machine was down to 2 GB free, so the build was stopped | 32 min when stopped | 6.4 GB for `verilator_bin`, 13.7 GB with both compilers |
+| Icarus compile of the reset bench | Built | 44 s | 2.98 GB |
+| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 7,135 still X after the reset edge, 2,368 at the end (`u_evt_log.entry_r` only) | 166 s | 1.01 GB |
+| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low | 36 s | 1.01 GB |
+| yosys cell flattening | 726,499 generic cells (347,997 `$_AND_`, 196,108 `$_OR_`, 157,043 `$_NOT_`, 25,351 `$_DFF_P_`), no cell left without a function | 154 s | 3.02 GB |
+| Verilator build of the flattened netlist bench | Built. 278 C++ files (129 MB), of which Verilator took 345 s to write and the compiler 740 s | 1,088 s | 3.72 GB (`verilator_bin`, resident during the compile) |
+| `droop_during_vramp` | Passed. 88 P-state landings and every throttle event match the droop model | 10.6 s for 42 us (about 1,700 cycles per second) | below 0.1 GB |
+| `ep_random_a` | Passed. 601 result values match the reference model | 14.4 s for 53 us | below 0.1 GB |
 
-The top-level tests have therefore not run on a netlist, and no check has
-run on the ivr netlist (643,728 cells). At this rate a netlist bench build
-needs hours on two jobs and more memory than a shared machine can spare, so
-the next step is a netlist with the cell functions flattened into plain
-gates before Verilator reads it.
+The same netlist could not be built with the cell models. That build was
+stopped after 32 minutes with `verilator_bin` at 6.4 GB and two compilers at
+3.8 GB each.
+
+No check has run on the ivr netlist (643,728 cells, 2.2 times the rail
+netlist). Scaled by cell count from the rail figures, its flattening needs
+about 6 minutes and 7 GB, and its top-level build about 40 minutes and 8 GB
+on two jobs.
