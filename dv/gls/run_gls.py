@@ -193,7 +193,7 @@ def flatten_cells(args, out, summary):
     if others:
         problems.append(f"cell types left after flattening: {' '.join(others)}")
     if netlist_flops == 0 or flops != netlist_flops:
-        problems.append(f"{netlist_flops} flop cells in the netlist but {flops} flops after flattening")
+        problems.append(f"{netlist_flops} sequential cells in the netlist but {flops} flops after flattening")
     summary.append(f"gls: {sum(used.values())} cells of {len(used)} types flattened to "
                    f"{sum(after.values())} gates and flops, {flops} flops")
     for problem in problems:
