@@ -83,5 +83,22 @@ foreach {line name source} [regexp -all -inline -line {^\s*assign\s+(\S+)\s*=\s*
     dict set seen $source $name
   }
 }
-puts "partition: dropped $dropped pass-through or repeated outputs of $top"
+yosys hierarchy -top $top
+
+# Drop the cut children's outputs that nothing here reads any more. Such a
+# port is named in the port list and in its two declarations only.
+yosys opt_clean -purge
+yosys select $top
+yosys write_verilog -noattr -selected $text_file
+yosys select -clear
+set handle [open $text_file r]
+set text [read $handle]
+close $handle
+foreach name $inputs {
+  if {[string match lat_cut_* $name] && [llength [regexp -all -inline "\\m${name}\\M" $text]] <= 3} {
+    yosys delete -port $top/w:$name
+    incr dropped
+  }
+}
+puts "partition: dropped $dropped pass-through, repeated or unread ports of $top"
 yosys hierarchy -top $top
