@@ -99,10 +99,10 @@ the reviews of the plan and the tests that cover them.
 
 ## Measured results
 
-Every figure below was measured on the current RTL by the make target named
-beside it. `make test` figures come from the named test, and the flows that
-would give layout, post-placement timing or power figures (`make pnr`) do
-not exist yet.
+Every figure below was measured by the make target named beside it, on the
+current RTL unless the row says otherwise. `make test` figures come from
+the named test. The layout figures of each partition are in Layout below,
+and no power figure is measured.
 
 | Target (specification) | Measured | Where |
 |---|---|---|
@@ -117,23 +117,114 @@ not exist yet.
 | Frequency never exceeds the VF-table entry for the acknowledged voltage | Proved on `lat_dvfs_core`, k-induction depth 1 (bitwuzla), one regulator with two PLLs (rail) and two regulators with one PLL each (ivr), with VF-table writes under the register rule | `make formal`, `dvfs_freq` |
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4 | `make formal`, `tlm_slot` |
-| One 400 MHz clock on ASAP7 | rail: 288,757 cells, 35,404 um2, worst setup slack +443.5 ps. ivr: 643,728 cells, 74,777 um2, worst setup slack +421.2 ps. Slow corner, before placement, reset fan-out left out | `make synth` |
-| 90% of lines and branches, and the test plan's cover points | rail: lines 1,885 of 1,885, branches 681 of 681, cover points 123 of 123. ivr: lines 1,791 of 1,791, branches 661 of 661, cover points 122 of 123 (`c_pll_yield_to_vreg` is not hit). 42 (rail) and 40 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
+| One 400 MHz clock on ASAP7 | rail: 288,757 cells, 35,404 um2, worst setup slack +443.5 ps. ivr: 643,728 cells, 74,777 um2, worst setup slack +421.2 ps. Slow corner, before placement, reset fan-out left out. Measured before the BUILD_ID register, the event-log write rewrite and the current SDC. The same rail netlist timed with the current SDC gives +363.5 ps (the report step of `make synth` run alone) | `make synth` |
+| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 7 of 23 partitions routed clean (the eight shared units counted here). ivr: 3 of 14 routed clean. The other partitions did not reach a routed layout (see Layout) | `make pnr` |
+| The synthesized netlist passes one top-level test | rail: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model) and `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) pass on the netlist, which was synthesized before the BUILD_ID register and the event-log write rewrite. ivr: not run | `make gls` |
+| The netlist, started from X in Icarus, leaves reset with every control output known | rail: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, and an APB read set up in cycle 0 returns known data (same netlist). ivr: not run | `make gls` |
+| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 1,897 of 1,897, branches 683 of 683, cover points 123 of 123. ivr: lines 1,802 of 1,802, branches 662 of 662, cover points 123 of 123. 41 (rail) and 40 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
 
 The step of the long limit itself has no target. `ep_limit_step` measures
 it: from 160,000 to 120,000 mW the long window is within 2% of the limit in
 20 epochs (rail and ivr), and back up in 21 (rail) and 20 (ivr) epochs, with
 overshoots of 19.8% and 13.8% of the step in the rail build.
 
-`make test COVERAGE=1` in `.ci/run` ran 107 tests in the rail build and 100
-in the ivr build, all passing. On a fresh clone with an empty HOME,
-`.ci/run` took 34 minutes 16 seconds on six cores (`taskset -c 2-7`, 8,495
-CPU seconds), measured with `/usr/bin/time`. On two cores (`taskset -c 0,1`)
-it took 1 hour 16 minutes 34 seconds (8,891 CPU seconds). That run left out
-mutant M44, whose proof joined CI afterwards and takes about 270 CPU seconds,
-and its mutants had ended 20 minutes before its tests. For its first 38
-minutes the six-core run used the other cores. The longest single item is
-the rail build's `long_run` under coverage (1,153 s on six cores).
+`make test COVERAGE=1` in `.ci/run` ran 110 tests in the rail build and 103
+in the ivr build, all passing. The CI times below were measured before the
+BUILD_ID, PLL-yield and coverage-zeroing changes. On a fresh clone with an
+empty HOME, `.ci/run` took 34 minutes 16 seconds on six cores (`taskset -c
+2-7`, 8,495 CPU seconds), measured with `/usr/bin/time`. On two cores
+(`taskset -c 0,1`) it took 1 hour 16 minutes 34 seconds (8,891 CPU seconds).
+That run left out mutant M44, whose proof joined CI afterwards and takes
+about 270 CPU seconds, and its mutants had ended 20 minutes before its
+tests. For its first 38 minutes the six-core run used the other cores. The
+longest single item is the rail build's `long_run` under coverage (1,153 s
+on six cores).
+
+## Layout
+
+`make pnr VARIANT=rail` runs the stock OpenROAD flow on ASAP7 to a routed
+layout, one partition after the other, and `make pnr VARIANT=rail
+PART=alloc` runs one partition. `PNR_JOBS` runs several side by side and
+`PNR_CORES` sets the threads of each. Each partition keeps its flow output in
+`build/pnr/<build>/<partition>/`. At the end `syn/pnr_report.py` reads every
+partition's reports and prints its cells, area, utilization, worst setup
+slack and total negative slack at the slow corner (WC), worst hold slack at
+the fast corner (BC), unrouted nets and router DRC count. It fails on a
+missing report, an unparsed line or any violation. `make pnr` runs outside
+CI.
+
+Neither build fits the flow whole (rail 288,757 and ivr 643,728 cells in
+`make synth`, against 40,000), so the flow takes the block unit by unit from
+one `syn/config.mk` and one `syn/lat_pmc.sdc`. A partition is the module at
+one instance of the build, with the build's parameters, and with its child
+instances that are partitions of their own cut away (`syn/partitions.mk`,
+`syn/partition.tcl`). The pins of a cut child become ports of the partition,
+and a port that only passes an input through, or repeats another port, is
+dropped, because that wire runs between two other units. `lat_pmc`,
+`lat_dvfs_rail` and `lat_dvfs_ivr` hold no logic of their own beyond their
+children.
+
+Every port of a partition is either a port of the block, with the block's
+own budget (30% of the period beyond the block), or a wire to another unit.
+A wire settles at a fixed fraction of the period, the same at both ends, so
+two partitions that meet their budgets meet the period together. The
+fractions come from the arrival of each wire in the partitions' own
+synthesis: 20% for a wire sent from a flop, later for the wires decoded in
+the cycle itself (the APB strobes at 75%), each fraction with its reason in
+the SDC. Port delays are timed from the clock at one register of the
+partition, so they follow its own tree, and the trees of all partitions are
+taken to be balanced to one insertion delay at the block's clock pin. The
+reset is timed like any other input after placement. The only exception is
+the false path from the regulator and PLL acknowledges into their
+synchronizers. The flow repairs hold at the fast corner to 20 ps above zero
+(`HOLD_SLACK_MARGIN`), so that the wire the router adds to a repaired path
+cannot take it below zero.
+
+The table lists every partition with the figures of `make pnr` as far as it
+ran. Cells are those of the partition's own synthesis. Area, utilization and
+slacks (ps) are those of the routed layout, setup at WC and hold at BC. A
+partition marked not finished was not run to a routed layout, and the known-
+issues list says why.
+
+| Partition | Build | Modules | Parameters | Cells | Area (um2) | Utilization (%) | Setup WC | TNS WC | Hold BC | Unrouted | DRC | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `timebase` | both | lat_timebase |  | 2,421 | 373 | 60.9 | 111.4 | 0.0 | 18.1 | 0 | 0 | clean |
+| `droop_fe` | both | lat_droop_fe |  | 3,756 | 642 | 67.4 | 192.7 | 0.0 | 15.9 | 0 | 0 | clean |
+| `droop_seq` | both | lat_droop_seq |  | 1,206 | 161 | 60.3 | 212.2 | 0.0 | 18.4 | 0 | 0 | clean |
+| `evt_log` | both | lat_evt_log |  | 17,434 | | | | | | | | not finished |
+| `cur_therm` | both | lat_cur_therm |  | 2,080 | 331 | 71.7 | 14.9 | 0.0 | 18.8 | 0 | 0 | clean |
+| `tlm_tree` | both | lat_tlm_tree |  | 9,124 | | | | | | | | not finished |
+| `limit_avg` | both | lat_limit_avg |  | 2,159 | 255 | 56.9 | 214.3 | 0.0 | 18.0 | 0 | 0 | clean |
+| `cap_ctrl` | both | lat_cap_ctrl |  | 9,535 | | | | | | | | not finished |
+| `sync_vreg` | rail | lat_sync | WIDTH 4 | 16 | 7 | 10.1 | 235.7 | 0.0 | 20.3 | 0 | 0 | clean |
+| `sync_pll` | rail | lat_sync | WIDTH 16 | 67 | 23 | 7.9 | 231.4 | 0.0 | 19.4 | 0 | 0 | clean |
+| `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,344 | | | | | | | | not finished |
+| `estimator` | rail | lat_estimator |  | 31,141 | | | | | | | | not finished |
+| `regs` | rail | lat_regs, sub-blocks cut |  | 2,917 | | | | | | | | not finished |
+| `regs_tables` | rail | lat_regs_tables |  | 63,881 | | | | | | | | not finished |
+| `regs_direct` | rail | lat_regs_direct |  | 5,880 | | | | | | | | not finished |
+| `regs_limits` | rail | lat_regs_limits |  | 6,796 | | | | | | | | not finished |
+| `regs_evt` | rail | lat_regs_evt |  | 445 | | | | | | | | not finished |
+| `alloc` | rail | lat_alloc_rail, lat_alloc_publish, lat_alloc_promote; level, ptab, quant and rail_price cut |  | 19,841 | | | | | | | | not finished |
+| `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16 | 22,021 | | | | | | | | not finished |
+| `alloc_ptab` | rail | lat_alloc_ptab | NMAX 4 | 11,365 | | | | | | | | not finished |
+| `alloc_quant` | rail | lat_alloc_quant, one of 16 identical instances | NMAX 4 | 2,333 | | | | | | | | not finished |
+| `alloc_rail_price` | rail | lat_alloc_rail_price |  | 37,064 | | | | | | | | not finished |
+| `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 20,640 | | | | | | | | not finished |
+| `sync_vreg` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
+| `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
+| `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,907 | | | | | | | | not finished |
+| `estimator` | ivr | lat_estimator |  | 34,528 | | | | | | | | not finished |
+| `regs` | ivr | lat_regs, sub-blocks cut |  | 24,485 | | | | | | | | not finished |
+| `regs_tables` | ivr | lat_regs_tables |  | not run | | | | | | | | not finished |
+| `regs_direct` | ivr | lat_regs_direct |  | not run | | | | | | | | not finished |
+| `regs_limits` | ivr | lat_regs_limits |  | not run | | | | | | | | not finished |
+| `regs_evt` | ivr | lat_regs_evt |  | not run | | | | | | | | not finished |
+| `alloc` | ivr | lat_alloc_ivr, lat_alloc_publish, lat_alloc_promote, lat_alloc_sum; level, ptab and quant cut |  | 192,381 | | | | | | | | not finished |
+| `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64 | 83,228 | | | | | | | | not finished |
+| `alloc_ptab` | ivr | lat_alloc_ptab | NMAX 1 | 8,403 | | | | | | | | not finished |
+| `alloc_quant` | ivr | lat_alloc_quant, one of 64 identical instances | NMAX 1 | 1,434 | 174 | 29.8 | 28.7 | 0.0 | 16.8 | 0 | 0 | clean |
+| `dvfs` | ivr | lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs (lat_dvfs_ivr holds no logic) | NVD 16 of 64, FPV 1 | 36,955 | | | | | | | | not finished |
 
 ## Known issues
 
