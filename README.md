@@ -198,14 +198,14 @@ issues list says why.
 | `tlm_tree` | both | lat_tlm_tree |  | 9,124 | | | | | | | | not finished |
 | `limit_avg` | both | lat_limit_avg |  | 2,159 | 255 | 56.9 | 214.3 | 0.0 | 18.0 | 0 | 0 | clean |
 | `cap_ctrl` | both | lat_cap_ctrl |  | 9,535 | | | | | | | | not finished |
+| `regs_est_weight` | both | lat_regs_est_weight |  | 19,941 | | | | | | | | not finished |
+| `regs_est_leak` | both | lat_regs_est_leak |  | 26,773 | | | | | | | | not finished |
 | `sync_vreg` | rail | lat_sync | WIDTH 4 | 16 | 7 | 10.1 | 235.7 | 0.0 | 20.3 | 0 | 0 | clean |
 | `sync_pll` | rail | lat_sync | WIDTH 16 | 67 | 23 | 7.9 | 231.4 | 0.0 | 19.4 | 0 | 0 | clean |
 | `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,344 | | | | | | | | not finished |
 | `estimator` | rail | lat_estimator |  | 31,463 | | | | | | | | not finished, stopped in detailed routing (after global routing +233.8 setup WC, +20.0 hold) |
 | `regs` | rail | lat_regs, sub-blocks cut |  | 2,917 | 536 | 20.3 | -82.0 | -82.0 | 13.5 | 0 | 0 | fails setup at WC and BC (PENABLE to the event read strobe), fraction since changed and not rerun |
 | `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | | | | | | | | not finished |
-| `regs_est_weight` | rail | lat_regs_est_weight |  | 19,941 | | | | | | | | not finished |
-| `regs_est_leak` | rail | lat_regs_est_leak |  | 26,773 | | | | | | | | not finished |
 | `regs_alloc_domain` | rail | lat_regs_alloc_domain |  | 2,598 | 371 | 62.3 | 4.4 | 0.0 | 17.3 | 0 | 0 | clean |
 | `regs_alloc_bound` | rail | lat_regs_alloc_bound |  | 6,407 | | | | | | | | not finished |
 | `regs_alloc_price` | rail | lat_regs_alloc_price |  | 6,901 | 960 | 60.7 | -2.3 | -2.3 | 16.6 | 0 | 0 | fails setup (address to shadow read-back at 60%), second run |
@@ -223,8 +223,6 @@ issues list says why.
 | `estimator` | ivr | lat_estimator |  | 34,528 | | | | | | | | not finished |
 | `regs` | ivr | lat_regs, sub-blocks cut |  | 24,485 | | | | | | | | not finished |
 | `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | | | | | | | | not finished |
-| `regs_est_weight` | ivr | lat_regs_est_weight |  | 19,941 | | | | | | | | not finished |
-| `regs_est_leak` | ivr | lat_regs_est_leak |  | 26,773 | | | | | | | | not finished |
 | `regs_alloc_domain` | ivr | lat_regs_alloc_domain |  | 10,048 | | | | | | | | not finished |
 | `regs_alloc_bound` | ivr | lat_regs_alloc_bound |  | 26,240 | | | | | | | | not finished |
 | `regs_alloc_price` | ivr | lat_regs_alloc_price |  | 7,208 | | | | | | | | not finished |
