@@ -405,96 +405,61 @@ module lat_pmc
       .o_sat_lo      (cap_sat_lo)
   );
 
-  // Build-specific allocator and DVFS sequencer
+  // Allocator and DVFS sequencer
+  // One macro holds the wiring, because both builds connect their own modules
+  // to the same nets. The generate blocks keep their names, which the layout
+  // partitions use (g_rail.u_alloc, g_ivr.u_alloc).
+`define LAT_BUILD_UNITS(ALLOC, DVFS) \
+    ALLOC u_alloc ( \
+        .i_clk        (i_clk), \
+        .i_rst_n      (i_rst_n), \
+        .i_cfg        (alloc_cfg), \
+        .i_epoch_start(epoch_start), \
+        .i_grant_valid(cap_valid), \
+        .i_grant_mw   (grant_mw), \
+        .i_core_pg    (i_core_pg), \
+        .o_valid      (alloc_valid), \
+        .o_target     (alloc_target), \
+        .o_floor_sum  (floor_sum), \
+        .o_floor_limit(floor_limit) \
+    ); \
+ \
+    DVFS u_dvfs ( \
+        .i_clk           (i_clk), \
+        .i_rst_n         (i_rst_n), \
+        .i_cfg           (dvfs_cfg), \
+        .i_epoch_start   (epoch_start), \
+        .i_epoch_cycle   (epoch_cycle), \
+        .i_vreg_err_clr  (vreg_err_clr), \
+        .i_pll_err_clr   (pll_err_clr), \
+        .i_target_valid  (alloc_valid), \
+        .i_target        (alloc_target), \
+        .o_vreg_req      (o_vreg_req), \
+        .o_vreg_code     (o_vreg_code), \
+        .i_vreg_ack      (vreg_ack_sync), \
+        .o_pll_req       (o_pll_req), \
+        .o_pll_code      (o_pll_code), \
+        .i_pll_ack       (pll_ack_sync), \
+        .o_ps_req        (ps_req), \
+        .o_ps_cmd        (ps_cmd), \
+        .i_ps_gnt        (ps_gnt), \
+        .o_vrep          (vrep), \
+        .o_vidx          (dvfs_vidx), \
+        .o_fidx          (dvfs_fidx), \
+        .o_vreg_err      (vreg_err), \
+        .o_pll_err       (pll_err), \
+        .o_busy          (dvfs_busy), \
+        .o_ack_unexpected(ack_unexpected) \
+    );
+
+  // Select the build's modules
   if (VARIANT == VARIANT_IVR) begin : g_ivr
-
-    lat_alloc_ivr u_alloc (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_cfg        (alloc_cfg),
-        .i_epoch_start(epoch_start),
-        .i_grant_valid(cap_valid),
-        .i_grant_mw   (grant_mw),
-        .i_core_pg    (i_core_pg),
-        .o_valid      (alloc_valid),
-        .o_target     (alloc_target),
-        .o_floor_sum  (floor_sum),
-        .o_floor_limit(floor_limit)
-    );
-
-    lat_dvfs_ivr u_dvfs (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_cfg           (dvfs_cfg),
-        .i_epoch_start   (epoch_start),
-        .i_epoch_cycle   (epoch_cycle),
-        .i_vreg_err_clr  (vreg_err_clr),
-        .i_pll_err_clr   (pll_err_clr),
-        .i_target_valid  (alloc_valid),
-        .i_target        (alloc_target),
-        .o_vreg_req      (o_vreg_req),
-        .o_vreg_code     (o_vreg_code),
-        .i_vreg_ack      (vreg_ack_sync),
-        .o_pll_req       (o_pll_req),
-        .o_pll_code      (o_pll_code),
-        .i_pll_ack       (pll_ack_sync),
-        .o_ps_req        (ps_req),
-        .o_ps_cmd        (ps_cmd),
-        .i_ps_gnt        (ps_gnt),
-        .o_vrep          (vrep),
-        .o_vidx          (dvfs_vidx),
-        .o_fidx          (dvfs_fidx),
-        .o_vreg_err      (vreg_err),
-        .o_pll_err       (pll_err),
-        .o_busy          (dvfs_busy),
-        .o_ack_unexpected(ack_unexpected)
-    );
-
+    `LAT_BUILD_UNITS(lat_alloc_ivr, lat_dvfs_ivr)
   end else begin : g_rail
-
-    lat_alloc_rail u_alloc (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_cfg        (alloc_cfg),
-        .i_epoch_start(epoch_start),
-        .i_grant_valid(cap_valid),
-        .i_grant_mw   (grant_mw),
-        .i_core_pg    (i_core_pg),
-        .o_valid      (alloc_valid),
-        .o_target     (alloc_target),
-        .o_floor_sum  (floor_sum),
-        .o_floor_limit(floor_limit)
-    );
-
-    lat_dvfs_rail u_dvfs (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_cfg           (dvfs_cfg),
-        .i_epoch_start   (epoch_start),
-        .i_epoch_cycle   (epoch_cycle),
-        .i_vreg_err_clr  (vreg_err_clr),
-        .i_pll_err_clr   (pll_err_clr),
-        .i_target_valid  (alloc_valid),
-        .i_target        (alloc_target),
-        .o_vreg_req      (o_vreg_req),
-        .o_vreg_code     (o_vreg_code),
-        .i_vreg_ack      (vreg_ack_sync),
-        .o_pll_req       (o_pll_req),
-        .o_pll_code      (o_pll_code),
-        .i_pll_ack       (pll_ack_sync),
-        .o_ps_req        (ps_req),
-        .o_ps_cmd        (ps_cmd),
-        .i_ps_gnt        (ps_gnt),
-        .o_vrep          (vrep),
-        .o_vidx          (dvfs_vidx),
-        .o_fidx          (dvfs_fidx),
-        .o_vreg_err      (vreg_err),
-        .o_pll_err       (pll_err),
-        .o_busy          (dvfs_busy),
-        .o_ack_unexpected(ack_unexpected)
-    );
-
+    `LAT_BUILD_UNITS(lat_alloc_rail, lat_dvfs_rail)
   end
+
+`undef LAT_BUILD_UNITS
 
   // Top-level invariants
 `ifndef SYNTHESIS
