@@ -27,12 +27,14 @@ ALLOC_LATENCY = 320
 # Landings the test must check in each build
 LANDING_FLOOR = {"rail": 600, "ivr": 2000}
 
-# The allocator's valid comes 320 cycles after its grant (ep_check.ALLOC_START),
-# and a target loaded in a cycle is used from the next. The top-level schedule
-# only promises the targets by epoch cycle 700, so either target is accepted
-# for a few cycles around the expected change.
-TARGET_FROM = ep_check.ALLOC_START + ALLOC_LATENCY - 2
-TARGET_TO = ep_check.ALLOC_START + ALLOC_LATENCY + 3
+# The grant can come no earlier than epoch cycle 325 (estimate at 292, one cycle in
+# the averager, 32 in the capping controller), the allocator publishes 320 cycles
+# after it, and the sequencer uses a target from the cycle after it is loaded. The
+# epoch schedule promises the targets only by epoch cycle 700, so from cycle 646
+# to 700 either target may be in force. The starts then narrow, epoch by epoch,
+# the one cycle from which every domain uses the new targets.
+TARGET_FROM = ep_check.ALLOC_START + ALLOC_LATENCY + 1
+TARGET_TO = 700
 
 # A read or a refusal is compared only where no engine changes this close to it
 MARGIN = 2
@@ -56,6 +58,8 @@ class DvfsChecker:
         self.vf_notes = []
         self.starts = None
         self.target_runs = None
+        self.switch = {}
+        self.narrowed = False
         self.read_extra(case / "bench.log")
 
     def fail(self, text):
@@ -137,9 +141,10 @@ class DvfsChecker:
                 self.fail(text)
             self.count("starts", len(engine.starts))
             self.count("acknowledges", len(engine.acks))
-            self.count("timeouts", len(engine.timeouts))
+            # the engine runs on to the end of a phase, which may lie past the end of the log
+            self.count("timeouts", len([t for t in engine.timeouts if t <= self.end]))
             self.count("retries", engine.retries)
-            self.count("errors", len(engine.errors))
+            self.count("errors", len([e for e, _ in engine.errors if e <= self.end]))
             self.count("unexpected", len(engine.unexpected))
         print(f"dvfs_check: {self.counts['starts']} starts, {self.counts['acknowledges']} "
               f"acknowledges, {self.counts['timeouts']} timeouts, {self.counts['retries']} "
@@ -235,12 +240,41 @@ class DvfsChecker:
     def boot_of(self, cycle):
         return self.reg("DVFS_BOOT_PSTATE", cycle) & 0xF
 
+    def window(self, cycle):
+        """First and last epoch cycle in which either the old or the new targets may be used."""
+        if not self.narrowed:
+            return TARGET_FROM, TARGET_TO
+        low, high = self.switch.get(cycle // EPOCH, (TARGET_FROM, TARGET_TO + 1))
+        return (low, high - 1) if low <= high else (TARGET_FROM, TARGET_TO)
+
     def choices(self, f, cycle):
         """Targets of PLL f that may be in force in a cycle."""
         if self.target_runs is None:
             self.target_runs = self.targets()
         return [self.boot_of(cycle) if t is None else t[f]
-                for t in dv.target_choices(self.target_runs, cycle, TARGET_FROM, TARGET_TO)]
+                for t in dv.target_choices(self.target_runs, cycle, *self.window(cycle))]
+
+    def sides(self, cycle, value):
+        """What a start would request under the old and under the new targets, inside the window."""
+        if self.target_runs is None:
+            self.target_runs = self.targets()
+        options = dv.target_choices(self.target_runs, cycle, TARGET_FROM, TARGET_TO)
+        if len(options) != 2:
+            return None
+        boot = self.boot_of(cycle)
+        return [value([boot] * self.nf if t is None else t) for t in options]
+
+    def note_switch(self, cycle, wants, q):
+        """Narrow the cycle from which the new targets are used, from a start to q."""
+        if wants is None or (q == wants[0]) == (q == wants[1]):
+            return
+        epoch, offset = divmod(cycle, EPOCH)
+        low, high = self.switch.get(epoch, (TARGET_FROM, TARGET_TO + 1))
+        if q == wants[1]:
+            high = min(high, offset)
+        else:
+            low = max(low, offset + 1)
+        self.switch[epoch] = (low, high)
 
     def regulator_wanted(self, d, cycle, mode, held, bound):
         """P-states that regulator d may start to in a mode, bound being its low bound."""
@@ -293,6 +327,9 @@ class DvfsChecker:
                 if q not in wanted:
                     self.fail(f"{where} ({m} mode): requests P{q}, expected "
                               f"{' or '.join(f'P{w}' for w in sorted(wanted))}")
+                if m == "normal":
+                    self.note_switch(start, self.sides(
+                        start, lambda t, plls=plls: max(t[f] for f in plls)), q)
                 for f in plls:
                     fhb = self.fstate[f][1].at(start)
                     if fhb > table[q][1]:
@@ -344,6 +381,11 @@ class DvfsChecker:
                 if q not in wanted:
                     self.fail(f"{where} ({m} mode): requests P{q}, expected "
                               f"{' or '.join(f'P{w}' for w in sorted(wanted))}")
+                if m == "normal":
+                    self.note_switch(start, self.sides(start, lambda t, f=f: t[f]), q)
+                elif m == "fresh":
+                    self.note_switch(start, self.sides(start, lambda t, f=f, held=held:
+                                                       min(t[f], held)), q)
 
                 # A raise needs an acknowledged voltage that carries its frequency. The
                 # ceiling comes from the low bound, which never sits above the acknowledged
@@ -371,6 +413,18 @@ class DvfsChecker:
                  if key.split("_")[-1] in ("boot", "fresh", "normal")}
         print(f"dvfs_check: starts by mode {modes}", flush=True)
 
+        # One target load serves every domain, so one cycle must explain every start
+        for epoch, (low, high) in sorted(self.switch.items()):
+            if low > high:
+                self.fail(f"epoch {epoch}: starts use the new targets in epoch cycle {high} "
+                          f"and the old ones in epoch cycle {low - 1}")
+        exact = sorted(e for e, (low, high) in self.switch.items() if low == high)
+        print(f"dvfs_check: new targets first used in epoch cycle {TARGET_FROM} to "
+              f"{TARGET_TO + 1} by the specification, narrowed by the starts in "
+              f"{len(self.switch)} epochs, to one cycle in {len(exact)} "
+              f"{sorted({self.switch[e][0] for e in exact})}", flush=True)
+        self.narrowed = True
+
     # Prompt starts
 
     def idle_stretches(self, engine):
@@ -394,23 +448,26 @@ class DvfsChecker:
         for write in self.log.writes:
             points.add(write["cycle"] + 1)
         for epoch in range(self.end // EPOCH + 2):
+            low, high = self.window(epoch * EPOCH)
             points.update({epoch * EPOCH, epoch * EPOCH + TARGET_FROM,
-                           epoch * EPOCH + TARGET_TO + 1})
+                           epoch * EPOCH + TARGET_TO + 1, epoch * EPOCH + low,
+                           epoch * EPOCH + high + 1})
         return sorted(points)
 
     def check_prompt_starts(self):
         """A domain whose start conditions hold in an Idle cycle starts in that cycle.
 
         The conditions are those of Starting a request. Inside the window in
-        which the allocator's targets may change, a cycle counts only when the
-        conditions hold for the old and the new targets alike.
+        which the allocator's targets may change, as narrowed by the starts, a
+        cycle counts only when the conditions hold for the old and the new
+        targets alike.
         """
         targets = self.targets()
         vstarts = [{start for start, _ in e.starts} for e in self.vreg]
 
         def choices(cycle):
             boot = self.reg("DVFS_BOOT_PSTATE", cycle) & 0xF
-            return dv.target_choices(targets, cycle, TARGET_FROM, TARGET_TO), boot
+            return dv.target_choices(targets, cycle, *self.window(cycle)), boot
 
         def pll_ready(f, cycle):
             d = f // self.f_per_v
@@ -699,31 +756,40 @@ def run(name, checker_class, description):
     print(f"{name}: reading {case / 'bench.log'}", flush=True)
     log = ep_log.BenchLog(case / "bench.log", args.variant)
     chain = ep_check.Checker(log, hdr, meta, args.variant)
+    check_chain(chain, log)
+    checker = checker_class(log, chain, hdr, args.variant, case)
+    seen, kinds = check_sequencer(checker, meta)
+    return args, meta, chain, checker, seen, kinds
 
-    # Epoch chain against the reference model, which gives every allocator target
+
+def check_chain(chain, log):
+    """Epoch chain against the reference model, which gives every allocator target."""
     chain.check_alignment()
     if log.errors:
         chain.fail(f"bench reported {len(log.errors)} errors, first: {log.errors[0]}")
     if not chain.epochs:
         chain.fail("no epoch results in the log")
-    else:
-        chain.check_result_status()
-        chain.check_reset_status()
-        chain.check_estimator()
-        chain.check_averager()
-        chain.check_cap()
-        chain.check_alloc()
-        chain.check_dvfs_bounds()
+        return
+    chain.check_result_status()
+    chain.check_reset_status()
+    chain.check_estimator()
+    chain.check_averager()
+    chain.check_cap()
+    chain.check_alloc()
+    chain.check_dvfs_bounds()
 
-    checker = checker_class(log, chain, hdr, args.variant, case)
+
+def check_sequencer(checker, meta, settled=True):
+    """Every sequencer check, and the final targets when the run ends settled."""
     checker.build_engines()
     checker.check_landings()
     checker.check_starts()
     checker.check_prompt_starts()
     seen = checker.check_status()
     kinds = checker.check_vf_writes()
-    checker.check_settled(meta)
-    return args, meta, chain, checker, seen, kinds
+    if settled:
+        checker.check_settled(meta)
+    return seen, kinds
 
 
 def verdict(name, chain, checker):

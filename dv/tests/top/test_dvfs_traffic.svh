@@ -66,7 +66,7 @@ class test_dvfs_traffic extends test_ep_loop_base;
   endtask
 
   // Run the commands of this test, and hand the others to the base
-  task run_dvfs_line(string text);
+  virtual task run_dvfs_line(string text);
     string fields[$];
     split(text, fields);
     if (fields.size() < 2) begin

@@ -1,0 +1,232 @@
+#!/usr/bin/env python3
+"""Check the DVFS device and reset test against the models (post script)."""
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+
+import dvfs_check  # noqa: E402
+import dvfs_ref as dv  # noqa: E402
+import ep_check  # noqa: E402
+import ep_log  # noqa: E402
+import regs_header  # noqa: E402
+
+# Landings the test must check over all its stretches in each build
+LANDING_FLOOR = {"rail": 400, "ivr": 1500}
+
+# Request gap after reset, the reset value of DVFS_REQ_GAP, which the test keeps
+RESET_GAP = 300
+
+
+class StretchChecker(dvfs_check.DvfsChecker):
+    """Sequencer checks of one stretch from reset, which the next reset may cut short."""
+
+    cut = False
+
+    def idle_stretches(self, engine):
+        # A start decided in the last cycle before a reset would rise inside the reset, so
+        # that cycle is left out of the prompt-start check.
+        out = super().idle_stretches(engine)
+        if self.cut and out and not out[-1][2]:
+            first, last, _ = out[-1]
+            out[-1] = (first, last - 1, False)
+        return out
+
+
+def split_log(path, out_dir):
+    """Write each stretch of the bench log from one reset to the next into its own folder."""
+    stretches = [[]]
+    release = None
+    with open(path, errors="replace") as handle:
+        for raw in handle:
+            fields = raw.split()
+            if len(fields) > 2 and fields[0] == "RST":
+                if fields[2] == "0" and release is not None:
+                    # the last cycle sampled before the reset ends the stretch
+                    stretches[-1].append(f"EPEND {int(fields[1]) - 1 - release}\n")
+                    stretches.append([])
+                    release = None
+                elif fields[2] == "1":
+                    release = int(fields[1])
+            stretches[-1].append(raw)
+    folders = []
+    for number, lines in enumerate(stretches):
+        folder = out_dir / f"stretch{number}"
+        folder.mkdir(exist_ok=True)
+        (folder / "bench.log").write_text("".join(lines))
+        folders.append(folder)
+    return folders
+
+
+def device_times(req, ack):
+    """Acknowledge delays and drop delays at the ports, in cycles from the request edge."""
+    raise_times = []
+    drop_times = []
+    for rise, fall, _ in dv.request_intervals(req):
+        stop = fall if fall is not None else rise + 100000
+        up = [c for c, v in ack.changes(rise, stop - 1) if v == 1]
+        if not up:
+            continue
+        raise_times.append(up[0] - rise)
+        if fall is not None:
+            down = [c for c, v in ack.changes(fall, fall + 100000) if v == 0]
+            if down:
+                drop_times.append(down[0] - fall)
+    return raise_times, drop_times
+
+
+def before_first_request(engine):
+    """Timeouts and errors of an engine before its first request rose."""
+    first = engine.requests[0][0] if engine.requests else None
+    timeouts = [t for t in engine.timeouts if first is None or t < first]
+    errors = [e for e, _ in engine.errors if first is None or e < first]
+    return timeouts, errors
+
+
+def check_stretch(number, folder, plan, meta, hdr, variant, last):
+    """Epoch chain and sequencer checks of one stretch, and what its stimulus reached."""
+    print(f"dvfs_devices_check: stretch {number}, {plan['timing']} device timing, boot "
+          f"P{plan['boot']}", flush=True)
+    log = ep_log.BenchLog(folder / "bench.log", variant)
+    chain = ep_check.Checker(log, hdr, plan, variant)
+
+    # Direct settings written after the last epoch read still count up to the reset
+    horizon = (max(log.results) + 1) * dvfs_check.EPOCH if log.results else 0
+    if log.end_cycle is not None and log.end_cycle > horizon:
+        chain.regs = ep_log.RegisterModel(hdr)
+        chain.regs.replay(log.writes, log.end_cycle)
+    dvfs_check.check_chain(chain, log)
+    checker = StretchChecker(log, chain, hdr, variant, folder)
+    checker.cut = not last
+    dvfs_check.check_sequencer(checker, plan, settled=last)
+    end = checker.end
+
+    # Boot P-state above 0
+    if plan["boot"] > 0:
+        boots = (checker.counts.get("pll_boot", 0), checker.counts.get("regulator_boot", 0))
+        print(f"dvfs_devices_check: {boots[0]} PLL and {boots[1]} regulator starts in boot "
+              f"mode to P{plan['boot']}", flush=True)
+        if not boots[0] or not boots[1]:
+            checker.fail(f"boot P{plan['boot']} was not requested by a PLL and a regulator")
+
+    # Device timing at the ports
+    times = {}
+    for kind, reqs, acks in (("regulator", log.vreq, log.vack), ("PLL", log.preq, log.pack)):
+        ups, downs = [], []
+        for domain in range(checker.nv if kind == "regulator" else checker.nf):
+            up, down = device_times(reqs[domain], acks[domain])
+            ups += up
+            downs += down
+        times[kind] = (ups, downs)
+        if ups and downs:
+            print(f"dvfs_devices_check: {kind} acknowledge {min(ups)} to {max(ups)} cycles "
+                  f"after the request rose, dropped {min(downs)} to {max(downs)} cycles "
+                  f"after it fell", flush=True)
+        else:
+            checker.fail(f"no {kind} handshake completed")
+    limits = meta["limits"]
+    timeouts = meta["timeouts"]
+    if plan["timing"] == "min" and times["PLL"][0] and times["regulator"][1]:
+        if min(times["PLL"][0]) != 0 or min(times["PLL"][1]) != 0 or \
+                min(times["regulator"][1]) != 0:
+            checker.fail("the PLL lock and the device drops did not reach 0 cycles")
+    if plan["timing"] == "max" and times["PLL"][0] and times["regulator"][1]:
+        # the lock is seen in the last Rise cycle before the timeout
+        edge = [a for e in checker.pll for a, _, kind in e.acks
+                if kind == "start" and any(a == r + timeouts["pll"] - 1
+                                           for r, _, _ in e.requests)]
+        print(f"dvfs_devices_check: {len(edge)} PLL locks seen in the last cycle before "
+              f"their timeout", flush=True)
+        if max(times["PLL"][0]) != limits["pll_lock"] or not edge:
+            checker.fail(f"no PLL locked after {limits['pll_lock']} cycles, in the last cycle "
+                         f"before its timeout")
+        if max(times["PLL"][1]) != limits["pll_drop"] or \
+                max(times["regulator"][1]) != limits["vreg_drop"]:
+            checker.fail("the device drops did not reach the abort time")
+
+    # Faults held through the reset that started this stretch
+    held = meta["segments"][number - 1]["holds"] if number else []
+    failed_boot = False
+    for kind, domain, extra in held:
+        engine = (checker.vreg if kind == "VFAULT" else checker.pll)[domain]
+        timeouts_before, errors_before = before_first_request(engine)
+        print(f"dvfs_devices_check: {engine.name} held its acknowledge {extra} cycles after "
+              f"release: {len(timeouts_before)} timeouts and {len(errors_before)} errors "
+              f"before its first request", flush=True)
+        rounds = extra // (RESET_GAP + timeouts["vreg" if kind == "VFAULT" else "pll"])
+        failed_boot |= rounds >= 2
+        if (len(timeouts_before), len(errors_before)) != (min(rounds, 2), int(rounds >= 2)):
+            checker.fail(f"{engine.name}: held through {rounds} gaps and Low phases, but "
+                         f"{len(timeouts_before)} timeouts and {len(errors_before)} errors "
+                         f"came before its first request")
+    if failed_boot:
+        fresh = (checker.counts.get("regulator_fresh", 0), checker.counts.get("pll_fresh", 0))
+        print(f"dvfs_devices_check: {fresh[0]} regulator and {fresh[1]} PLL fresh starts "
+              f"after the clear", flush=True)
+        if not all(fresh):
+            checker.fail("no regulator or no PLL started afresh after its error was cleared")
+
+    # Handshakes in flight at the reset that ends this stretch
+    if not last:
+        engines = checker.vreg + checker.pll
+        flight = [e.name for e in engines if e.state_at(end) in (dv.RISE, dv.FALL)]
+        up = [e.name.split()[0] for e in engines if any(r <= end and (f is None or f > end)
+                                                        for r, f, _ in e.requests)]
+        print(f"dvfs_devices_check: reset after cycle {end} with {len(flight)} handshakes in "
+              f"flight, {up.count('regulator')} regulator and {up.count('PLL')} PLL requests "
+              f"up", flush=True)
+        if not flight:
+            checker.fail(f"no handshake was in flight at the reset after cycle {end}")
+    return chain, checker
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--variant", required=True, choices=["rail", "ivr"])
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--case-dir", required=True)
+    parser.add_argument("--test", required=True)
+    args = parser.parse_args()
+
+    case = Path(args.case_dir)
+    meta = json.loads((case / "program.json").read_text())
+    hdr = regs_header.load(args.variant)
+    print(f"dvfs_devices_check: reading {case / 'bench.log'}", flush=True)
+    folders = split_log(case / "bench.log", case)
+    plans = meta["segments"]
+    failures = 0
+    landings = 0
+    checked = 0
+    if len(folders) != len(plans):
+        print(f"  MISMATCH {len(folders)} stretches between resets in the log, the program "
+              f"has {len(plans)}")
+        failures += 1
+    for number, (folder, plan) in enumerate(zip(folders, plans)):
+        chain, checker = check_stretch(number, folder, plan, meta, hdr, args.variant,
+                                       number == len(plans) - 1)
+        failures += len(chain.failures) + len(checker.problems)
+        landings += checker.counts.get("landings", 0)
+        checked += chain.checked
+        print(f"dvfs_devices_check: stretch {number}: {chain.checked} epoch-chain values, "
+              f"{checker.counts.get('landings', 0)} landings, "
+              f"{len(chain.failures) + len(checker.problems)} failures", flush=True)
+
+    floor = LANDING_FLOOR[args.variant]
+    print(f"dvfs_devices_check: {landings} P-state landings checked, floor {floor}")
+    if landings < floor:
+        print(f"  MISMATCH only {landings} P-state landings checked, the floor is {floor}")
+        failures += 1
+    print(f"dvfs_devices_check: {checked} epoch-chain values compared, {failures} failures")
+    if failures:
+        print("dvfs_devices_check: FAIL")
+        return 1
+    print("dvfs_devices_check: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

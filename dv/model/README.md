@@ -20,7 +20,8 @@ results with it on every epoch.
 | `pi_check.py` | SciPy check of the shipped PI gains against the plant |
 | `droop_model.py` | Droop path model, kept with the bench |
 | `dvfs_ref.py` | Sequencer rules of the DVFS tests: the handshake engine, the safe bounds and the domain modes, with every code resolved to its P-state |
-| `dvfs_program.py`, `dvfs_check.py` | Pre and post scripts of `dvfs_traffic` |
+| `dvfs_program.py`, `dvfs_check.py` | Pre and post scripts of `dvfs_traffic`, and the pre script of `dvfs_devices` |
+| `dvfs_devices_check.py` | Post script of `dvfs_devices`, which splits the log at each reset and runs the checks of `dvfs_traffic` on every stretch |
 | `dvfs_yield_program.py`, `dvfs_yield_check.py` | Pre and post scripts of `dvfs_pll_yield`, which reuse those of `dvfs_traffic` |
 | `build_id.py` | Pre script of `build_id`, packs the `BUILD_ID` fields from the model's domain counts |
 
@@ -48,6 +49,7 @@ unless the line says otherwise.
 | `ep_rail_sibling_ceiling` | Rail build only. A pinned grant at which promotion raises a rail past a sibling's ceiling. No design target may lift a sibling over its ceiling |
 | `dvfs_traffic` | 60 epochs of budget, limit, activity and gating changes with device faults and VF-table writes. Every handshake is replayed through the specification's engine, every start is checked against the start rules and the model's targets, and every landing against its lock. The test fails below 600 (rail) or 2,000 (ivr) landings |
 | `dvfs_pll_yield` | A VF table in which P-states 2k and 2k+1 share the frequency code of 2k, and manual targets that jump to an even P-state and then move up and back down inside the pair. The first jump, from the boot P-state, is held for one more epoch, because its regulator raises are acknowledged after the next boundary and would block the regulators of the first pair epoch. Each pair move makes a regulator start and a PLL start due in the same cycle, so the PLL must start one cycle after its regulator. The checks of `dvfs_traffic` run unchanged, and they resolve every shared code as described under DVFS checks. A PLL raise inside a pair may start before the new voltage is acknowledged, because the acknowledged voltage already carries its frequency. One regulator and one PLL are made to time out twice, then repaired and cleared, so their fresh starts meet the shared codes as well. The test fails when an epoch with pair moves has no such yield, or when the faults leave no error and no fresh start |
+| `dvfs_devices` | Four stretches of 12 to 16 epochs, each from its own reset, with the traffic of `dvfs_traffic` and boot P-states 0, 8 to 15, 1 to 7 and 1 to 15. The bench's global acknowledge, lock and drop latencies are 0 in the first stretch, at the largest values the device rules allow in the second, and random between the two in the others. Each reset comes while a handshake is in flight, and the bench raises every regulator to the next boot voltage during it. Acknowledges are held through two of the resets: for 60 and 100 cycles, through one Low timeout, and through two, which puts a regulator and a PLL in error with no request raised. The test fails when a stretch misses the latency limits, a boot start, a held-fault outcome, a fresh start after the clear or a handshake in flight at its reset, or below 400 (rail) or 1,500 (ivr) landings |
 
 Every test reads every result and status word at epoch cycle 1000 of epoch
 0, before the first estimate, and compares each with the model's reset
@@ -78,6 +80,8 @@ earlier than its cycle.
 | `RESULTS <epoch>` | Read every epoch result from epoch cycle 700 |
 | `PROBE` | Read every result and status word before the first result |
 | `STATUS`, `WINDOWS` | Read the telemetry status words, or the window registers |
+| `PLANT <ack> <drop> <lock> <drop>` | Global regulator acknowledge and drop latencies and PLL lock and drop latencies, in cycles |
+| `RESET <limit> <offset> <cycles> <vcode>` | Wait up to `limit` cycles for a request, then `offset` more, and hold reset for `cycles`. Every regulator below `vcode` is raised to it during the reset. Cycles of the lines that follow count from the release |
 
 ### Log lines
 
@@ -107,6 +111,17 @@ lies above the acknowledged index. With strictly rising codes it means that
 the voltage of the new P-state is acknowledged first. Inside a pair of
 P-states that share a frequency, the PLL can raise before the new voltage
 is acknowledged.
+
+The epoch schedule gives the new allocator targets only a range. The grant
+cannot come before epoch cycle 325 (the estimate at 292, one cycle in the
+averager and 32 in the capping controller), the allocator publishes 320
+cycles later, and the sequencer uses a target from the cycle after it is
+loaded. The new targets are therefore first used in an epoch cycle from 646
+to 701. Inside that range a start may follow the old or the new targets.
+Every domain loads its targets in the same cycle, so the starts of an epoch
+must agree on one first cycle. The checker narrows that cycle from the
+starts, fails when no cycle fits them all, and then checks for late starts
+against the narrowed range.
 
 ## Plant and gains
 
