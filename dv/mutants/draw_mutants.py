@@ -28,6 +28,9 @@ HEADER = [
     "# A waived survivor gives its reason in the last column, and at most two rows are waived.",
 ]
 
+# Header line that keeps the highest id ever issued, so that ids of removed rows stay retired
+ISSUED = re.compile(r"^# Highest id issued: M(\d+)\s*$")
+
 # Unit of each file, with the bench that tests it (None for top-level tests only)
 UNITS = {
     "lat_droop_fe": "droop",
@@ -356,24 +359,42 @@ def make_row(number, key, info, build=None):
             test_of(stem, unit, variant, text), variant, ""]
 
 
-def add_rows(pool, info, kind, count, files, match, build):
-    """Append rows drawn from lines that no row has used, seeded by the highest id."""
+def shown(path):
+    return path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
+
+
+def issued_line(number):
+    return f"# Highest id issued: M{number:02d}"
+
+
+def add_rows(table, pool, info, kind, count, files, match, build):
+    """Append rows drawn from lines that no row has used, seeded by the highest id ever issued."""
     if kind not in pool or count < 1:
         raise SystemExit("draw: --add takes control or data and a positive count")
-    if not TABLE.exists():
-        raise SystemExit(f"draw: {TABLE.relative_to(ROOT)} is missing, so there is nothing to add to")
-    lines = TABLE.read_text().splitlines()
+    if not table.exists():
+        raise SystemExit(f"draw: {shown(table)} is missing, so there is nothing to add to")
+    lines = table.read_text().splitlines()
     used = set()
     numbers = []
-    for line in lines:
+    issued = None
+    for index, line in enumerate(lines):
+        found = ISSUED.match(line)
+        if found:
+            if issued is not None:
+                raise SystemExit(f"draw: {shown(table)} has more than one highest-id line")
+            issued = (index, int(found.group(1)))
+            continue
         fields = line.split("\t")
         if line.startswith("#") or len(fields) < 4 or not re.fullmatch(r"M\d+", fields[0]):
             continue
         used.add(f"{Path(fields[2]).name}:{fields[3]}")
         numbers.append(int(fields[0][1:]))
 
-    # Ids and the seed follow the highest id ever given, so a removed row is never reused
-    last = max(numbers) if numbers else 0
+    # Number new rows after the recorded highest id, which stays in the header when its row is removed.
+    # Without that line the ids of removed rows cannot be known, so the draw stops.
+    if issued is None:
+        raise SystemExit(f"draw: {shown(table)} has no highest-id line in its header, so the retired ids are unknown")
+    last = max([issued[1]] + numbers)
     left = [key for key in pool[kind] if key not in used]
     if files:
         left = [key for key in left if key.split(":")[0] in files]
@@ -392,7 +413,11 @@ def add_rows(pool, info, kind, count, files, match, build):
         row = make_row(last + offset, key, info, build)
         added.append("\t".join(row))
         print(f"draw: added {row[0]} {kind} {key} {row[5]}", flush=True)
-    TABLE.write_text("\n".join(lines + added) + "\n")
+
+    # Record the new highest id in place of the old one
+    lines[issued[0]] = issued_line(last + count)
+    table.write_text("\n".join(lines + added) + "\n")
+    print(f"draw: highest id issued is now M{last + count:02d}", flush=True)
     return 0
 
 
@@ -417,7 +442,9 @@ def main():
     parser.add_argument("--files", nargs="+", default=[], help="draw added rows only from these RTL files")
     parser.add_argument("--match", default=None, help="draw added rows only from lines that match this regular expression")
     parser.add_argument("--variant", choices=["rail", "ivr"], default=None, help="build that the added rows run in (default the build of each file)")
+    parser.add_argument("--table", default=str(TABLE), help="mutant table to draw into (default dv/mutants/mutants.tsv)")
     args = parser.parse_args()
+    table = Path(args.table).resolve()
 
     # List the candidate lines
     pool = {"control": [], "data": []}
@@ -445,9 +472,9 @@ def main():
             outside = sorted(files - build_files(args.variant))
             if outside:
                 raise SystemExit(f"draw: the {args.variant} build does not compile {' '.join(outside)}")
-        return add_rows(pool, info, args.add[0], int(args.add[1]), files, args.match, args.variant)
-    if TABLE.exists():
-        print(f"draw: {TABLE.relative_to(ROOT)} exists, and these rows are never drawn again")
+        return add_rows(table, pool, info, args.add[0], int(args.add[1]), files, args.match, args.variant)
+    if table.exists():
+        print(f"draw: {shown(table)} exists, and these rows are never drawn again")
         return 1
 
     # Draw each class with a fixed random source
@@ -461,9 +488,9 @@ def main():
             print(f"draw: {kind:8} {key} {rows[-1][5]}", flush=True)
 
     # Write the table
-    out = HEADER + ["\t".join(COLUMNS)] + ["\t".join(row) for row in rows]
-    TABLE.write_text("\n".join(out) + "\n")
-    print(f"draw: wrote {len(rows)} rows to {TABLE.relative_to(ROOT)}", flush=True)
+    out = HEADER + [issued_line(len(rows)), "\t".join(COLUMNS)] + ["\t".join(row) for row in rows]
+    table.write_text("\n".join(out) + "\n")
+    print(f"draw: wrote {len(rows)} rows to {shown(table)}", flush=True)
     return 0
 
 

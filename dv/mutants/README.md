@@ -185,9 +185,15 @@ python3 dv/mutants/draw_mutants.py --add control 4 --match lock
 python3 dv/mutants/draw_mutants.py --add data 3 --files lat_alloc_ivr.sv lat_dvfs_ivr.sv --variant ivr
 ```
 
-This appends rows of the given class with ids after the highest id in the
-table, drawn from lines that no row uses, with a random source seeded by that
-id. `--files` limits the draw to the named files of `rtl/`, and `--match` to
+This appends rows of the given class with ids after the highest id ever
+issued, drawn from lines that no row uses, with a random source seeded by that
+id. The table header keeps that id in its `# Highest id issued:` line, and
+the draw raises it with every added row. The line stays when a row leaves the
+table, so the id of a removed row is never issued again, even when it was the
+highest. Keep the line when you edit the table. The draw stops when the line
+is missing, because it cannot tell which ids were retired. `--table` draws
+into another table in the same format, for a trial. `--files` limits the
+draw to the named files of `rtl/`, and `--match` to
 lines whose text matches a regular expression, so that new logic can be
 given rows of its own. `--variant` draws only from the files in the file
 list of that build (`rtl/lat_pmc_<variant>.f`), writes the build into the
