@@ -127,6 +127,8 @@ module tb_regs;
   logic                          dvfs_busy;
   logic         [        NV-1:0] vreg_err;
   logic         [        NF-1:0] pll_err;
+  logic                          alloc_valid;
+  pstate_t      [        NA-1:0] alloc_target;
 
   // Event log between the bench and the register block
   drp_code_t    [  NCLUSTER-1:0] evt_code;
@@ -210,8 +212,8 @@ module tb_regs;
       .i_cap_bind      ('0),
       .i_cap_sat_hi    (1'b0),
       .i_cap_sat_lo    (1'b0),
-      .i_alloc_valid   (1'b0),
-      .i_alloc_target  ('0),
+      .i_alloc_valid   (alloc_valid),
+      .i_alloc_target  (alloc_target),
       .i_floor_sum     ('0),
       .i_floor_limit   (1'b0),
       .i_dvfs_busy     (dvfs_busy),
@@ -1323,6 +1325,194 @@ module tb_regs;
     check("manual cleared at the allocator", 32'(alloc_cfg.manual), 0);
   endtask
 
+  // Allocator target read-back
+  localparam logic [11:0] RESULT_STATUS = 12'h060;
+  localparam logic [11:0] ALLOC_TARGET = 12'hA00;
+  localparam int ALLOC_REGION_WORDS = 64;
+
+  int                     publish_cycle;
+  pstate_t       [NA-1:0] publish_target;
+  pstate_t       [NA-1:0] published;
+
+  initial begin
+    alloc_valid   = 1'b0;
+    alloc_target  = '0;
+    publish_cycle = -1;
+    published     = '0;
+  end
+
+  // Drive the allocator outputs
+  // The targets change only in the one-cycle o_valid pulse and hold until the next one,
+  // and a reset returns them to P0 and drops a scheduled pulse, as the allocator does.
+  always @(negedge clk) begin
+    alloc_valid = 1'b0;
+    if (!rst_n) begin
+      alloc_target  = '0;
+      publish_cycle = -1;
+    end else if (cycle == publish_cycle) begin
+      alloc_valid  = 1'b1;
+      alloc_target = publish_target;
+    end
+  end
+
+  // Schedule an o_valid pulse with new targets in the next cycle
+  task automatic publish_next(input pstate_t [NA-1:0] targets);
+    while (publish_cycle >= cycle) @(negedge clk);
+    publish_target = targets;
+    publish_cycle  = cycle + 1;
+    published      = targets;
+  endtask
+
+  // Publish and wait for the o_valid cycle
+  task automatic publish(input pstate_t [NA-1:0] targets);
+    publish_next(targets);
+    wait_cycle(publish_cycle);
+  endtask
+
+  function automatic pstate_t [NA-1:0] random_targets();
+    pstate_t [NA-1:0] targets;
+    for (int k = 0; k < NA; k++) targets[k] = pstate_t'($urandom_range(15, 0));
+    return targets;
+  endfunction
+
+  // Change every domain to a different random P-state
+  function automatic pstate_t [NA-1:0] changed_targets(input pstate_t [NA-1:0] targets);
+    for (int k = 0; k < NA; k++) targets[k] ^= pstate_t'($urandom_range(15, 1));
+    return targets;
+  endfunction
+
+  // Read every domain in ascending order
+  task automatic expect_targets(input string stimulus, input pstate_t [NA-1:0] targets);
+    for (int k = 0; k < NA; k++) begin
+      expect_reg($sformatf("ALLOC_TARGET(%0d) after %s, setup in cycle %0d", k, stimulus, cycle),
+                 ALLOC_TARGET + 12'(4 * k), 32'(targets[k]));
+    end
+  endtask
+
+  // Read one domain with its setup phase a given number of cycles after the o_valid cycle
+  task automatic expect_near_valid(input int domain, input int offset);
+    pstate_t [NA-1:0] old_targets;
+    pstate_t [NA-1:0] new_targets;
+    int               valid_cycle;
+    old_targets = published;
+    new_targets  = changed_targets(old_targets);
+    publish_next(new_targets);
+    valid_cycle = publish_cycle;
+    wait_cycle(valid_cycle + offset);
+    expect_reg($sformatf("ALLOC_TARGET(%0d) 0x%0h to 0x%0h, setup in cycle %0d, o_valid in %0d",
+                         domain, old_targets[domain], new_targets[domain], cycle, valid_cycle),
+               ALLOC_TARGET + 12'(4 * domain), 32'(offset < 0 ? old_targets[domain] : new_targets[domain]));
+  endtask
+
+  task automatic test_alloc_target();
+    int unsigned      seed;
+    logic      [31:0] data;
+    pstate_t   [NA-1:0] targets;
+    alloc_cfg_t       alloc_before;
+    int               domains[$];
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    // Check the reset values
+    $display("[%0d] ALLOC_TARGET of %0d domains after reset, seed %0d", cycle, NA, seed);
+    expect_targets("reset", '0);
+    expect_reg("RESULT_STATUS before any o_valid", RESULT_STATUS, 0);
+
+    // Publish corner patterns
+    $display("[%0d] corner patterns", cycle);
+    publish('1);
+    expect_targets("all P15", '1);
+    expect_reg("RESULT_STATUS after the first o_valid", RESULT_STATUS, 32'h8);
+    for (int k = 0; k < NA; k++) targets[k] = pstate_t'(k % 16);
+    publish(targets);
+    expect_targets("domain mod 16", targets);
+    for (int k = 0; k < NA; k++) targets[k] = pstate_t'(15 - k / 16);
+    publish(targets);
+    expect_targets("15 minus domain / 16", targets);
+    for (int k = 0; k < NA; k++) targets[k] = k % 2 == 0 ? pstate_t'(4'h5) : pstate_t'(4'hA);
+    publish(targets);
+    expect_targets("alternating 5 and A", targets);
+    publish('0);
+    expect_targets("all P0", '0);
+
+    // Walk one P15 domain over P0
+    $display("[%0d] one domain at P15 in turn", cycle);
+    for (int j = 0; j < NA; j++) begin
+      targets = '0;
+      targets[j] = 4'hF;
+      publish(targets);
+      expect_targets($sformatf("domain %0d alone at P15", j), targets);
+    end
+
+    // Publish random targets and hold them past an epoch
+    $display("[%0d] random targets", cycle);
+    for (int n = 0; n < 12; n++) begin
+      targets = random_targets();
+      publish(targets);
+      expect_targets($sformatf("random set %0d", n), targets);
+    end
+    wait_cycle(cycle + 1100);
+    expect_targets("1100 cycles without o_valid", targets);
+
+    // Read next to the o_valid cycle
+    // A setup phase one cycle before o_valid must return the old target, although the
+    // target changes during its access phase.
+    $display("[%0d] reads next to the o_valid cycle", cycle);
+    domains = '{0, NA - 1, NA / 2, int'($urandom_range(NA - 1, 0))};
+    foreach (domains[n]) begin
+      for (int offset = -1; offset <= 1; offset++) expect_near_valid(domains[n], offset);
+    end
+
+    // Check that writes are refused and change nothing
+    $display("[%0d] writes to ALLOC_TARGET", cycle);
+    alloc_before = alloc_cfg;
+    targets = published;
+    write_reg(ALLOC_TARGET, 32'hFFFF_FFFF, 1'b1);
+    write_reg(ALLOC_TARGET + 12'(4 * (NA - 1)), 32'h0, 1'b1);
+    write_reg(ALLOC_TARGET + 12'(4 * (NA / 2)), 32'h0000_0003, 1'b1, 4'b0001);
+    expect_targets("refused writes", targets);
+    expect_reg("LIM_PENDING after refused writes", LIM_PENDING, 0);
+    if (alloc_cfg !== alloc_before) fail("alloc_cfg changed by an ALLOC_TARGET write");
+
+    // Check that the low address bits are ignored
+    for (int low = 1; low < 4; low++) begin
+      expect_reg($sformatf("ALLOC_TARGET(%0d) at byte offset %0d", NA - 1, low),
+                 ALLOC_TARGET + 12'(4 * (NA - 1) + low), 32'(targets[NA-1]));
+    end
+
+    // Check the unmapped rest of the region
+    if (NA < ALLOC_REGION_WORDS) begin
+      $display("[%0d] %0d unmapped words above the last domain", cycle, ALLOC_REGION_WORDS - NA);
+      for (int k = NA; k < ALLOC_REGION_WORDS; k++) begin
+        read_reg(ALLOC_TARGET + 12'(4 * k), data, 1'b1);
+        write_reg(ALLOC_TARGET + 12'(4 * k), 32'hF, 1'b1);
+      end
+      expect_targets("unmapped accesses", targets);
+    end
+
+    // Read under LOCK.ALLOC
+    $display("[%0d] reads with the allocator settings locked", cycle);
+    write_reg(LOCK, 32'h20);
+    expect_targets("LOCK.ALLOC", targets);
+    targets = random_targets();
+    publish(targets);
+    expect_targets("o_valid under LOCK.ALLOC", targets);
+    write_reg(ALLOC_TARGET, 32'h1, 1'b1);
+
+    // Reset with targets published
+    $display("[%0d] reset with targets published", cycle);
+    publish('1);
+    do_reset();
+    published = '0;
+    expect_targets("reset with all P15 published", '0);
+    expect_reg("RESULT_STATUS after the reset", RESULT_STATUS, 0);
+    expect_reg("LOCK after the reset", LOCK, 0);
+    targets = random_targets();
+    publish(targets);
+    expect_targets("first o_valid after the reset", targets);
+    $display("[%0d] ALLOC_TARGET checked", cycle);
+  endtask
+
   // Run the selected test
   initial begin
     string name;
@@ -1373,6 +1563,7 @@ module tb_regs;
       "evtlog": test_evtlog();
       "manual": test_manual();
       "telemetry": test_telemetry();
+      "alloc_target": test_alloc_target();
       default: fail($sformatf("unknown test %s", name));
     endcase
     if (errors == 0) $display("TEST PASSED");

@@ -446,6 +446,14 @@ both window states forward by a multiple of 16 epochs, with the design's own
 assertions off for the few cycles around the move, because the forced flops
 hold the timebase still for two cycles.
 
+The `regs` bench drives the allocator's targets as the allocator does,
+changing them only in a one-cycle `o_valid` pulse and returning them to P0 in
+reset. Its `alloc_target` test reads every `ALLOC_TARGET` entry of the build
+after corner, walking and random targets. A read whose setup phase is the
+`o_valid` cycle must return the new target, and a read whose setup phase is
+the cycle before must return the old one, although the target changes during
+its access phase.
+
 The `dvfs_fdom` bench drives one frequency domain with a PLL model and
 grants of its own timing, which the sequencer bench and the top level do
 not reach. A lock whose command is left waiting must hold back the next
