@@ -373,29 +373,6 @@ module lat_alloc_ivr
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [RUN_W-1:0] run_cycles_r;
-  logic [RUN_W-1:0] first_handover_r;
-  logic             handover_seen_r;
-
-  // Count the cycles of the front phases and keep the first hand-over cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_cycles_r     <= '0;
-      first_handover_r <= '0;
-      handover_seen_r  <= 1'b0;
-    end else begin
-      if (start) begin
-        run_cycles_r <= '0;
-      end else if (phase_r != PH_IDLE) begin
-        run_cycles_r <= run_cycles_r + 1'b1;
-      end
-      if (handover && !handover_seen_r) begin
-        first_handover_r <= run_cycles_r;
-        handover_seen_r  <= 1'b1;
-      end
-    end
-  end
-
   a_front_idle_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> phase_r == PH_IDLE);
 
@@ -408,17 +385,15 @@ module lat_alloc_ivr
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_r <= QUANT_END);
 
+  a_level_in_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_done |-> phase_r == PH_LEVEL);
+
   a_level_in_budget :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      level_done |-> phase_r == PH_LEVEL && run_cycles_r < run_t'(LEVEL_BUDGET));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> ##[1:LEVEL_BUDGET] level_done);
 
   a_quant_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       phase_r == PH_LEVEL && level_done |-> ##(int'(QUANT_END) + 1) handover);
-
-  a_handover_fixed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      handover && handover_seen_r |-> run_cycles_r == first_handover_r);
 
   a_quant_row_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) quant_fire |-> int'(quant_row) < BEATS);

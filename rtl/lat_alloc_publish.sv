@@ -219,6 +219,8 @@ module lat_alloc_publish
   logic [RUN_W-1:0] since_start_r;
   logic rst_n_prev_r;
   logic [$bits({o_target, o_floor_sum, o_floor_limit})-1:0] outputs_prev_r;
+  logic [RUN_W-1:0] handover_run_r;
+  logic handover_seen_r;
 
   // Count epoch cycles, 0 in the strobe cycle
   assign epoch_cycle = i_epoch_start ? '0 : epoch_cycle_r;
@@ -241,6 +243,17 @@ module lat_alloc_publish
       since_start_r <= RUN_W'(1);
     end else if (since_start_r != '1) begin
       since_start_r <= since_start_r + 1'b1;
+    end
+  end
+
+  // Keep the run cycle of the first hand-over
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      handover_run_r  <= '0;
+      handover_seen_r <= 1'b0;
+    end else if (i_handover && !handover_seen_r) begin
+      handover_run_r  <= run_r;
+      handover_seen_r <= 1'b1;
     end
   end
 
@@ -271,6 +284,10 @@ module lat_alloc_publish
 
   a_handover_in_front :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_handover |-> phase_r == PH_FRONT);
+
+  a_handover_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_handover && handover_seen_r |-> run_r == handover_run_r);
 
   a_done_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -445,29 +445,6 @@ module lat_alloc_rail
 
   // Assertions
 `ifndef SYNTHESIS
-  run_t run_cycles_r;
-  run_t first_handover_r;
-  logic handover_seen_r;
-
-  // Count the cycles of the front phases and keep the first hand-over cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_cycles_r     <= '0;
-      first_handover_r <= '0;
-      handover_seen_r  <= 1'b0;
-    end else begin
-      if (start) begin
-        run_cycles_r <= '0;
-      end else if (phase_r != PH_IDLE) begin
-        run_cycles_r <= run_cycles_r + 1'b1;
-      end
-      if (handover && !handover_seen_r) begin
-        first_handover_r <= run_cycles_r;
-        handover_seen_r  <= 1'b1;
-      end
-    end
-  end
-
   a_front_idle_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> phase_r == PH_IDLE);
 
@@ -482,9 +459,11 @@ module lat_alloc_rail
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cnt_r <= ((phase_r == PH_LOWER) ? TOTAL_READY : COST_READY));
 
+  a_level_in_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_done |-> phase_r == PH_LEVEL);
+
   a_level_in_budget :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      level_done |-> phase_r == PH_LEVEL && run_cycles_r < run_t'(LEVEL_BUDGET));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> ##[1:LEVEL_BUDGET] level_done);
 
   a_back_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -492,10 +471,6 @@ module lat_alloc_rail
       |-> ##(QUANT_CYCLES + 1) phase_r == PH_LOWER && cnt_r == '0 && round_r == '0
       ##(LOWER_CYCLES) phase_r == PH_STAGE && cnt_r == '0 && stage_r == '0
       ##(STAGE_CYCLES - 1) handover);
-
-  a_handover_fixed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      handover && handover_seen_r |-> run_cycles_r == first_handover_r);
 
   a_quant_row_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
