@@ -14,6 +14,8 @@ module tb_alloc;
   localparam int PER_RAIL = NCLUSTER / NRAIL;
   localparam int PROMOTE_LANES = RAIL ? 4 : 16;
   localparam int RESET_STEP = 8;
+  localparam int NPHASE = 6;
+  localparam int SHORT_PHASE = 3 * RESET_STEP;
 
   // Clock and reset
   logic clk;
@@ -135,13 +137,97 @@ module tb_alloc;
   int manual_gated_targets;
 
   // Resets taken during a run
-  int reset_hits[(LATENCY + RESET_STEP - 1) / RESET_STEP];
-  int reset_last_cycle;
+  int reset_plan[$];
+  int reset_hits[LATENCY+2];
   int pointer_sensitive;
+  int pointer_zero_runs;
 
   // Random helpers
   function automatic int unsigned rand_range(int unsigned low, int unsigned high);
     return low + ($urandom % (high - low + 1));
+  endfunction
+
+  // Look up the phase cycles of the interface specification, the level search starting at the grant
+  function automatic int phase_cycles(int p);
+    case (p)
+      0: return RAIL ? 128 : 232;
+      1: return RAIL ? 4 : 13;
+      2: return RAIL ? 96 : 0;
+      3: return RAIL ? 20 : 0;
+      4: return RAIL ? 7 : 8;
+      default: return RAIL ? 6 : 12;
+    endcase
+  endfunction
+
+  function automatic string phase_name(int p);
+    case (p)
+      0: return "level search";
+      1: return "quantization";
+      2: return "lowering";
+      3: return "rail walks";
+      4: return "remainder promotion";
+      default: return "check pricing";
+    endcase
+  endfunction
+
+  function automatic int phase_start(int p);
+    int start;
+    start = 0;
+    for (int i = 0; i < p; i++) start += phase_cycles(i);
+    return start;
+  endfunction
+
+  // Name the part of the run in which a reset lands
+  function automatic string reset_place(int offset);
+    if (offset == 0) return "grant cycle";
+    if (offset == LATENCY) return "o_valid cycle";
+    if (offset > LATENCY) return "after o_valid";
+    for (int p = 0; p < NPHASE; p++) begin
+      if (offset >= phase_start(p) && offset < phase_start(p) + phase_cycles(p)) return phase_name(p);
+    end
+    return "wait for the publish";
+  endfunction
+
+  function automatic void plan_add(int offset);
+    foreach (reset_plan[i]) begin
+      if (reset_plan[i] == offset) return;
+    end
+    reset_plan.push_back(offset);
+  endfunction
+
+  // Take two cycles on each side of a phase edge, so that a table counted from t0 + 1 is covered too
+  function automatic void plan_edge(int start);
+    for (int offset = start - 2; offset <= start + 1; offset++) plan_add(offset);
+  endfunction
+
+  // Plan the reset offsets of mode phases
+  // A reset in the cycle before a grant needs no trial of its own, because the run after every
+  // trial is granted in the first cycle after its reset.
+  function automatic void plan_resets();
+    reset_plan.delete();
+
+    // Take the grant and o_valid cycles and the cycles either side of them
+    plan_add(0);
+    plan_add(1);
+    plan_add(LATENCY - 1);
+    plan_add(LATENCY);
+    plan_add(LATENCY + 1);
+
+    // Sample the whole run
+    for (int offset = 1; offset < LATENCY; offset += RESET_STEP) plan_add(offset);
+
+    // Take both sides of every phase edge and every cycle of a short phase
+    for (int p = 0; p < NPHASE; p++) begin
+      int start;
+      start = phase_start(p);
+      if (phase_cycles(p) == 0) continue;
+      if (p > 0) plan_edge(start);
+      if (phase_cycles(p) < SHORT_PHASE) begin
+        for (int offset = start; offset < start + phase_cycles(p); offset++) plan_add(offset);
+      end
+    end
+    plan_edge(phase_start(NPHASE));
+    reset_plan.sort();
   endfunction
 
   // Reference model, written from the interface specification
@@ -974,8 +1060,10 @@ module tb_alloc;
       if (present == 0 && cfg.manual) gated_manual_runs++;
     end
 
-    if (mode == "phases" && ptr == 0 && exp_promote[0] && exp_stop_pos >= NA / 4)
-      pointer_sensitive++;
+    if (mode == "phases" && ptr == 0) begin
+      pointer_zero_runs++;
+      if (exp_promote[0] && exp_stop_pos >= NA / 4) pointer_sensitive++;
+    end
   endtask
 
   // Cycle counter and watchdog
@@ -987,32 +1075,66 @@ module tb_alloc;
     end
   end
 
-  // Run one epoch with a grant at the usual cycle
-  task automatic run_epoch(int index, int ptr, int grant_cycle);
+  // Run one epoch with a grant after grant_cycle cycles
+  // When cut is not negative, reset is held low for hold cycles from cut cycles after the grant,
+  // and released so that the next grant can come in the first cycle after it.
+  task automatic run_epoch(int index, int ptr, int grant_cycle, int cut, int hold);
     longint budget;
-    int waited;
+    int last;
+    int pulses;
+    int first_pulse;
+    bit completes;
     setup_run(index, ptr, budget);
     model_run(budget, ptr);
-    expected_pulses++;
+    // A reset in the o_valid cycle acts only after that edge, so the run has already published
+    completes = (cut < 0 || cut >= LATENCY);
+    if (completes) expected_pulses++;
     repeat (grant_cycle) @(posedge clk);
     grant_valid <= 1'b1;
     grant_mw    <= mw_t'(budget);
+    if (cut == 0) rst_n <= 1'b0;
     @(posedge clk);
-    grant_valid <= 1'b0;
-    grant_mw    <= mw_t'($urandom);
-    core_pg     <= NCORE'({$urandom, $urandom});
-    waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-    end while (!valid && waited < LATENCY + 10);
-    checks++;
-    if (waited != LATENCY) begin
-      errors++;
-      $display("ERROR run %0d: o_valid %0d cycles after the grant, expected %0d", run_count,
-               waited, LATENCY);
+
+    // Leave the inputs to the next grant when it follows in the next cycle
+    // Its setup runs in this same step, and Verilator lost its write of grant_valid to the
+    // clearing write below.
+    last = (cut < 0) ? LATENCY + 10 : cut + hold - 1;
+    if (last > 0) begin
+      grant_valid <= 1'b0;
+      grant_mw    <= mw_t'($urandom);
+      core_pg     <= NCORE'({$urandom, $urandom});
     end
-    check_outputs("valid");
+
+    // Wait for o_valid, or to the last reset cycle
+    pulses = 0;
+    first_pulse = -1;
+    for (int k = 1; k <= last; k++) begin
+      if (k == cut) rst_n <= 1'b0;
+      @(posedge clk);
+      if (valid === 1'b1) begin
+        pulses++;
+        if (first_pulse < 0) begin
+          first_pulse = k;
+          if (completes) check_outputs("valid");
+        end
+        if (cut < 0) break;
+      end
+    end
+    if (cut >= 0) rst_n <= 1'b1;
+
+    // Expect one o_valid at the fixed cycle, or none from a run cut before it
+    checks++;
+    if (completes && (pulses != 1 || first_pulse != LATENCY)) begin
+      errors++;
+      $display("ERROR run %0d: %0d o_valid pulses, the first %0d cycles after the grant, expected one at %0d",
+               run_count, pulses, first_pulse, LATENCY);
+    end
+    if (!completes && pulses != 0) begin
+      errors++;
+      $display("ERROR run cut %0d cycles after its grant: o_valid %0d cycles after the grant", cut,
+               first_pulse);
+    end
+    if (!completes) return;
     if (RAIL && mode == "mixed") begin
       $display("run %0d: own-voltage P-states %p", run_count, exp_quant);
       $display("run %0d: targets %p, rail-priced total %0d mW, budget %0d mW", run_count,
@@ -1052,39 +1174,6 @@ module tb_alloc;
     if (ceil_ties > 0 && remain_ties > 0 && exp_promoted > 0) tie_runs++;
     count_hits(ptr);
     run_count++;
-  endtask
-
-  // Start a run and reset the allocator offset cycles after its grant
-  task automatic abandon_run(int trial);
-    int offset;
-    int hold;
-    offset = (1 + RESET_STEP * trial < LATENCY - 1) ? 1 + RESET_STEP * trial : LATENCY - 1;
-    hold   = 1 + trial % 3;
-
-    // Draw tables and a budget that the model never needs
-    default_tables();
-    for (int c = 0; c < NCORE; c++) core_pg[c] = (rand_range(0, 5) == 0);
-    for (int k = 0; k < NA; k++) begin
-      cfg.weight[k]   = 8'(rand_range(0, 255));
-      cfg.floor_mw[k] = 16'(rand_range(0, 1000 * CORES));
-    end
-
-    while (epoch_cycle != 0) @(posedge clk);
-    repeat (GRANT_CYCLE - 1) @(posedge clk);
-    grant_valid <= 1'b1;
-    grant_mw    <= mw_t'(rand_range(0, 200000));
-    @(posedge clk);
-    grant_valid <= 1'b0;
-
-    // Hold reset low from cycle t0 + offset, then grant in the first cycle after it
-    repeat (offset - 1) @(posedge clk);
-    rst_n <= 1'b0;
-    repeat (hold) @(posedge clk);
-    rst_n <= 1'b1;
-    pointer = 0;
-    reset_hits[(offset-1)/RESET_STEP]++;
-    if (offset == LATENCY - 1) reset_last_cycle++;
-    $display("trial %0d: reset %0d cycles after the grant for %0d cycles", trial, offset, hold);
   endtask
 
   // Outputs at reset values after a reset edge, and steady outside o_valid cycles
@@ -1157,8 +1246,8 @@ module tb_alloc;
     gated_manual_runs = 0;
     manual_limit_runs = 0;
     manual_gated_targets = 0;
-    reset_last_cycle = 0;
     pointer_sensitive = 0;
+    pointer_zero_runs = 0;
     for (int k = 0; k < NA; k++) begin
       hit_sides[k] = 0;
       hit_first[k] = 0;
@@ -1170,6 +1259,13 @@ module tb_alloc;
       hit_raise_siblings[k] = 0;
     end
     foreach (reset_hits[i]) reset_hits[i] = 0;
+
+    // Give mode phases one trial of two runs for every planned reset
+    if (mode == "phases") begin
+      plan_resets();
+      epochs = 2 * reset_plan.size() + 1;
+      $display("mode phases: %0d reset offsets planned", reset_plan.size());
+    end
     watchdog_limit = longint'(epochs + 4) * EPOCH_CYCLES;
     $display("tb_alloc: %s build, mode %s, %0d epochs, seed %0d", RAIL ? "rail" : "ivr", mode,
              epochs, seed);
@@ -1193,20 +1289,35 @@ module tb_alloc;
 
     // Call run_epoch from this one place, because every call inlines the whole model
     for (int e = 0; e < epochs; e++) begin
+      bit cut_run;
       bit after_reset;
+      int trial;
+      int cut;
+      int hold;
 
-      // Abandon a run by reset, and grant in the first cycle after reset in the next step
-      if ((mode == "reset" && e == 0) || (mode == "phases" && e % 2 == 1)) begin
-        abandon_run((mode == "reset") ? 12 : e / 2);
-        continue;
+      // Cut a run by reset, and grant in the first cycle after reset in the next step
+      cut_run = (mode == "reset" && e == 0) || (mode == "phases" && e % 2 == 1);
+      after_reset = (mode == "reset" && e == 1) || (mode == "phases" && e > 0 && !cut_run);
+      trial = (mode == "reset") ? 12 : e / 2;
+      cut = -1;
+      hold = 0;
+      if (cut_run) begin
+        cut  = (mode == "reset") ? 1 + RESET_STEP * trial : reset_plan[trial];
+        hold = 1 + trial % 3;
       end
-      after_reset = (mode == "reset" && e == 1) || (mode == "phases" && e > 0);
 
       // Align to the grant cycle of each epoch
       if (!after_reset) begin
         while (epoch_cycle != 0) @(posedge clk);
       end
-      run_epoch(e, pointer, after_reset ? 0 : GRANT_CYCLE - 1);
+      run_epoch(e, pointer, after_reset ? 0 : GRANT_CYCLE - 1, cut, hold);
+      if (cut_run) begin
+        pointer = 0;
+        reset_hits[cut]++;
+        $display("trial %0d: reset %0d cycles after the grant (%s) for %0d cycles, %0d errors so far",
+                 trial, cut, reset_place(cut), hold, errors);
+        continue;
+      end
       pointer = (pointer + 1) % NA;
       if (!after_reset) begin
         $display("epoch %0d: run %0d checked, %0d errors so far", e, run_count - 1, errors);
@@ -1305,15 +1416,51 @@ module tb_alloc;
     end
     if (mode == "phases") begin
       int missed;
-      missed = (reset_last_cycle == 0);
-      foreach (reset_hits[i]) begin
-        if (reset_hits[i] == 0) missed++;
+      int window;
+      missed = 0;
+
+      // Every cycle of a short phase, and both sides of every phase edge
+      for (int p = 0; p < NPHASE; p++) begin
+        int start;
+        int taken;
+        start = phase_start(p);
+        taken = 0;
+        for (int offset = start; offset < start + phase_cycles(p); offset++) begin
+          if (offset > 0 && reset_hits[offset] > 0) taken++;
+        end
+        if (phase_cycles(p) > 0)
+          $display("%s: %0d cycles from %0d, %0d of them reset", phase_name(p), phase_cycles(p),
+                   start, taken);
+        if (phase_cycles(p) > 0 && phase_cycles(p) < SHORT_PHASE && taken != phase_cycles(p))
+          missed++;
+        if (phase_cycles(p) > 0 && p > 0) begin
+          for (int offset = start - 2; offset <= start + 1; offset++) begin
+            if (reset_hits[offset] == 0) missed++;
+          end
+        end
       end
-      $display("%0d resets in the last cycle before o_valid, %0d of %0d runs pointer-sensitive",
-               reset_last_cycle, pointer_sensitive, run_count);
-      if (missed > 0 || pointer_sensitive != run_count) begin
+      for (int offset = phase_start(NPHASE) - 2; offset <= phase_start(NPHASE) + 1; offset++) begin
+        if (reset_hits[offset] == 0) missed++;
+      end
+
+      // The grant and o_valid cycles, the cycles either side, and every window of the run
+      foreach (reset_hits[i]) begin
+        if (i > LATENCY - 2 && reset_hits[i] == 0) missed++;
+      end
+      if (reset_hits[0] == 0 || reset_hits[1] == 0) missed++;
+      window = 0;
+      for (int offset = 1; offset < LATENCY; offset++) begin
+        window += reset_hits[offset];
+        if (offset % RESET_STEP == 0) begin
+          if (window == 0) missed++;
+          window = 0;
+        end
+      end
+      $display("%0d resets in the grant cycle, %0d in the o_valid cycle, %0d of %0d runs from pointer 0 pointer-sensitive",
+               reset_hits[0], reset_hits[LATENCY], pointer_sensitive, pointer_zero_runs);
+      if (missed > 0 || pointer_sensitive != pointer_zero_runs || pointer_zero_runs == 0) begin
         errors++;
-        $display("ERROR mode phases missed %0d reset windows", missed);
+        $display("ERROR mode phases missed %0d reset cases", missed);
       end
     end
 
