@@ -33,7 +33,6 @@ module lat_alloc_ivr
   localparam int GROUP = 4;
   localparam int GROUPS = (QUANT_LANES + GROUP - 1) / GROUP;
   localparam int CNT_W = 4;
-  localparam int RUN_W = 9;
 
   // A beat is quantized, priced a cycle later, then summed over lane groups, the row and the beats
   localparam logic [CNT_W-1:0] QUANT_END = CNT_W'(BEATS + 4);
@@ -47,7 +46,6 @@ module lat_alloc_ivr
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [ROW_W:0] beat_t;
   typedef logic [CNT_W-1:0] cnt_t;
-  typedef logic [RUN_W-1:0] run_t;
 
   localparam beat_t CHECK_BEATS = beat_t'(BEATS);
   localparam cnt_t QUANT_BEATS = cnt_t'(BEATS);

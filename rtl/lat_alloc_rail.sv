@@ -36,7 +36,6 @@ module lat_alloc_rail
   localparam int ROUNDS = 15;
   localparam int BEATS = NCLUSTER / QUANT_LANES;
   localparam int ROW_W = (BEATS > 1) ? $clog2(BEATS) : 1;
-  localparam int RUN_W = 9;
 
   // Pipeline depths of the rail pricing
   localparam logic [CNT_W-1:0] COST_READY = CNT_W'(4);
@@ -59,7 +58,6 @@ module lat_alloc_rail
   typedef logic [1:0] slot_t;
   typedef logic [RAIL_COST_W-1:0] rail_cost_t;
   typedef logic [ROW_W-1:0] row_t;
-  typedef logic [RUN_W-1:0] run_t;
 
   typedef enum logic [2:0] {
     PH_IDLE  = 3'd0,
