@@ -1550,7 +1550,10 @@ The schedule never produces one, and the checks flag it.
 
 A reset abandons a run in progress. No ``o_valid`` comes for it, the outputs
 return to their reset values and the rotation pointer returns to 0. A grant
-in the first cycle after reset starts a run normally.
+in the first cycle after reset starts a run normally. The reset is
+synchronous, so a reset that is low in cycle ``t0 + 320`` comes too late to
+cancel that cycle's ``o_valid`` and targets, which are driven from flops, and
+the reset values follow in the next cycle.
 
 Everything that the run reads is sampled or constant. ``B``, the core count
 of every domain and the rotation pointer are captured in cycle ``t0``. The
@@ -1820,9 +1823,11 @@ of the algorithm above whatever the lane count.
      - 12
 
 A level pass takes 5 cycles in the rail build (one beat) and 9 in the ivr
-build (4 beats). After the last phase the run waits for the publish cycle
-``t0 + 320``, so the ivr build has about 55 cycles in hand and the rail build
-about 60.
+build (4 beats). The publish takes one cycle to start the remainder
+promotion, so that phase and the pricing after it begin one cycle after the
+phase before them ends. The last phase ends in cycle ``t0 + 262`` in the rail
+build and ``t0 + 266`` in the ivr build, and the run then waits for the
+publish cycle ``t0 + 320`` with 58 and 54 cycles in hand.
 
 The promotion visits the rows from the one that holds ``p``. In the first
 beat the lanes below ``p mod LANES`` are masked, the other rows follow in
