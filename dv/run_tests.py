@@ -649,6 +649,7 @@ def build_unit(build_dir, variant, unit, threads=2):
         "-y",
         "rtl",
         f"+incdir+dv/unit/{unit}",
+        "+incdir+dv/unit",
         "rtl/lint_waivers.vlt",
     ] + (COVERAGE_FLAGS if COVERAGE else []) + defines + PACKAGES + files + [f"dv/unit/{unit}/tb_{unit}.sv"]
     if COVERAGE:

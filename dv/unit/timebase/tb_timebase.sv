@@ -1,4 +1,6 @@
 // Timebase unit testbench
+`include "lat_unit_tb.svh"
+
 module tb_timebase;
   import lat_pkg::*;
 
@@ -73,11 +75,7 @@ module tb_timebase;
       .o_long_next     (long_next)
   );
 
-  // Generate the clock
-  initial begin
-    clk = 1'b0;
-    forever #HALF_PERIOD clk = ~clk;
-  end
+  lat_unit_clock #(.HALF_PERIOD_PS(HALF_PERIOD)) u_clock (.o_clk(clk));
 
   function automatic void fail(string text);
     errors++;
@@ -239,21 +237,12 @@ module tb_timebase;
     if (timebase[63:32] != 32'd1) fail("upper half did not count");
     if (carry_boundaries == 0) fail("no boundary just above the carry");
     if (carry_sums == 0) fail("no next boundary computed across the carry");
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    lat_unit_pkg::finish_test(errors);
   end
 
-  // Zero the coverage counts at the first edge out of reset
-  // Code run on the random power-up values would otherwise be counted as covered. The call
-  // compiles to nothing without coverage.
-  bit coverage_zeroed = 1'b0;
-  always @(posedge clk) begin
-    if (!coverage_zeroed && rst_n === 1'b1) begin
-      coverage_zeroed <= 1'b1;
-      $c("\n#if VM_COVERAGE\n", "Verilated::threadContextp()->coveragep()->zero();", "\n#endif\n");
-      if ($c32("VM_COVERAGE") != 0) $display("coverage counts zeroed at %0t", $time);
-    end
-  end
+  lat_unit_coverage u_coverage (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
 
 endmodule
