@@ -1,4 +1,6 @@
 // DVFS frequency domain unit testbench
+`include "lat_unit_tb.svh"
+
 module tb_dvfs_fdom;
   import lat_pkg::*;
 
@@ -71,11 +73,13 @@ module tb_dvfs_fdom;
       .i_ps_gnt      (ps_gnt)
   );
 
-  // Generate the clock
-  initial begin
-    clk = 1'b0;
-    forever #HALF_PERIOD clk = ~clk;
-  end
+  lat_unit_clock #(.HALF_PERIOD_PS(HALF_PERIOD)) u_clock (.o_clk(clk));
+
+  lat_unit_watchdog u_watchdog (
+      .i_clk  (clk),
+      .i_limit(WATCHDOG_CYCLES),
+      .o_cycle(cycle)
+  );
 
   function automatic void fail(string text);
     errors++;
@@ -105,15 +109,6 @@ module tb_dvfs_fdom;
   // Count the acknowledges the engine takes, a high acknowledge under a high request
   always @(posedge clk) begin
     if (rst_n && req && ack) acks <= acks + 1;
-  end
-
-  // Count cycles and stop a run that never finishes
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
-      $finish;
-    end
   end
 
   task automatic wait_cycles(int count);
@@ -199,7 +194,6 @@ module tb_dvfs_fdom;
 
   initial begin
     errors = 0;
-    cycle = 0;
     stuck = 1'b0;
     target_valid = 1'b0;
     target = '0;
@@ -220,21 +214,12 @@ module tb_dvfs_fdom;
     command_blocks_start();
     retry_lock_in_grant();
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    lat_unit_pkg::finish_test(errors);
   end
 
-  // Zero the coverage counts at the first edge out of reset
-  // Code run on the random power-up values would otherwise be counted as covered. The call
-  // compiles to nothing without coverage.
-  bit coverage_zeroed = 1'b0;
-  always @(posedge clk) begin
-    if (!coverage_zeroed && rst_n === 1'b1) begin
-      coverage_zeroed <= 1'b1;
-      $c("\n#if VM_COVERAGE\n", "Verilated::threadContextp()->coveragep()->zero();", "\n#endif\n");
-      if ($c32("VM_COVERAGE") != 0) $display("coverage counts zeroed at %0t", $time);
-    end
-  end
+  lat_unit_coverage u_coverage (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
 
 endmodule
