@@ -1,4 +1,6 @@
 // Capping controller unit testbench
+`include "lat_unit_tb.svh"
+
 module tb_cap_ctrl;
   import lat_cfg_pkg::*;
   import lat_pkg::*;
@@ -13,8 +15,7 @@ module tb_cap_ctrl;
   // Clock and reset
   logic clk;
   logic rst_n;
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  lat_unit_clock #(.HALF_PERIOD_PS(1000)) u_clock (.o_clk(clk));
 
   // Stimulus
   cap_cfg_t cfg;
@@ -215,14 +216,14 @@ module tb_cap_ctrl;
     endcase
   endtask
 
-  // Cycle watchdog
-  always @(posedge clk) begin
-    cycle_count <= cycle_count + 1;
-    if (cycle_count > watchdog_limit) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle_count);
-      $finish;
-    end
-  end
+  // Count cycles and stop a run that never finishes
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
+  lat_unit_watchdog u_watchdog (
+      .i_clk  (clk),
+      .i_limit(watchdog_limit),
+      .o_cycle()
+  );
 
   // Compare the outputs with the expectation in the cycle they are due
   logic [MW_W+INTEG_W+HEADROOM_W+6:0] held_outputs = '0;
@@ -382,21 +383,12 @@ module tb_cap_ctrl;
       $display("TEST FAILED: only %0d runs checked", checks);
       errors++;
     end
-    if (errors == 0) $display("TEST PASSED: %0d runs matched", checks);
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    lat_unit_pkg::finish_test(errors, $sformatf("%0d runs matched", checks));
   end
 
-  // Zero the coverage counts at the first edge out of reset
-  // Code run on the random power-up values would otherwise be counted as covered. The call
-  // compiles to nothing without coverage.
-  bit coverage_zeroed = 1'b0;
-  always @(posedge clk) begin
-    if (!coverage_zeroed && rst_n === 1'b1) begin
-      coverage_zeroed <= 1'b1;
-      $c("\n#if VM_COVERAGE\n", "Verilated::threadContextp()->coveragep()->zero();", "\n#endif\n");
-      if ($c32("VM_COVERAGE") != 0) $display("coverage counts zeroed at %0t", $time);
-    end
-  end
+  lat_unit_coverage u_coverage (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
 
 endmodule
