@@ -1,4 +1,6 @@
 // Droop path unit testbench
+`include "lat_unit_tb.svh"
+
 module tb_droop;
   import lat_pkg::*;
 
@@ -57,7 +59,6 @@ module tb_droop;
 
   // Bookkeeping
   longint                     cycle;
-  longint                     total_cycles;
   int                         errors;
   int                         checks;
   int                         crossings_seen;
@@ -108,15 +109,16 @@ module tb_droop;
       .o_therm_over  (therm_over)
   );
 
-  // Generate the clock
-  initial begin
-    clk = 1'b0;
-    forever #(HALF_PERIOD) clk = ~clk;
-  end
+  lat_unit_clock #(.HALF_PERIOD_PS(HALF_PERIOD)) u_clock (.o_clk(clk));
+
+  lat_unit_watchdog u_watchdog (
+      .i_clk  (clk),
+      .i_limit(WATCHDOG_CYCLES),
+      .o_cycle()
+  );
 
   // Count cycles from reset as the timebase does
   always @(posedge clk) begin
-    total_cycles <= total_cycles + 1;
     if (!rst_n) begin
       cycle <= 0;
     end else begin
@@ -125,14 +127,6 @@ module tb_droop;
   end
 
   assign timebase = timebase_t'(cycle);
-
-  // Stop a test that runs away
-  always @(posedge clk) begin
-    if (total_cycles > WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog expired after %0d cycles", total_cycles);
-      $finish;
-    end
-  end
 
   // Reference model of the specification
 
@@ -759,7 +753,6 @@ module tb_droop;
     errors = 0;
     checks = 0;
     cycle = 0;
-    total_cycles = 0;
     crossings_seen = 0;
     level_rises_seen = 0;
     level_drops_seen = 0;
@@ -785,24 +778,12 @@ module tb_droop;
     next_cycle(5);
     $display("tb_droop: %0d checks, %0d crossings, %0d level rises, %0d drops, %0d current trips",
              checks, crossings_seen, level_rises_seen, level_drops_seen, cur_trips_seen);
-    if (errors == 0 && checks > 0 && crossings_seen + cur_trips_seen > 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
-    end
-    $finish;
+    lat_unit_pkg::finish_test(errors, "", checks > 0 && crossings_seen + cur_trips_seen > 0);
   end
 
-  // Zero the coverage counts at the first edge out of reset
-  // Code run on the random power-up values would otherwise be counted as covered. The call
-  // compiles to nothing without coverage.
-  bit coverage_zeroed = 1'b0;
-  always @(posedge clk) begin
-    if (!coverage_zeroed && rst_n === 1'b1) begin
-      coverage_zeroed <= 1'b1;
-      $c("\n#if VM_COVERAGE\n", "Verilated::threadContextp()->coveragep()->zero();", "\n#endif\n");
-      if ($c32("VM_COVERAGE") != 0) $display("coverage counts zeroed at %0t", $time);
-    end
-  end
+  lat_unit_coverage u_coverage (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
 
 endmodule
