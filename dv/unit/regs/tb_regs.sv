@@ -1,4 +1,6 @@
 // Register block and timebase unit bench
+`include "lat_unit_tb.svh"
+
 module tb_regs;
   import lat_cfg_pkg::*;
   import lat_pkg::*;
@@ -243,8 +245,7 @@ module tb_regs;
   );
 
   // Generate the clock and count timebase cycles
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  lat_unit_clock #(.HALF_PERIOD_PS(5)) u_clock (.o_clk(clk));
 
   always @(posedge clk) begin
     cycle <= rst_n ? cycle + 1 : 0;
@@ -261,11 +262,11 @@ module tb_regs;
   end
 
   // Stop a hung test
-  initial begin
-    repeat (MAX_CYCLES) @(posedge clk);
-    $display("TEST FAILED: watchdog after %0d cycles", MAX_CYCLES);
-    $finish;
-  end
+  lat_unit_watchdog u_watchdog (
+      .i_clk  (clk),
+      .i_limit(MAX_CYCLES),
+      .o_cycle()
+  );
 
   function automatic void fail(string text);
     errors++;
@@ -1375,21 +1376,12 @@ module tb_regs;
       "telemetry": test_telemetry();
       default: fail($sformatf("unknown test %s", name));
     endcase
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    lat_unit_pkg::finish_test(errors);
   end
 
-  // Zero the coverage counts at the first edge out of reset
-  // Code run on the random power-up values would otherwise be counted as covered. The call
-  // compiles to nothing without coverage.
-  bit coverage_zeroed = 1'b0;
-  always @(posedge clk) begin
-    if (!coverage_zeroed && rst_n === 1'b1) begin
-      coverage_zeroed <= 1'b1;
-      $c("\n#if VM_COVERAGE\n", "Verilated::threadContextp()->coveragep()->zero();", "\n#endif\n");
-      if ($c32("VM_COVERAGE") != 0) $display("coverage counts zeroed at %0t", $time);
-    end
-  end
+  lat_unit_coverage u_coverage (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
 
 endmodule
