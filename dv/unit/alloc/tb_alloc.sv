@@ -1,4 +1,6 @@
 // Budget allocator unit testbench
+`include "lat_unit_tb.svh"
+
 module tb_alloc;
   import lat_cfg_pkg::*;
   import lat_pkg::*;
@@ -18,8 +20,7 @@ module tb_alloc;
   // Clock and reset
   logic clk;
   logic rst_n;
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  lat_unit_clock #(.HALF_PERIOD_PS(1000)) u_clock (.o_clk(clk));
 
   // Stimulus
   alloc_cfg_t cfg;
@@ -979,13 +980,13 @@ module tb_alloc;
   endtask
 
   // Cycle counter and watchdog
-  always @(posedge clk) begin
-    cycle_count <= cycle_count + 1;
-    if (cycle_count > watchdog_limit) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle_count);
-      $finish;
-    end
-  end
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
+  lat_unit_watchdog u_watchdog (
+      .i_clk  (clk),
+      .i_limit(watchdog_limit),
+      .o_cycle()
+  );
 
   // Run one epoch with a grant at the usual cycle
   task automatic run_epoch(int index, int ptr, int grant_cycle);
@@ -1327,21 +1328,12 @@ module tb_alloc;
 
     $display("tb_alloc: %0d checks, %0d errors, %0d promotions, %0d lowering steps", checks,
              errors, total_promoted, total_lowered);
-    if (errors == 0 && checks > 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    lat_unit_pkg::finish_test(errors, "", checks > 0);
   end
 
-  // Zero the coverage counts at the first edge out of reset
-  // Code run on the random power-up values would otherwise be counted as covered. The call
-  // compiles to nothing without coverage.
-  bit coverage_zeroed = 1'b0;
-  always @(posedge clk) begin
-    if (!coverage_zeroed && rst_n === 1'b1) begin
-      coverage_zeroed <= 1'b1;
-      $c("\n#if VM_COVERAGE\n", "Verilated::threadContextp()->coveragep()->zero();", "\n#endif\n");
-      if ($c32("VM_COVERAGE") != 0) $display("coverage counts zeroed at %0t", $time);
-    end
-  end
+  lat_unit_coverage u_coverage (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
 
 endmodule
