@@ -1,34 +1,23 @@
 // Promotion walk unit testbench
+`include "lat_unit_tb.svh"
+
 module tb_promote;
 
   logic   clk;
   int     domains;
   logic   done16;
   logic   done64;
-  logic   fail16;
-  logic   fail64;
-  longint cycle;
-  longint max_cycles;
+  int     errors16;
+  int     errors64;
 
-  // Generate the clock
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  lat_unit_clock #(.HALF_PERIOD_PS(5)) u_clock (.o_clk(clk));
 
   // Count cycles and stop a run that never finishes
-  initial begin
-    cycle = 0;
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2000000;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > max_cycles) begin
-        $display("TEST FAILED: watchdog, no finish after %0d cycles", max_cycles);
-        $finish;
-      end
-    end
-  end
+  lat_unit_watchdog u_watchdog (
+      .i_clk  (clk),
+      .i_limit(2000000),
+      .o_cycle()
+  );
 
   // Pick the walk under test
   initial begin
@@ -48,7 +37,7 @@ module tb_promote;
       .i_clk   (clk),
       .i_enable(domains == 16),
       .o_done  (done16),
-      .o_fail  (fail16)
+      .o_errors(errors16)
   );
 
   promote_env #(
@@ -60,28 +49,19 @@ module tb_promote;
       .i_clk   (clk),
       .i_enable(domains == 64),
       .o_done  (done64),
-      .o_fail  (fail64)
+      .o_errors(errors64)
   );
 
-  // Zero the coverage counts at the first edge out of reset
-  // Code run on the random power-up values would otherwise be counted as covered. The call
-  // compiles to nothing without coverage.
-  bit coverage_zeroed = 1'b0;
-  always @(posedge clk) begin
-    if (!coverage_zeroed && (domains == 16 ? u_env16.rst_n : u_env64.rst_n) === 1'b1) begin
-      coverage_zeroed <= 1'b1;
-      $c("\n#if VM_COVERAGE\n", "Verilated::threadContextp()->coveragep()->zero();", "\n#endif\n");
-      if ($c32("VM_COVERAGE") != 0) $display("coverage counts zeroed at %0t", $time);
-    end
-  end
+  lat_unit_coverage u_coverage (
+      .i_clk  (clk),
+      .i_rst_n(domains == 16 ? u_env16.rst_n : u_env64.rst_n)
+  );
 
   // Report the selected environment
   initial begin
     @(posedge clk);
     wait (domains == 16 ? done16 : done64);
-    if (domains == 16 ? fail16 : fail64) $display("TEST FAILED");
-    else $display("TEST PASSED");
-    $finish;
+    lat_unit_pkg::finish_test(domains == 16 ? errors16 : errors64);
   end
 
 endmodule
@@ -98,7 +78,7 @@ module promote_env
     input  logic i_clk,
     input  logic i_enable,
     output logic o_done,
-    output logic o_fail
+    output int   o_errors
 );
 
   localparam int PTR_W = $clog2(N);
@@ -399,7 +379,7 @@ module promote_env
 
   initial begin
     o_done = 1'b0;
-    o_fail = 1'b0;
+    o_errors = 0;
     rst_n = 1'b0;
     start = 1'b0;
     enable = 1'b0;
@@ -479,7 +459,7 @@ module promote_env
     require("a promotion across a row boundary", row_crossings);
     require("a promotion across the wrap", wraps);
     $display("promote_env: %0d errors", errors);
-    o_fail = (errors != 0);
+    o_errors = errors;
     o_done = 1'b1;
   end
 
