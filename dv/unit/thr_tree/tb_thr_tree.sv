@@ -1,4 +1,6 @@
 // Throttle tree unit testbench
+`include "lat_unit_tb.svh"
+
 module tb_thr_tree;
 
   import lat_pkg::*;
@@ -7,30 +9,18 @@ module tb_thr_tree;
   int     nreq;
   logic   done16;
   logic   done64;
-  logic   fail16;
-  logic   fail64;
+  int     errors16;
+  int     errors64;
   longint cycle;
-  longint max_cycles;
 
-  // Generate the clock
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  lat_unit_clock #(.HALF_PERIOD_PS(5)) u_clock (.o_clk(clk));
 
   // Count cycles and stop a run that never finishes
-  initial begin
-    cycle = 0;
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 200000;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > max_cycles) begin
-        $display("TEST FAILED: watchdog, no finish after %0d cycles", max_cycles);
-        $finish;
-      end
-    end
-  end
+  lat_unit_watchdog u_watchdog (
+      .i_clk  (clk),
+      .i_limit(200000),
+      .o_cycle(cycle)
+  );
 
   // Pick the arbiter size under test
   initial begin
@@ -48,7 +38,7 @@ module tb_thr_tree;
       .i_clk   (clk),
       .i_enable(nreq == 16),
       .o_done  (done16),
-      .o_fail  (fail16)
+      .o_errors(errors16)
   );
 
   thr_tree_env #(
@@ -57,16 +47,14 @@ module tb_thr_tree;
       .i_clk   (clk),
       .i_enable(nreq == 64),
       .o_done  (done64),
-      .o_fail  (fail64)
+      .o_errors(errors64)
   );
 
   // Report the selected environment
   initial begin
     @(posedge clk);
     wait (nreq == 16 ? done16 : done64);
-    if (nreq == 16 ? fail16 : fail64) $display("TEST FAILED");
-    else $display("TEST PASSED");
-    $finish;
+    lat_unit_pkg::finish_test(nreq == 16 ? errors16 : errors64);
   end
 
 endmodule
@@ -80,7 +68,7 @@ module thr_tree_env
     input  logic i_clk,
     input  logic i_enable,
     output logic o_done,
-    output logic o_fail
+    output int   o_errors
 );
 
   localparam int DEPTH = 3;
@@ -392,7 +380,7 @@ module thr_tree_env
 
   initial begin
     o_done = 1'b0;
-    o_fail = 1'b0;
+    o_errors = 0;
     rst_n = 1'b0;
     thr_level = '0;
     epoch = 1'b0;
@@ -433,8 +421,8 @@ module thr_tree_env
       "fair":   request_pct = 100;
       "reset":  reset_pct = 4;
       default: begin
-        $display("TEST FAILED: unknown +TEST=%s", test);
-        o_fail = 1'b1;
+        error($sformatf("unknown +TEST=%s", test));
+        o_errors = errors;
         o_done = 1'b1;
       end
     endcase
@@ -492,20 +480,13 @@ module thr_tree_env
     if (test == "fair" && max_wait != NREQ - 1)
       error($sformatf("max wait %0d with all requesting", max_wait));
     if (test == "reset" && resets == 0) error("no reset in mid-traffic");
-    o_fail = errors != 0;
+    o_errors = errors;
     o_done = 1'b1;
   end
 
-  // Zero the coverage counts at the first edge out of reset
-  // Code run on the random power-up values would otherwise be counted as covered. The call
-  // compiles to nothing without coverage.
-  bit coverage_zeroed = 1'b0;
-  always @(posedge i_clk) begin
-    if (!coverage_zeroed && rst_n === 1'b1) begin
-      coverage_zeroed <= 1'b1;
-      $c("\n#if VM_COVERAGE\n", "Verilated::threadContextp()->coveragep()->zero();", "\n#endif\n");
-      if ($c32("VM_COVERAGE") != 0) $display("coverage counts zeroed at %0t", $time);
-    end
-  end
+  lat_unit_coverage u_coverage (
+      .i_clk  (i_clk),
+      .i_rst_n(rst_n)
+  );
 
 endmodule
