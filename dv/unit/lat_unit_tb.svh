@@ -72,12 +72,10 @@ module lat_unit_coverage (
   end
 endmodule
 
-// Build-specific allocator and sequencer
+// Build-specific sequencer
 `ifdef LAT_VARIANT_IVR
-`define LAT_ALLOC_TOP lat_alloc_ivr
 `define LAT_DVFS_TOP lat_dvfs_ivr
 `else
-`define LAT_ALLOC_TOP lat_alloc_rail
 `define LAT_DVFS_TOP lat_dvfs_rail
 `endif
 

@@ -1,4 +1,6 @@
 // DVFS sequencer unit testbench
+`include "lat_unit_tb.svh"
+
 module tb_dvfs;
 
   import lat_cfg_pkg::*;
@@ -20,7 +22,6 @@ module tb_dvfs;
   logic rst_n;
   longint cyc;
   longint tb;
-  longint max_cycles;
   logic epoch_start;
   epoch_cycle_t epoch_cycle;
 
@@ -134,74 +135,48 @@ module tb_dvfs;
   bit checks_on;
 
   // Generate the clock
+  // The clock is kept in the bench, because wait_cycles counts the edge that clearing the
+  // random power-up value can give at time zero, and the random runs follow from it.
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
 
   // Stop a run that never finishes
-  initial begin
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 400000;
-  end
+  lat_unit_watchdog u_watchdog (
+      .i_clk  (clk),
+      .i_limit(400000),
+      .o_cycle()
+  );
 
   // Instance of the build under test
-  if (BUILD_VARIANT == VARIANT_IVR) begin : g_ivr
-    lat_dvfs_ivr u_dut (
-        .i_clk           (clk),
-        .i_rst_n         (rst_n),
-        .i_cfg           (cfg),
-        .i_epoch_start   (epoch_start),
-        .i_epoch_cycle   (epoch_cycle),
-        .i_vreg_err_clr  (vreg_err_clr),
-        .i_pll_err_clr   (pll_err_clr),
-        .i_target_valid  (target_valid),
-        .i_target        (target),
-        .o_vreg_req      (vreg_req),
-        .o_vreg_code     (vreg_code),
-        .i_vreg_ack      (vreg_ack_sync),
-        .o_pll_req       (pll_req),
-        .o_pll_code      (pll_code),
-        .i_pll_ack       (pll_ack_sync),
-        .o_ps_req        (ps_req),
-        .o_ps_cmd        (ps_cmd),
-        .i_ps_gnt        (ps_gnt),
-        .o_vrep          (vrep),
-        .o_vidx          (vidx),
-        .o_fidx          (fidx),
-        .o_vreg_err      (vreg_err),
-        .o_pll_err       (pll_err),
-        .o_busy          (busy),
-        .o_ack_unexpected(ack_unexpected)
-    );
-  end else begin : g_rail
-    lat_dvfs_rail u_dut (
-        .i_clk           (clk),
-        .i_rst_n         (rst_n),
-        .i_cfg           (cfg),
-        .i_epoch_start   (epoch_start),
-        .i_epoch_cycle   (epoch_cycle),
-        .i_vreg_err_clr  (vreg_err_clr),
-        .i_pll_err_clr   (pll_err_clr),
-        .i_target_valid  (target_valid),
-        .i_target        (target),
-        .o_vreg_req      (vreg_req),
-        .o_vreg_code     (vreg_code),
-        .i_vreg_ack      (vreg_ack_sync),
-        .o_pll_req       (pll_req),
-        .o_pll_code      (pll_code),
-        .i_pll_ack       (pll_ack_sync),
-        .o_ps_req        (ps_req),
-        .o_ps_cmd        (ps_cmd),
-        .i_ps_gnt        (ps_gnt),
-        .o_vrep          (vrep),
-        .o_vidx          (vidx),
-        .o_fidx          (fidx),
-        .o_vreg_err      (vreg_err),
-        .o_pll_err       (pll_err),
-        .o_busy          (busy),
-        .o_ack_unexpected(ack_unexpected)
-    );
-  end
+  `LAT_DVFS_TOP u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_epoch_start   (epoch_start),
+      .i_epoch_cycle   (epoch_cycle),
+      .i_vreg_err_clr  (vreg_err_clr),
+      .i_pll_err_clr   (pll_err_clr),
+      .i_target_valid  (target_valid),
+      .i_target        (target),
+      .o_vreg_req      (vreg_req),
+      .o_vreg_code     (vreg_code),
+      .i_vreg_ack      (vreg_ack_sync),
+      .o_pll_req       (pll_req),
+      .o_pll_code      (pll_code),
+      .i_pll_ack       (pll_ack_sync),
+      .o_ps_req        (ps_req),
+      .o_ps_cmd        (ps_cmd),
+      .i_ps_gnt        (ps_gnt),
+      .o_vrep          (vrep),
+      .o_vidx          (vidx),
+      .o_fidx          (fidx),
+      .o_vreg_err      (vreg_err),
+      .o_pll_err       (pll_err),
+      .o_busy          (busy),
+      .o_ack_unexpected(ack_unexpected)
+  );
 
   // Flatten the ports
   always_comb begin
@@ -300,10 +275,6 @@ module tb_dvfs;
   // Timebase and synchronizers
   always @(posedge clk) begin
     cyc <= cyc + 1;
-    if (cyc > max_cycles) begin
-      $display("TEST FAILED: watchdog, no finish after %0d cycles", max_cycles);
-      $finish;
-    end
     if (!rst_n) begin
       tb <= 0;
       ack_s1 <= '0;
@@ -1264,24 +1235,14 @@ module tb_dvfs;
     end
 
     if (total_acks == 0) fail("no handshake completed");
-    if (failures == 0) begin
-      $display(
-          "TEST PASSED: %0d rises, %0d acknowledges, %0d errors, %0d unexpected, %0d P-state commands",
-          total_rises, total_acks, total_errors, total_unexpected, total_ps);
-    end
-    $finish;
+    lat_unit_pkg::finish_test(failures, $sformatf(
+                              "%0d rises, %0d acknowledges, %0d errors, %0d unexpected, %0d P-state commands",
+                              total_rises, total_acks, total_errors, total_unexpected, total_ps));
   end
 
-  // Zero the coverage counts at the first edge out of reset
-  // Code run on the random power-up values would otherwise be counted as covered. The call
-  // compiles to nothing without coverage.
-  bit coverage_zeroed = 1'b0;
-  always @(posedge clk) begin
-    if (!coverage_zeroed && rst_n === 1'b1) begin
-      coverage_zeroed <= 1'b1;
-      $c("\n#if VM_COVERAGE\n", "Verilated::threadContextp()->coveragep()->zero();", "\n#endif\n");
-      if ($c32("VM_COVERAGE") != 0) $display("coverage counts zeroed at %0t", $time);
-    end
-  end
+  lat_unit_coverage u_coverage (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
 
 endmodule
