@@ -344,6 +344,33 @@ package lat_tb_pkg;
     int ring_count;
   } droop_t;
 
+  // Values for given ticks, kept in tick order
+  class lat_schedule;
+    longint unsigned tick[$];
+    int index[$];
+    int value[$];
+
+    // Queue a value after those already queued for the same tick
+    function void add(longint unsigned at_tick, int at_index, int at_value);
+      int position;
+      position = tick.size();
+      while (position > 0 && tick[position-1] > at_tick) position--;
+      tick.insert(position, at_tick);
+      index.insert(position, at_index);
+      value.insert(position, at_value);
+    endfunction
+
+    function bit due(longint unsigned now);
+      return tick.size() > 0 && tick[0] <= now;
+    endfunction
+
+    function void pop();
+      void'(tick.pop_front());
+      void'(index.pop_front());
+      void'(value.pop_front());
+    endfunction
+  endclass
+
   // Detector codes from a seeded supply-noise waveform
   class lat_detector_model;
     lat_rng rng;
@@ -363,6 +390,7 @@ package lat_tb_pkg;
 
     function new(longint unsigned seed);
       rng = new(seed ^ 64'hD7);
+      forces = new();
       foreach (nominal[k]) begin
         nominal[k] = 48;
         noise[k] = 0;
@@ -397,18 +425,11 @@ package lat_tb_pkg;
       return droop;
     endfunction
 
-    longint unsigned force_tick[$];
-    int force_cluster[$];
-    int force_value[$];
+    lat_schedule forces;
 
     // Force a code from a given tick on, or release it with a value of -1
     function void force_at(longint unsigned at_tick, int cluster, int value);
-      int position;
-      position = force_tick.size();
-      while (position > 0 && force_tick[position-1] > at_tick) position--;
-      force_tick.insert(position, at_tick);
-      force_cluster.insert(position, cluster);
-      force_value.insert(position, value);
+      forces.add(at_tick, cluster, value);
     endfunction
 
     // Droop depth of one event at an age in cycles
@@ -448,15 +469,13 @@ package lat_tb_pkg;
       int sum[NCLUSTER];
       int common_noise;
       int value;
-      while (force_tick.size() > 0 && force_tick[0] <= tick) begin
-        if (force_value[0] < 0) forced[force_cluster[0]] = 0;
+      while (forces.due(tick)) begin
+        if (forces.value[0] < 0) forced[forces.index[0]] = 0;
         else begin
-          forced[force_cluster[0]] = 1;
-          forced_code[force_cluster[0]] = force_value[0];
+          forced[forces.index[0]] = 1;
+          forced_code[forces.index[0]] = forces.value[0];
         end
-        void'(force_tick.pop_front());
-        void'(force_cluster.pop_front());
-        void'(force_value.pop_front());
+        forces.pop();
       end
       while (pending.size() > 0 && pending[0].start <= tick) begin
         active.push_back(pending.pop_front());
@@ -495,29 +514,58 @@ package lat_tb_pkg;
     endfunction
   endclass
 
+  // Acknowledge side of a regulator or PLL plant
+  class lat_ack_plant #(
+      int SIZE = NV
+  );
+    int count;
+    int drop_latency;
+    int drop_timer[SIZE];
+    int late_timer[SIZE];
+    bit ack[SIZE];
+    bit req_seen[SIZE];
+    fault_e fault[SIZE];
+    int fault_extra[SIZE];
+    int held_cycles[SIZE];
+
+    // Hold the acknowledge through reset when the fault asks for it
+    function bit held_through_reset(int domain, bit req, bit in_reset);
+      if (fault[domain] != FAULT_HELD_THROUGH_RESET || !(in_reset || held_cycles[domain] > 0))
+        return 0;
+      ack[domain] = 1;
+      if (!in_reset) held_cycles[domain]--;
+      else held_cycles[domain] = fault_extra[domain];
+      req_seen[domain] = req;
+      return 1;
+    endfunction
+
+    // Count the drop down, and start one once the request is gone
+    function void drop_step(int domain, bit req);
+      if (drop_timer[domain] >= 0) begin
+        if (drop_timer[domain] == 0) ack[domain] = 0;
+        drop_timer[domain]--;
+      end
+      if (ack[domain] && !req && late_timer[domain] < 0 && drop_timer[domain] < 0 &&
+          fault[domain] != FAULT_STUCK_HIGH)
+        drop_timer[domain] = drop_latency;
+    endfunction
+  endclass
+
   // Regulator plant, one per voltage domain
-  class lat_vreg_model;
+  class lat_vreg_model extends lat_ack_plant #(NV);
     localparam int COUNT_MAX = NV;
     lat_rng rng;
-    int count;
     real volt_code[COUNT_MAX];
     int target[COUNT_MAX];
     int slew_cycles = 4;
     int ack_latency = 8;
-    int drop_latency = 3;
     int ack_timer[COUNT_MAX];
-    int drop_timer[COUNT_MAX];
-    bit ack[COUNT_MAX];
-    bit req_seen[COUNT_MAX];
-    int late_timer[COUNT_MAX];
-    fault_e fault[COUNT_MAX];
-    int fault_extra[COUNT_MAX];
-    int held_cycles[COUNT_MAX];
     abort_e abort_rule = ABORT_HOLD;
     int transitions[COUNT_MAX];
 
     function new(int count, longint unsigned seed, int start_code);
       this.count = count;
+      drop_latency = 3;
       rng = new(seed ^ 64'hA5);
       foreach (volt_code[d]) begin
         volt_code[d] = real'(start_code);
@@ -545,14 +593,7 @@ package lat_tb_pkg;
           if (volt_code[d] < real'(target[d])) volt_code[d] = real'(target[d]);
         end
 
-        // Hold the acknowledge through reset when asked to
-        if (fault[d] == FAULT_HELD_THROUGH_RESET && (in_reset || held_cycles[d] > 0)) begin
-          ack[d] = 1;
-          if (!in_reset) held_cycles[d]--;
-          else held_cycles[d] = fault_extra[d];
-          req_seen[d] = req[d];
-          continue;
-        end
+        if (held_through_reset(d, req[d], in_reset)) continue;
 
         // Late acknowledge of a withdrawn request
         if (late_timer[d] >= 0) begin
@@ -591,37 +632,23 @@ package lat_tb_pkg;
           if (ack_timer[d] == 0) ack[d] = 1;
           ack_timer[d]--;
         end
-        if (drop_timer[d] >= 0) begin
-          if (drop_timer[d] == 0) ack[d] = 0;
-          drop_timer[d]--;
-        end
-        if (ack[d] && !req[d] && late_timer[d] < 0 && drop_timer[d] < 0 &&
-            fault[d] != FAULT_STUCK_HIGH)
-          drop_timer[d] = drop_latency;
+        drop_step(d, req[d]);
       end
     endfunction
   endclass
 
   // PLL plant, one per frequency domain
-  class lat_pll_model;
+  class lat_pll_model extends lat_ack_plant #(NF);
     localparam int COUNT_MAX = NF;
-    int count;
     int freq_code[COUNT_MAX];
     int freq_pending[COUNT_MAX];
     bit relocking[COUNT_MAX];
     int lock_cycles = 20;
-    int drop_latency = 2;
     int lock_timer[COUNT_MAX];
-    int drop_timer[COUNT_MAX];
-    int late_timer[COUNT_MAX];
-    bit ack[COUNT_MAX];
-    bit req_seen[COUNT_MAX];
-    fault_e fault[COUNT_MAX];
-    int fault_extra[COUNT_MAX];
-    int held_cycles[COUNT_MAX];
 
     function new(int count, int start_code);
       this.count = count;
+      drop_latency = 2;
       foreach (freq_code[f]) begin
         freq_code[f] = start_code;
         freq_pending[f] = start_code;
@@ -641,13 +668,7 @@ package lat_tb_pkg;
 
     function void step(logic [NF-1:0] req, fcode_t code[NF], bit in_reset);
       for (int f = 0; f < count; f++) begin
-        if (fault[f] == FAULT_HELD_THROUGH_RESET && (in_reset || held_cycles[f] > 0)) begin
-          ack[f] = 1;
-          if (!in_reset) held_cycles[f]--;
-          else held_cycles[f] = fault_extra[f];
-          req_seen[f] = req[f];
-          continue;
-        end
+        if (held_through_reset(f, req[f], in_reset)) continue;
         if (late_timer[f] >= 0) begin
           if (late_timer[f] == 0) begin
             ack[f] = 1;
@@ -678,13 +699,7 @@ package lat_tb_pkg;
           end
           lock_timer[f]--;
         end
-        if (drop_timer[f] >= 0) begin
-          if (drop_timer[f] == 0) ack[f] = 0;
-          drop_timer[f]--;
-        end
-        if (ack[f] && !req[f] && late_timer[f] < 0 && drop_timer[f] < 0 &&
-            fault[f] != FAULT_STUCK_HIGH)
-          drop_timer[f] = drop_latency;
+        drop_step(f, req[f]);
       end
     endfunction
   endclass
@@ -768,21 +783,15 @@ package lat_tb_pkg;
     real amps_per_lsb = 0.05;
     int timer[NRAIL];
     bit enable = 1;
-    longint unsigned sched_tick[$];
-    int sched_rail[$];
-    int sched_value[$];
+    lat_schedule samples;
 
     // Send one sample on a rail in a given tick, besides the periodic ones
     function void sample_at(longint unsigned at_tick, int rail, int value);
-      int position;
-      position = sched_tick.size();
-      while (position > 0 && sched_tick[position-1] > at_tick) position--;
-      sched_tick.insert(position, at_tick);
-      sched_rail.insert(position, rail);
-      sched_value.insert(position, value);
+      samples.add(at_tick, rail, value);
     endfunction
 
     function new();
+      samples = new();
       foreach (phase[r]) begin
         phase[r]  = 37 + 13 * r;
         timer[r]  = phase[r];
@@ -1274,16 +1283,14 @@ package lat_tb_pkg;
           if (log_current) log.line($sformatf("CUR %0d %0d %0d", tick, r, vif.cur_sample[r]));
         end else adc.timer[r]--;
       end
-      while (adc.sched_tick.size() > 0 && adc.sched_tick[0] <= tick) begin
-        if (adc.sched_tick[0] == tick) begin
-          vif.cur_valid[adc.sched_rail[0]]  = 1'b1;
-          vif.cur_sample[adc.sched_rail[0]] = 12'(adc.sched_value[0]);
+      while (adc.samples.due(tick)) begin
+        if (adc.samples.tick[0] == tick) begin
+          vif.cur_valid[adc.samples.index[0]]  = 1'b1;
+          vif.cur_sample[adc.samples.index[0]] = 12'(adc.samples.value[0]);
           if (log_current)
-            log.line($sformatf("CUR %0d %0d %0d", tick, adc.sched_rail[0], adc.sched_value[0]));
+            log.line($sformatf("CUR %0d %0d %0d", tick, adc.samples.index[0], adc.samples.value[0]));
         end
-        void'(adc.sched_tick.pop_front());
-        void'(adc.sched_rail.pop_front());
-        void'(adc.sched_value.pop_front());
+        adc.samples.pop();
       end
 
       // Thermal sensors
