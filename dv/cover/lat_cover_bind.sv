@@ -385,56 +385,63 @@ module lat_dvfs_hs_cover (
       i_unexpected ##1 i_state == ST_IDLE && i_ack && !i_unexpected);
 endmodule
 
-// Regulator faults and request choices
+// Handshake faults and request choices of a regulator or PLL domain
+`define LAT_DOMAIN_COVER_INPUTS \
+    input logic i_clk, \
+    input logic i_rst_n, \
+    input logic i_enable, \
+    input logic i_rise, \
+    input logic i_fall, \
+    input logic i_low, \
+    input logic i_timeout, \
+    input logic i_retry, \
+    input logic i_err, \
+    input logic i_err_clr, \
+    input logic i_unexpected, \
+    input logic i_idle, \
+    input logic i_start, \
+    input logic i_boot, \
+    input logic i_fresh, \
+    input logic i_want, \
+    input logic i_fits, \
+    input logic i_up, \
+    input logic i_down, \
+    input logic i_acked
+
+`define LAT_DOMAIN_COVERS(KIND) \
+  c_``KIND``_timeout_rise : \
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_rise); \
+  c_``KIND``_timeout_fall : \
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_fall); \
+  c_``KIND``_timeout_low : \
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_low); \
+  c_``KIND``_error : \
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_retry); \
+  c_``KIND``_error_in_boot : \
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_retry && i_boot); \
+  c_``KIND``_error_cleared : \
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_err && i_err_clr); \
+  c_``KIND``_unexpected : \
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_unexpected); \
+  c_``KIND``_boot_start : \
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_boot); \
+  c_``KIND``_fresh_start : \
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_fresh); \
+  c_``KIND``_raise : \
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && !i_boot && !i_fresh && i_up); \
+  c_``KIND``_lower : \
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && !i_boot && !i_fresh && i_down);
+
+// Regulator domain
 module lat_dvfs_vreg_cover (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_enable,
-    input logic i_rise,
-    input logic i_fall,
-    input logic i_low,
-    input logic i_timeout,
-    input logic i_retry,
-    input logic i_err,
-    input logic i_err_clr,
-    input logic i_unexpected,
-    input logic i_idle,
-    input logic i_start,
-    input logic i_boot,
-    input logic i_fresh,
-    input logic i_want,
-    input logic i_fits,
+    `LAT_DOMAIN_COVER_INPUTS,
     input logic i_hold,
-    input logic i_up,
-    input logic i_down,
-    input logic i_acked,
     input logic i_epoch_last
 );
   logic waiting;
   assign waiting = i_enable && i_idle && i_want;
 
-  c_vreg_timeout_rise :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_rise);
-  c_vreg_timeout_fall :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_fall);
-  c_vreg_timeout_low :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_low);
-  c_vreg_error :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_retry);
-  c_vreg_error_in_boot :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_retry && i_boot);
-  c_vreg_error_cleared :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_err && i_err_clr);
-  c_vreg_unexpected :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_unexpected);
-  c_vreg_boot_start :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_boot);
-  c_vreg_fresh_start :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_fresh);
-  c_vreg_raise :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && !i_boot && !i_fresh && i_up);
-  c_vreg_lower :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && !i_boot && !i_fresh && i_down);
+  `LAT_DOMAIN_COVERS(vreg)
   c_vreg_wait_fit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) waiting && !i_hold && !i_fits);
   c_vreg_wait_epoch :
@@ -443,58 +450,18 @@ module lat_dvfs_vreg_cover (
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_acked && i_epoch_last);
 endmodule
 
-// PLL faults and request choices
+// PLL domain
 module lat_dvfs_pll_cover (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_enable,
-    input logic i_rise,
-    input logic i_fall,
-    input logic i_low,
-    input logic i_timeout,
-    input logic i_retry,
-    input logic i_err,
-    input logic i_err_clr,
-    input logic i_unexpected,
-    input logic i_idle,
-    input logic i_start,
-    input logic i_boot,
-    input logic i_fresh,
-    input logic i_want,
-    input logic i_fits,
+    `LAT_DOMAIN_COVER_INPUTS,
     input logic i_vnormal,
     input logic i_vstart,
-    input logic i_up,
-    input logic i_down,
-    input logic i_acked,
     input logic i_ps_req,
     input logic i_ps_gnt
 );
   logic normal;
   assign normal = !i_boot && !i_fresh;
 
-  c_pll_timeout_rise :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_rise);
-  c_pll_timeout_fall :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_fall);
-  c_pll_timeout_low :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_low);
-  c_pll_error :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_retry);
-  c_pll_error_in_boot :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout && i_retry && i_boot);
-  c_pll_error_cleared :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_err && i_err_clr);
-  c_pll_unexpected :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_unexpected);
-  c_pll_boot_start :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_boot);
-  c_pll_fresh_start :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_fresh);
-  c_pll_raise :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && normal && i_up);
-  c_pll_lower :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && normal && i_down);
+  `LAT_DOMAIN_COVERS(pll)
   c_pll_wait_voltage :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_enable && i_idle && normal && i_up && (!i_fits || !i_vnormal));
@@ -506,6 +473,9 @@ module lat_dvfs_pll_cover (
   c_pll_lock_in_grant :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_acked && i_ps_req && i_ps_gnt);
 endmodule
+
+`undef LAT_DOMAIN_COVER_INPUTS
+`undef LAT_DOMAIN_COVERS
 
 // Event log fill, drops and pops
 module lat_evt_log_cover
@@ -715,57 +685,46 @@ bind lat_dvfs_hs lat_dvfs_hs_cover u_cover (
     .i_unexpected(o_unexpected)
 );
 
+// Connections the regulator and PLL domains share, their handshake engine is u_hs
+`define LAT_DOMAIN_COVER_PORTS \
+    .i_clk       (i_clk), \
+    .i_rst_n     (i_rst_n), \
+    .i_enable    (i_enable), \
+    .i_rise      (u_hs.state_r == u_hs.ST_RISE), \
+    .i_fall      (u_hs.state_r == u_hs.ST_FALL), \
+    .i_low       (u_hs.state_r == u_hs.ST_LOW), \
+    .i_timeout   (u_hs.timeout), \
+    .i_retry     (u_hs.retry_r), \
+    .i_err       (hs_err), \
+    .i_err_clr   (i_err_clr), \
+    .i_unexpected(o_unexpected), \
+    .i_idle      (hs_idle), \
+    .i_start     (start), \
+    .i_boot      (boot_r), \
+    .i_fresh     (fresh), \
+    .i_want      (want), \
+    .i_fits      (fits), \
+    .i_acked     (hs_acked)
+
 bind lat_dvfs_vdom lat_dvfs_vreg_cover u_cover (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_enable    (i_enable),
-    .i_rise      (u_hs.state_r == u_hs.ST_RISE),
-    .i_fall      (u_hs.state_r == u_hs.ST_FALL),
-    .i_low       (u_hs.state_r == u_hs.ST_LOW),
-    .i_timeout   (u_hs.timeout),
-    .i_retry     (u_hs.retry_r),
-    .i_err       (hs_err),
-    .i_err_clr   (i_err_clr),
-    .i_unexpected(o_unexpected),
-    .i_idle      (hs_idle),
-    .i_start     (start),
-    .i_boot      (boot_r),
-    .i_fresh     (fresh),
-    .i_want      (want),
-    .i_fits      (fits),
+    `LAT_DOMAIN_COVER_PORTS,
     .i_hold      (hold_r),
     .i_up        (want_idx > vidx_r),
     .i_down      (want_idx < vidx_r),
-    .i_acked     (hs_acked),
     .i_epoch_last(i_epoch_cycle == EPOCH_LAST)
 );
 
 bind lat_dvfs_fdom lat_dvfs_pll_cover u_cover (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_enable    (i_enable),
-    .i_rise      (u_hs.state_r == u_hs.ST_RISE),
-    .i_fall      (u_hs.state_r == u_hs.ST_FALL),
-    .i_low       (u_hs.state_r == u_hs.ST_LOW),
-    .i_timeout   (u_hs.timeout),
-    .i_retry     (u_hs.retry_r),
-    .i_err       (hs_err),
-    .i_err_clr   (i_err_clr),
-    .i_unexpected(o_unexpected),
-    .i_idle      (hs_idle),
-    .i_start     (start),
-    .i_boot      (boot_r),
-    .i_fresh     (fresh),
-    .i_want      (want),
-    .i_fits      (fits),
+    `LAT_DOMAIN_COVER_PORTS,
     .i_vnormal   (i_vnormal),
     .i_vstart    (i_vstart),
     .i_up        (target > fidx_r),
     .i_down      (target < fidx_r),
-    .i_acked     (hs_acked),
     .i_ps_req    (ps_req_r),
     .i_ps_gnt    (i_ps_gnt)
 );
+
+`undef LAT_DOMAIN_COVER_PORTS
 
 bind lat_regs lat_regs_cover u_cover (
     .i_clk(i_clk),
