@@ -217,12 +217,10 @@ module tb_cap_ctrl;
   endtask
 
   // Count cycles and stop a run that never finishes
-  always @(posedge clk) cycle_count <= cycle_count + 1;
-
   lat_unit_watchdog u_watchdog (
       .i_clk  (clk),
       .i_limit(watchdog_limit),
-      .o_cycle()
+      .o_cycle(cycle_count)
   );
 
   // Compare the outputs with the expectation in the cycle they are due
@@ -319,7 +317,6 @@ module tb_cap_ctrl;
     void'($urandom(seed));
     errors = 0;
     checks = 0;
-    cycle_count = 0;
     due_cycle = -1;
     model_integ = 0;
     watchdog_limit = longint'(runs + 4) * 200;
