@@ -53,7 +53,6 @@ module tb_estimator;
   int seed;
   int errors;
   int checks;
-  longint cycle_count;
   longint watchdog_limit;
 
   // Stimulus of the epoch being computed
@@ -280,8 +279,6 @@ module tb_estimator;
   endtask
 
   // Count cycles and stop a run that never finishes
-  always @(posedge clk) cycle_count <= cycle_count + 1;
-
   lat_unit_watchdog u_watchdog (
       .i_clk  (clk),
       .i_limit(watchdog_limit),
@@ -352,7 +349,6 @@ module tb_estimator;
     void'($urandom(seed));
     errors = 0;
     checks = 0;
-    cycle_count = 0;
     watchdog_limit = longint'(epochs + 4) * 2 * EPOCH_CYCLES;
     $display("tb_estimator: mode %s, %0d epochs, seed %0d, CORES_PER_V %0d", mode, epochs, seed,
              CORES_PER_V);
