@@ -439,6 +439,10 @@ with `variant=` runs only in that build. The runner compiles the packages
 first, with the ivr define in the ivr build, and adds `-y rtl`. Each test
 runs with `+SEED=<n>` and `+CASE_DIR=<dir>`.
 
+Every unit bench includes `dv/unit/lat_unit_tb.svh` for its clock, its cycle
+watchdog (`+MAX_CYCLES=<n>` overrides the bench's limit), the verdict line and
+the zeroing of the coverage counts at the first edge out of reset.
+
 The `timebase` bench checks `lat_timebase` against the window rules of the
 specification in every cycle, with window lengths drawn at random after each
 boundary. To reach the carry into the upper half it forces the counter and
