@@ -1356,6 +1356,9 @@ package lat_tb_pkg;
         for (int f = 0; f < NF; f++) fack_history[0][f] = pll.ack[f];
         last_vreq = vreq;
         last_freq = freq;
+
+        // Forget the voltage changes before reset, because the timebase and its epochs restart
+        for (int d = 0; d < NV; d++) vdone_valid[d] = 0;
         return;
       end
       for (int d = 0; d < NV; d++) begin
