@@ -41,21 +41,25 @@ class test_dvfs_boot_reset extends lat_test_base;
     // Set the boot P-state and enable the sequencer inside the request gap
     write("DVFS_BOOT_PSTATE", boot);
     write("DVFS_CTRL", 1);
-    env.wait_tick(env.reset_release_tick + 1500);
+    env.wait_tick(env.reset_release_tick + 1100);
 
-    // Every domain ends at the boot P-state
+    // Every domain is at the boot P-state before the first targets of epoch 1
+    for (int f = 0; f < NF; f++)
+      check_eq($sformatf("PLL %0d frequency code", f), env.pll.freq_code[f], entry.fcode);
+    for (int d = 0; d < NV; d++)
+      check_eq($sformatf("regulator %0d voltage code", d), env.vreg.volt_low(d), entry.vcode);
+    for (int c = 0; c < NCORE; c++)
+      check_eq($sformatf("core %0d P-state", c), env.vif.core_pstate[c], boot);
     for (int f = 0; f < NF; f++) begin
       read("DVFS_FIDX", value, f);
       check_eq($sformatf("DVFS_FIDX(%0d)", f), value, boot);
-      check_eq($sformatf("PLL %0d frequency code", f), env.pll.freq_code[f], entry.fcode);
     end
     for (int d = 0; d < NV; d++) begin
       read("DVFS_VIDX", value, d);
       check_eq($sformatf("DVFS_VIDX(%0d)", d), value, boot);
-      check_eq($sformatf("regulator %0d voltage code", d), env.vreg.volt_low(d), entry.vcode);
     end
-    for (int c = 0; c < NCORE; c++)
-      check_eq($sformatf("core %0d P-state", c), env.vif.core_pstate[c], boot);
+    if (env.cycle >= 1024 + 640)
+      error("the boot state was read after the first targets could arrive");
     note($sformatf("%0d cycles with a PLL above the table frequency of its regulator voltage after the reset",
                    env.safety.violations - violations_before));
   endtask

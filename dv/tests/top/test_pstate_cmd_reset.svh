@@ -20,7 +20,7 @@ class test_pstate_cmd_reset extends lat_test_base;
     longint unsigned lost;
     longint unsigned last_landing_tick;
 
-    // Reset trigger: kind 0 is the first lock after reset, kind 1 the first lock off the boot code
+    // Reset trigger, kind 0 on the first lock after reset, kind 1 on the first lock off boot
     bit armed;
     int arm_kind;
     int arm_delta;
