@@ -203,14 +203,19 @@ module lat_regs
   decode_t decode_r;
   logic setup_ok_r;
   data_t write_mask;
-  logic [SETTING_W-1:0] write_value;
-  data_t clear_mask;
-  logic vf_locked;
-  logic domain_error;
+  data_t setup_value;
   logic [NLOCK-1:0] lock;
   logic group_locked;
   logic group_pending;
   logic zero_length;
+  logic write_blocked;
+  logic write_blocked_r;
+  data_t read_value;
+  data_t read_base;
+  logic [SETTING_W-1:0] write_value;
+  data_t clear_mask;
+  logic vf_locked;
+  logic domain_error;
   logic write_refused;
   logic read_refused;
   logic write_ok;
@@ -272,6 +277,7 @@ module lat_regs
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_addr        (paddr_word),
+      .i_setup       (setup),
       .o_hit         (tables_hit),
       .o_read_only   (tables_read_only),
       .o_lock        (tables_lock),
@@ -436,8 +442,6 @@ module lat_regs
           decode.lock = limits_lock;
           decode.length = limits_length;
         end else if (tables_hit) begin
-          decode.value = tables_value;
-          decode.base = tables_base;
           decode.read_only = tables_read_only;
           decode.group[PEND_EPOCH] = !tables_read_only;
           decode.lock = tables_lock;
@@ -461,33 +465,50 @@ module lat_regs
     end
   end
 
+  // Check the write in the setup phase
+  // Refuse the write a cycle early so that the write strobe of the access
+  // phase is a few gates after PENABLE. APB4 holds PPROT, PSTRB and PWDATA
+  // into the access phase and the lock bits change only on a write. The
+  // pending groups come from the next state, because a boundary in the setup
+  // cycle releases them.
+  assign write_mask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
+  assign setup_value = (decode.base & ~write_mask) | (i_pwdata & write_mask);
+  assign zero_length = decode.length && (setup_value[7:0] == '0);
+  assign group_pending = |(decode.group & pending_nxt);
+  assign group_locked = |(decode.lock & lock);
+  assign write_blocked = decode.read_only || !i_pprot[0] || zero_length || group_pending
+      || group_locked;
+
   // Register the decode at the end of the setup phase
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      setup_ok_r <= 1'b0;
-      decode_r   <= '0;
+      setup_ok_r      <= 1'b0;
+      decode_r        <= '0;
+      write_blocked_r <= 1'b0;
     end else begin
       setup_ok_r <= setup;
       if (setup) begin
-        decode_r <= decode;
+        decode_r        <= decode;
+        write_blocked_r <= write_blocked;
       end
     end
   end
 
+  // Join the table read held by its sub-block
+  assign read_value = decode_r.value | tables_value;
+  assign read_base = decode_r.base | tables_base;
+
   // Check the transfer in the access phase
-  assign write_mask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
-  assign write_value = SETTING_W'((decode_r.base & ~write_mask) | (i_pwdata & write_mask));
+  // Keep the VF-entry lock live, because the sequencer can start or fail
+  // between setup and access.
+  assign write_value = SETTING_W'((read_base & ~write_mask) | (i_pwdata & write_mask));
   assign clear_mask = i_pwdata & write_mask;
 
   assign domain_error = |i_vreg_err || |i_pll_err;
   assign vf_locked = decode_r.vf_entry && (o_dvfs_cfg.enable || i_dvfs_busy || domain_error);
-  assign zero_length = decode_r.length && (write_value[7:0] == '0);
-  assign group_pending = |(decode_r.group & pending_r);
-  assign group_locked = |(decode_r.lock & lock);
 
   assign read_refused = !setup_ok_r || !decode_r.mapped;
-  assign write_refused = read_refused || decode_r.read_only || !i_pprot[0] || vf_locked
-      || group_pending || zero_length || group_locked;
+  assign write_refused = read_refused || write_blocked_r || vf_locked;
 
   assign write_ok = i_rst_n && access && i_pwrite && !write_refused;
   assign read_ok = i_rst_n && access && !i_pwrite && !read_refused;
@@ -495,7 +516,7 @@ module lat_regs
   // Drive the APB response
   assign o_pready = i_rst_n && access;
   assign o_pslverr = i_rst_n && access && (i_pwrite ? write_refused : read_refused);
-  assign o_prdata = read_ok ? decode_r.value : '0;
+  assign o_prdata = read_ok ? read_value : '0;
 
   // Write the interrupt enable
   always_comb begin
@@ -695,7 +716,7 @@ module lat_regs
 
   a_locked_write_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      access && i_pwrite && setup_ok_r && group_locked |-> o_pslverr);
+      access && i_pwrite && setup_ok_r && $past(group_locked) |-> o_pslverr);
 
   a_pop_in_read_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_pop |-> setup && !i_pwrite);

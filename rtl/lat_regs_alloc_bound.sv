@@ -8,6 +8,7 @@ module lat_regs_alloc_bound
 
     // Register access
     input  logic [ 9:0] i_addr,
+    input  logic        i_setup,
     output logic        o_hit,
     output logic [15:0] o_value,
     output logic [15:0] o_base,
@@ -29,6 +30,11 @@ module lat_regs_alloc_bound
   localparam reg_addr_t ADDR_ALLOC_FLOOR_MW = 12'h700;
   localparam reg_addr_t ADDR_ALLOC_CEIL_MW = 12'h800;
 
+  logic [15:0] value_nxt;
+  logic [15:0] value_r;
+  logic [15:0] base_nxt;
+  logic [15:0] base_r;
+
   bound_table_t floor_shadow_r;
   bound_table_t floor_shadow_nxt;
   bound_table_t floor_r;
@@ -49,16 +55,30 @@ module lat_regs_alloc_bound
 
   // Read both copies
   always_comb begin
-    o_value = '0;
-    o_base  = '0;
+    value_nxt = '0;
+    base_nxt  = '0;
     if (floor_hit) begin
-      o_value = floor_r[floor_index];
-      o_base  = floor_shadow_r[floor_index];
+      value_nxt = floor_r[floor_index];
+      base_nxt  = floor_shadow_r[floor_index];
     end else if (ceil_hit) begin
-      o_value = ceil_r[ceil_index];
-      o_base  = ceil_shadow_r[ceil_index];
+      value_nxt = ceil_r[ceil_index];
+      base_nxt  = ceil_shadow_r[ceil_index];
     end
   end
+
+  // Hold the read for the access phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      value_r <= '0;
+      base_r  <= '0;
+    end else if (i_setup) begin
+      value_r <= value_nxt;
+      base_r  <= base_nxt;
+    end
+  end
+
+  assign o_value = value_r;
+  assign o_base  = base_r;
 
   // Write the shadow copies
   always_comb begin

@@ -9,6 +9,7 @@ module lat_regs_alloc_domain
 
     // Register access
     input  logic [9:0] i_addr,
+    input  logic       i_setup,
     output logic       o_hit,
     output logic [7:0] o_value,
     output logic [7:0] o_base,
@@ -36,6 +37,11 @@ module lat_regs_alloc_domain
   localparam logic [7:0] WEIGHT_RESET = 8'd128;
   localparam weight_table_t WEIGHT_TABLE_RESET = '{default: WEIGHT_RESET};
 
+  logic [7:0] value_nxt;
+  logic [7:0] value_r;
+  logic [7:0] base_nxt;
+  logic [7:0] base_r;
+
   logic          manual_shadow_r;
   logic          manual_shadow_nxt;
   logic          manual_r;
@@ -61,19 +67,33 @@ module lat_regs_alloc_domain
 
   // Read both copies
   always_comb begin
-    o_value = '0;
-    o_base  = '0;
+    value_nxt = '0;
+    base_nxt  = '0;
     if (manual_hit) begin
-      o_value = 8'(manual_r);
-      o_base  = 8'(manual_shadow_r);
+      value_nxt = 8'(manual_r);
+      base_nxt  = 8'(manual_shadow_r);
     end else if (weight_hit) begin
-      o_value = weight_r[weight_index];
-      o_base  = weight_shadow_r[weight_index];
+      value_nxt = weight_r[weight_index];
+      base_nxt  = weight_shadow_r[weight_index];
     end else if (target_hit) begin
-      o_value = 8'(target_r[target_index]);
-      o_base  = 8'(target_shadow_r[target_index]);
+      value_nxt = 8'(target_r[target_index]);
+      base_nxt  = 8'(target_shadow_r[target_index]);
     end
   end
+
+  // Hold the read for the access phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      value_r <= '0;
+      base_r  <= '0;
+    end else if (i_setup) begin
+      value_r <= value_nxt;
+      base_r  <= base_nxt;
+    end
+  end
+
+  assign o_value = value_r;
+  assign o_base  = base_r;
 
   // Write the shadow copies
   always_comb begin

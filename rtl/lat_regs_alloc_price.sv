@@ -9,6 +9,7 @@ module lat_regs_alloc_price
 
     // Register access
     input  logic [ 9:0] i_addr,
+    input  logic        i_setup,
     output logic        o_hit,
     output logic        o_read_only,
     output logic [15:0] o_value,
@@ -33,6 +34,11 @@ module lat_regs_alloc_price
   localparam reg_addr_t ADDR_ALLOC_TARGET = 12'hA00;
   localparam reg_addr_t ADDR_ALLOC_PCOEF = 12'hB00;
   localparam reg_addr_t ADDR_ALLOC_VSQ = 12'hB40;
+
+  logic [15:0] value_nxt;
+  logic [15:0] value_r;
+  logic [15:0] base_nxt;
+  logic [15:0] base_r;
 
   price_table_t pcoef_shadow_r;
   price_table_t pcoef_shadow_nxt;
@@ -59,18 +65,32 @@ module lat_regs_alloc_price
 
   // Read both copies, or the target alone
   always_comb begin
-    o_value = '0;
-    o_base  = '0;
+    value_nxt = '0;
+    base_nxt  = '0;
     if (target_hit) begin
-      o_value = 16'(i_alloc_target[target_index]);
+      value_nxt = 16'(i_alloc_target[target_index]);
     end else if (pcoef_hit) begin
-      o_value = pcoef_r[pcoef_index];
-      o_base  = pcoef_shadow_r[pcoef_index];
+      value_nxt = pcoef_r[pcoef_index];
+      base_nxt  = pcoef_shadow_r[pcoef_index];
     end else if (vsq_hit) begin
-      o_value = vsq_r[vsq_index];
-      o_base  = vsq_shadow_r[vsq_index];
+      value_nxt = vsq_r[vsq_index];
+      base_nxt  = vsq_shadow_r[vsq_index];
     end
   end
+
+  // Hold the read for the access phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      value_r <= '0;
+      base_r  <= '0;
+    end else if (i_setup) begin
+      value_r <= value_nxt;
+      base_r  <= base_nxt;
+    end
+  end
+
+  assign o_value = value_r;
+  assign o_base  = base_r;
 
   // Write the shadow copies
   always_comb begin
@@ -126,7 +146,11 @@ module lat_regs_alloc_price
   assert property (@(posedge i_clk) $onehot0({target_hit, pcoef_hit, vsq_hit}));
 
   a_target_no_base :
-  assert property (@(posedge i_clk) target_hit |-> o_base == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_setup && target_hit |=> o_base == '0);
+
+  a_idle_read_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_setup && !o_hit |=> o_value == '0 && o_base == '0);
 `endif
 
 endmodule

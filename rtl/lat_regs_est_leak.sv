@@ -8,6 +8,7 @@ module lat_regs_est_leak
 
     // Register access
     input  logic [ 9:0] i_addr,
+    input  logic        i_setup,
     output logic        o_hit,
     output logic [15:0] o_value,
     output logic [15:0] o_base,
@@ -30,6 +31,11 @@ module lat_regs_est_leak
   localparam reg_addr_t ADDR_EST_LEAK = 12'h400;
 
   localparam int NLEAK = 16 * 8;
+
+  logic [15:0] value_nxt;
+  logic [15:0] value_r;
+  logic [15:0] base_nxt;
+  logic [15:0] base_r;
 
   leak_table_t        leak_shadow_r;
   leak_table_t        leak_shadow_nxt;
@@ -54,19 +60,33 @@ module lat_regs_est_leak
 
   // Read both copies
   always_comb begin
-    o_value = '0;
-    o_base  = '0;
+    value_nxt = '0;
+    base_nxt  = '0;
     if (dyn_scale_hit) begin
-      o_value = dyn_scale_r;
-      o_base  = dyn_scale_shadow_r;
+      value_nxt = dyn_scale_r;
+      base_nxt  = dyn_scale_shadow_r;
     end else if (leak_scale_hit) begin
-      o_value = leak_scale_r;
-      o_base  = leak_scale_shadow_r;
+      value_nxt = leak_scale_r;
+      base_nxt  = leak_scale_shadow_r;
     end else if (leak_hit) begin
-      o_value = leak_r[index[6:3]][index[2:0]];
-      o_base  = leak_shadow_r[index[6:3]][index[2:0]];
+      value_nxt = leak_r[index[6:3]][index[2:0]];
+      base_nxt  = leak_shadow_r[index[6:3]][index[2:0]];
     end
   end
+
+  // Hold the read for the access phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      value_r <= '0;
+      base_r  <= '0;
+    end else if (i_setup) begin
+      value_r <= value_nxt;
+      base_r  <= base_nxt;
+    end
+  end
+
+  assign o_value = value_r;
+  assign o_base  = base_r;
 
   // Write the shadow copies
   always_comb begin

@@ -8,6 +8,7 @@ module lat_regs_est_weight
 
     // Register access
     input  logic        [9:0] i_addr,
+    input  logic              i_setup,
     output logic              o_hit,
     output est_weight_t       o_value,
     output est_weight_t       o_base,
@@ -25,6 +26,11 @@ module lat_regs_est_weight
   localparam reg_addr_t ADDR_EST_WEIGHT = 12'h200;
   localparam int NEST = NPSTATE * NEVENT;
 
+  est_weight_t value_nxt;
+  est_weight_t value_r;
+  est_weight_t base_nxt;
+  est_weight_t base_r;
+
   weight_table_t weight_shadow_r;
   weight_table_t weight_shadow_nxt;
   weight_table_t weight_r;
@@ -35,13 +41,27 @@ module lat_regs_est_weight
 
   // Read both copies
   always_comb begin
-    o_value = '0;
-    o_base  = '0;
+    value_nxt = '0;
+    base_nxt  = '0;
     if (o_hit) begin
-      o_value = weight_r[index[6:3]][index[2:0]];
-      o_base  = weight_shadow_r[index[6:3]][index[2:0]];
+      value_nxt = weight_r[index[6:3]][index[2:0]];
+      base_nxt  = weight_shadow_r[index[6:3]][index[2:0]];
     end
   end
+
+  // Hold the read for the access phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      value_r <= '0;
+      base_r  <= '0;
+    end else if (i_setup) begin
+      value_r <= value_nxt;
+      base_r  <= base_nxt;
+    end
+  end
+
+  assign o_value = value_r;
+  assign o_base  = base_r;
 
   // Write the shadow copy
   always_comb begin
@@ -77,7 +97,8 @@ module lat_regs_est_weight
   ));
 
   a_idle_read_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_hit |-> o_value == '0 && o_base == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_setup && !o_hit |=> o_value == '0 && o_base == '0);
 `endif
 
 endmodule

@@ -9,6 +9,7 @@ module lat_regs_tables
 
     // Register access
     input  logic [      9:0] i_addr,
+    input  logic             i_setup,
     output logic             o_hit,
     output logic             o_read_only,
     output logic [NLOCK-1:0] o_lock,
@@ -50,6 +51,7 @@ module lat_regs_tables
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_addr       (i_addr),
+      .i_setup      (i_setup),
       .o_hit        (est_weight_hit),
       .o_value      (est_weight_value),
       .o_base       (est_weight_base),
@@ -64,6 +66,7 @@ module lat_regs_tables
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_addr       (i_addr),
+      .i_setup      (i_setup),
       .o_hit        (est_leak_hit),
       .o_value      (est_leak_value),
       .o_base       (est_leak_base),
@@ -80,6 +83,7 @@ module lat_regs_tables
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_addr         (i_addr),
+      .i_setup        (i_setup),
       .o_hit          (alloc_domain_hit),
       .o_value        (alloc_domain_value),
       .o_base         (alloc_domain_base),
@@ -96,6 +100,7 @@ module lat_regs_tables
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_addr       (i_addr),
+      .i_setup      (i_setup),
       .o_hit        (alloc_bound_hit),
       .o_value      (alloc_bound_value),
       .o_base       (alloc_bound_base),
@@ -111,6 +116,7 @@ module lat_regs_tables
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_addr        (i_addr),
+      .i_setup       (i_setup),
       .o_hit         (alloc_price_hit),
       .o_read_only   (alloc_price_read_only),
       .o_value       (alloc_price_value),
@@ -124,7 +130,8 @@ module lat_regs_tables
   );
 
   // Join the sub-block reads
-  // Each sub-block drives zero when it misses, and at most one hits.
+  // Each sub-block holds the read of the setup phase, zero when it missed, and
+  // at most one hits.
   assign est_hit = est_weight_hit || est_leak_hit;
   assign alloc_hit = alloc_domain_hit || alloc_bound_hit || alloc_price_hit;
   assign o_hit = est_hit || alloc_hit;
@@ -174,8 +181,12 @@ module lat_regs_tables
       i_addr, ADDR_ALLOC_TARGET[11:2], word_t'(NA)
   ) |-> o_read_only);
 
+  a_miss_no_lock :
+  assert property (@(posedge i_clk) !o_hit |-> o_lock == '0);
+
   a_miss_reads_zero :
-  assert property (@(posedge i_clk) !o_hit |-> o_value == '0 && o_base == '0 && o_lock == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_setup && !o_hit |=> o_value == '0 && o_base == '0);
 `endif
 
 endmodule
