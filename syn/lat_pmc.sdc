@@ -129,63 +129,73 @@ set settle_table {
         lat_cut_u_rail_price__i_pcoef* lat_cut_u_rail_price__i_vsq*
         lat_cut_u_ptab__o_done lat_cut_u_level__o_done o_busy i_dvfs_busy
         lat_cut_u_publish__i_start lat_cut_u_publish__i_handover}
+  0.35 {lat_cut_u_tables__o_value* lat_cut_u_tables__o_base*}
   0.36 {lat_cut_u_tables__i_addr* lat_cut_u_limits__i_addr* lat_cut_u_direct__i_addr*
         lat_cut_u_evt__i_addr*}
   0.42 {lat_cut_u_evt__i_read_setup}
   0.45 {lat_cut_u_direct__i_clear_mask* lat_cut_u_evt__i_set_mask*}
+  0.45 {lat_cut_u_tables__i_setup lat_cut_u_tables__i_write lat_cut_u_limits__i_write
+        lat_cut_u_direct__i_write lat_cut_u_evt__i_write}
+  0.50 {lat_cut_u_tables__i_write_value* lat_cut_u_limits__i_write_value*
+        lat_cut_u_direct__i_write_value*}
   0.50 {o_cur_trip* i_cur_trip* o_therm_over* i_therm_over* o_ps_gnt* i_ps_gnt*
         o_short_boundary i_short_boundary o_long_boundary i_long_boundary
         o_head* i_evt_head* o_overflow i_evt_overflow
         lat_cut_u_tables__i_load i_load}
-  0.60 {lat_cut_u_est_*__o_hit lat_cut_u_est_*__o_value* lat_cut_u_est_*__o_base*
-        lat_cut_u_alloc_*__o_hit lat_cut_u_alloc_*__o_read_only
-        lat_cut_u_alloc_*__o_value* lat_cut_u_alloc_*__o_base*}
+  0.60 {lat_cut_u_est_*__o_hit lat_cut_u_alloc_*__o_hit lat_cut_u_alloc_*__o_read_only}
   0.60 {lat_cut_u_limits__i_load*}
   0.70 {lat_cut_u_tables__o_hit lat_cut_u_tables__o_read_only lat_cut_u_tables__o_lock*
-        lat_cut_u_tables__o_value* lat_cut_u_tables__o_base*
         lat_cut_u_limits__o_hit lat_cut_u_limits__o_group* lat_cut_u_limits__o_lock*
         lat_cut_u_limits__o_length lat_cut_u_limits__o_value* lat_cut_u_limits__o_base*
         lat_cut_u_direct__o_hit lat_cut_u_direct__o_read_only lat_cut_u_direct__o_vf_entry
         lat_cut_u_direct__o_lock* lat_cut_u_direct__o_value*
         lat_cut_u_evt__o_hit lat_cut_u_evt__o_read_only lat_cut_u_evt__o_value*}
-  0.75 {o_evt_pop i_pop lat_cut_u_tables__i_write lat_cut_u_tables__i_write_value*
-        lat_cut_u_limits__i_write lat_cut_u_limits__i_write_value*
-        lat_cut_u_direct__i_write lat_cut_u_direct__i_write_value* lat_cut_u_evt__i_write}
+  0.75 {o_evt_pop i_pop}
   0.85 {o_evt_drop_clear i_drop_clear o_vreg_err_clr* i_vreg_err_clr*
         o_pll_err_clr* i_pll_err_clr*}
 }
 # Ports of the register sub-blocks as partitions, named from their own side.
-# The read-back of each sub-block is decoded from the address in the setup
-# phase and registered in lat_regs, and a write is decoded from the access
-# phase, so both settle late. The clear and set masks are the write data
-# under the byte strobes, one gate after the block's input budget, and the
-# read strobe is three gates after PSEL, PENABLE and PWRITE. The lock bits
-# of the event sub-block are flops and keep the default.
+# The decode of each sub-block is read from the address in the setup phase
+# and registered in lat_regs, so it settles late. lat_regs refuses a write in
+# the setup phase and registers the refusal, so the write strobe of the
+# access phase, like the setup strobe, reaches its ports by 38% of the
+# period in its synthesis. The write value merges the write data with the
+# table read, which arrives at 35%, and settles by 50%. The clear and set
+# masks are the write data under the byte strobes, one gate after the
+# block's input budget, and the read strobe is three gates after PSEL,
+# PENABLE and PWRITE. The lock bits of the event sub-block are flops and
+# keep the default.
 if {$design in {lat_regs_tables lat_regs_limits lat_regs_direct lat_regs_evt}} {
-  lappend settle_table 0.36 {i_addr*} 0.42 {i_read_setup} 0.45 {i_clear_mask* i_set_mask*} \
-    0.70 {o_hit o_read_only o_value* o_base* o_group* o_length o_vf_entry} \
-    0.75 {i_write i_write_value*}
+  lappend settle_table 0.36 {i_addr*} 0.42 {i_read_setup} \
+    0.45 {i_clear_mask* i_set_mask* i_write} 0.50 {i_write_value*} \
+    0.70 {o_hit o_read_only o_group* o_length o_vf_entry}
   if {$design ne "lat_regs_evt"} {
     lappend settle_table 0.70 {o_lock*}
   }
 }
+# The table sub-blocks hold their read of the setup phase in flops. The OR of
+# the five reaches the ports of lat_regs_tables by 31% of the period in its
+# synthesis and settles by 35%. The other sub-blocks read in the setup
+# phase.
 if {$design eq "lat_regs_tables"} {
-  lappend settle_table 0.30 {i_alloc_target*}
+  lappend settle_table 0.30 {i_alloc_target*} 0.35 {o_value* o_base*} 0.45 {i_setup}
+} elseif {$design in {lat_regs_limits lat_regs_direct lat_regs_evt}} {
+  lappend settle_table 0.70 {o_value* o_base*}
 }
 # The limit loads are the window boundaries (50%) gated by the pending
 # commit groups
 if {$design eq "lat_regs_limits"} {
   lappend settle_table 0.60 {i_load*}
 }
-# Ports of the five table sub-blocks, named from their own side. A table
-# read is decoded from the address, which arrives at 36%, and reaches its
-# port by 46% of the period in their synthesis and by 58% in the first
-# layout of regs_alloc_price. It settles by 60%, which leaves the OR of the
-# five reads in lat_regs_tables the time to its own 70%.
+# Ports of the five table sub-blocks, named from their own side. The hit
+# and read-only flags are decoded from the address, which arrives at 36%,
+# and settle by 60%, which leaves the OR of the five in lat_regs_tables the
+# time to its own 70%. The read itself is registered at the end of the
+# setup phase and leaves a flop.
 if {[lsearch -exact {lat_regs_est_weight lat_regs_est_leak lat_regs_alloc_domain
     lat_regs_alloc_bound lat_regs_alloc_price} $design] >= 0} {
   lappend settle_table 0.30 {i_alloc_target*} 0.36 {i_addr*} \
-    0.60 {o_hit o_read_only o_value* o_base*} 0.75 {i_write i_write_value*}
+    0.45 {i_setup i_write} 0.50 {i_write_value*} 0.60 {o_hit o_read_only}
 }
 if {$design eq "lat_alloc_level"} {
   lappend settle_table 0.30 {i_start i_weight* i_floor* i_ceil* o_done}
