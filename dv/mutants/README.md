@@ -27,6 +27,15 @@ write, so the index-plus-one change it made to `code_r[k]` in `entry_nxt[e] =
 '{stamp: time_r, cluster: cluster_t'(k), code: code_r[k]};` is now made to
 `code_r[k]` in the code select (`match_code`).
 
+M38, M47 and M51 follow their statements through the registered read and
+refusal of the register block. The lock check moved to the setup phase, so
+M38 now makes its bitand-to-bitor change to `decode.lock & lock` in the
+setup-phase refusal. The table sub-blocks register their read at the end of
+the setup phase, so M47 and M51 now fill the base of a missed read with ones
+in `base_nxt` of `lat_regs_est_weight` and `lat_regs_alloc_domain`, the
+value that was `o_base` before. The other rows of the register files only
+moved to their new line numbers.
+
 The allocator rows were drawn again after the allocator was rebuilt as a
 laned datapath. The sixteen rows of the old allocator (M01, M04, M08, M10,
 M11, M21, M26, M28, M29, M31 and M40 to M45) left the table, because their
