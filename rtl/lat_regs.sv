@@ -185,6 +185,14 @@ module lat_regs
     data_t            base;
   } decode_t;
 
+  // Decode held for the access phase
+  typedef struct packed {
+    logic  mapped;
+    logic  vf_entry;
+    data_t value;
+    data_t base;
+  } held_t;
+
   // Held 64-bit high halves
   typedef struct packed {
     data_t timebase;
@@ -200,10 +208,10 @@ module lat_regs
   logic setup;
   logic access;
   decode_t decode;
-  decode_t decode_r;
+  held_t decode_r;
   logic setup_ok_r;
   data_t write_mask;
-  data_t setup_value;
+  logic [7:0] length_value;
   logic [NLOCK-1:0] lock;
   logic group_locked;
   logic group_pending;
@@ -472,8 +480,8 @@ module lat_regs
   // pending groups come from the next state, because a boundary in the setup
   // cycle releases them.
   assign write_mask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
-  assign setup_value = (decode.base & ~write_mask) | (i_pwdata & write_mask);
-  assign zero_length = decode.length && (setup_value[7:0] == '0);
+  assign length_value = (decode.base[7:0] & ~write_mask[7:0]) | (i_pwdata[7:0] & write_mask[7:0]);
+  assign zero_length = decode.length && (length_value == '0);
   assign group_pending = |(decode.group & pending_nxt);
   assign group_locked = |(decode.lock & lock);
   assign write_blocked = decode.read_only || !i_pprot[0] || zero_length || group_pending
@@ -488,7 +496,12 @@ module lat_regs
     end else begin
       setup_ok_r <= setup;
       if (setup) begin
-        decode_r        <= decode;
+        decode_r        <= '{
+            mapped: decode.mapped,
+            vf_entry: decode.vf_entry,
+            value: decode.value,
+            base: decode.base
+        };
         write_blocked_r <= write_blocked;
       end
     end
