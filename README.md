@@ -172,7 +172,7 @@ A wire settles at a fixed fraction of the period, the same at both ends, so
 two partitions that meet their budgets meet the period together. The
 fractions come from the arrival of each wire in the partitions' own
 synthesis: 20% for a wire sent from a flop, later for the wires decoded in
-the cycle itself (the APB strobes at 75%), each fraction with its reason in
+the cycle itself (the APB write strobe at 45%), each fraction with its reason in
 the SDC. Port delays are timed from the clock at one register of the
 partition, so they follow its own tree, and the trees of all partitions are
 taken to be balanced to one insertion delay at the block's clock pin. The
