@@ -1962,8 +1962,8 @@ Verification models follow them unless a test injects a fault.
 * A reset of the controller drives every request low, and the device treats
   that like any other fall.
 * At reset release a PLL may run at any frequency. A regulator holds at least
-  the voltage ``vf[boot_pstate].vcode``, which for the reset boot P-state 0
-  is the lowest voltage of the table.
+  the voltage ``vf[0].vcode``, the lowest voltage of the table, whatever boot
+  P-state is written later.
 
 ``req_gap`` must be at least 259 cycles (the abort time plus the two
 synchronizer cycles plus one), so a late acknowledge of an abandoned request
@@ -2133,31 +2133,37 @@ blocked.
      - ``q``
      - Condition
    * - Boot
-     - ``boot_pstate``
-     - None more (the ceiling does not apply)
+     - ``boot_pstate`` if ``vf[boot_pstate].fcode`` is at most the ceiling of
+       ``d``, otherwise 0
+     - None more
    * - Fresh
      - ``min(T[f], o_fidx[f])``
-     - ``vf[q].fcode`` is at most the ceiling of ``d``
+     - None more
    * - Normal
      - ``T[f]``
-     - ``q`` differs from ``o_fidx[f]``, ``vf[q].fcode`` is at most the
-       ceiling of ``d``, and if ``q > o_fidx[f]`` the regulator is in normal
-       mode
+     - ``q`` differs from ``o_fidx[f]``, and if ``q > o_fidx[f]`` the
+       regulator is in normal mode
 
-and in every mode also when no P-state command of ``f`` is waiting and
-regulator ``d`` does not start a request in the same cycle. When both want
-to start in one cycle, the regulator starts and the PLL waits.
+and in every mode also when ``vf[q].fcode`` is at most the ceiling of ``d``,
+no P-state command of ``f`` is waiting and regulator ``d`` does not start a
+request in the same cycle. When both want to start in one cycle, the
+regulator starts and the PLL waits.
 
 These rules give the ordering. A raise waits until the voltage low bound
 allows the new frequency, so the voltage is requested and acknowledged first.
 A lowering of frequency starts at once, and the voltage follows only when
 every PLL on the regulator fits the lower voltage, one epoch boundary at a
-time. After reset each PLL first goes to ``vf[boot_pstate].fcode`` and then
-its regulator to ``vf[boot_pstate].vcode``. The boot PLL request is the only
-one that the ceiling does not limit, and it relies on the regulator rule
-for reset release. After a clear the fresh handshake never raises a value:
-the regulator requests its low bound and the PLL the lower of its target and
-its last locked P-state.
+time. No PLL request is ever above the ceiling, the boot request included.
+After reset the low bound is 0, so the ceiling is ``vf[0].fcode``, the
+frequency of the voltage that every regulator holds at reset release. Each
+PLL first goes to the boot P-state if its frequency fits that ceiling and to
+P-state 0 otherwise, and then its regulator goes to
+``vf[boot_pstate].vcode``. A PLL that booted at P-state 0 is raised by the
+normal rules once that voltage is acknowledged, to ``boot_pstate`` if no
+allocator target has been loaded yet. With boot P-state 0 the boot request
+always fits. After a clear the fresh handshake never raises a value: the
+regulator requests its low bound and the PLL the lower of its target and its
+last locked P-state.
 
 The checks assume a VF table whose codes do not decrease with the P-state.
 With any other table the rules above still apply as written, so a PLL code
@@ -2261,10 +2267,12 @@ The modules assert, in simulation: a request stays high until it is
 acknowledged or times out, it is withdrawn by its timeout, the code is
 stable while requested, a request rises only after a low acknowledge, every
 timed phase and the gap end on time, a start happens only in Idle, every PLL
-code outside the boot request is at most its ceiling, a locked frequency
-fits a regulator in normal mode, the voltage low bound never exceeds the
-acknowledged or requested index, ``o_vidx`` changes at most once an epoch,
-and every P-state request holds its command until granted.
+start and every PLL code is at most its ceiling, a boot start goes below the
+boot P-state only to P-state 0 and only when the boot P-state does not fit,
+a locked frequency fits a regulator in normal mode, the voltage low bound
+never exceeds the acknowledged or requested index, ``o_vidx`` changes at
+most once an epoch, and every P-state request holds its command until
+granted.
 
 Two SymbiYosys proofs run on small configurations.
 
@@ -2276,12 +2284,17 @@ Two SymbiYosys proofs run on small configurations.
      - Properties
      - Kind
    * - Frequency ceiling
-     - One regulator with two PLLs, any constant table whose frequency codes
-       do not decrease, boot P-state 0, timeouts 3 and 2, gap 2. Every other
-       input and reset are free
+     - One regulator with two PLLs (rail) or two regulators with one PLL
+       each (ivr), any table whose frequency codes do not decrease, rewritten
+       only when ``DVFS_VF`` takes the write and the new table keeps every
+       bound safe, a boot P-state that resets to 0 and takes any value
+       written after reset, timeouts 3 and 2, gap 2. Every other input and
+       reset are free
      - Every PLL code requested, and the code of every lock, is at most
-       ``vf[vlb].fcode``
-     - Unbounded, k-induction depth 4, with inductive invariants of the
+       ``vf[vlb].fcode`` and at most the table frequency of the lowest
+       voltage that the regulator may be at, which is ``vf[0].vcode`` at
+       reset release
+     - Unbounded, k-induction depth 1, with inductive invariants of the
        domain modules (code at most the high bound, high bound at most the
        ceiling once locked, low bound at most the requested index)
    * - Request bound

@@ -55,13 +55,13 @@ module lat_dvfs_fdom
   fcode_t  fhb_nxt;
   pstate_t fidx_r;
   pstate_t req_idx_r;
-  logic    req_boot_r;
 
   // P-state command
   logic    ps_req_r;
   pstate_t ps_pstate_r;
 
   // Request choice
+  pstate_t boot_idx;
   pstate_t want_idx;
   fcode_t  want_code;
   logic    fits;
@@ -78,10 +78,13 @@ module lat_dvfs_fdom
   assign target = target_loaded_r ? target_r : i_boot_pstate;
   assign fresh  = !boot_r && !known_r;
 
+  // Boot at P-state 0 while the boot P-state is above the ceiling
+  assign boot_idx = (i_vf[i_boot_pstate].fcode <= i_ceiling) ? i_boot_pstate : '0;
+
   // Choose the next request
   always_comb begin
     if (boot_r) begin
-      want_idx = i_boot_pstate;
+      want_idx = boot_idx;
     end else if (fresh) begin
       want_idx = (target < fidx_r) ? target : fidx_r;
     end else begin
@@ -94,9 +97,7 @@ module lat_dvfs_fdom
 
   // Raise only with a known regulator, lower at once
   always_comb begin
-    if (boot_r) begin
-      want = 1'b1;
-    end else if (fresh) begin
+    if (boot_r || fresh) begin
       want = fits;
     end else begin
       want = (target != fidx_r) && fits && ((target < fidx_r) || i_vnormal);
@@ -125,7 +126,6 @@ module lat_dvfs_fdom
       fhb_r           <= '1;
       fidx_r          <= '0;
       req_idx_r       <= '0;
-      req_boot_r      <= 1'b0;
       ps_req_r        <= 1'b0;
       ps_pstate_r     <= '0;
     end else begin
@@ -138,8 +138,7 @@ module lat_dvfs_fdom
       // Record the request
       fhb_r <= fhb_nxt;
       if (start) begin
-        req_idx_r  <= want_idx;
-        req_boot_r <= boot_r;
+        req_idx_r <= want_idx;
       end
 
       // Leave boot or fresh mode on a lock, fall back on an error
@@ -196,10 +195,19 @@ module lat_dvfs_fdom
 
   // Assertions
 `ifndef SYNTHESIS
-  // PLL code never above the ceiling outside the boot request
+  // Every start fits the ceiling, the boot start included
+  a_start_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> want_code <= i_ceiling);
+
+  // PLL code never above the ceiling
   a_code_ceiling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req |-> o_code <= i_ceiling);
+
+  // Boot below the boot P-state only at P-state 0 and only when the boot P-state does not fit
+  a_boot_choice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_req && !req_boot_r |-> o_code <= i_ceiling);
+      start && boot_r && (want_idx != i_boot_pstate)
+      |-> (want_idx == '0) && (i_vf[i_boot_pstate].fcode > i_ceiling));
 
   // High bound covers the engine's code
   a_fhb_covers :
@@ -218,7 +226,7 @@ module lat_dvfs_fdom
   ));
 `endif
 
-  // Inductive invariants for the frequency proof, which holds the boot P-state at 0
+  // Inductive invariants for the frequency proof
 `ifdef FORMAL
   logic   locked_once_r;
   fcode_t locked_code_r;
@@ -237,6 +245,7 @@ module lat_dvfs_fdom
   always_comb begin
     if (i_rst_n) begin
       assert (o_code <= fhb_r);
+      assert (o_code <= i_ceiling);
       if (locked_once_r) begin
         assert (fhb_r <= i_ceiling);
         assert (locked_code_r <= fhb_r);
@@ -244,8 +253,6 @@ module lat_dvfs_fdom
       end else begin
         assert (!known_r);
         assert (fidx_r == '0);
-        assert (req_idx_r == '0);
-        assert ((o_code == '0) || (o_code == i_vf[0].fcode));
       end
     end
   end

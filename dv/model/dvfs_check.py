@@ -286,10 +286,17 @@ class DvfsChecker:
         per_epoch = [self.choices(f, cycle) for f in plls]
         return {max(column) for column in zip(*per_epoch)}
 
+    def pll_boot(self, f, cycle):
+        """Boot P-state of PLL f, or P0 while the boot P-state is above its regulator's ceiling."""
+        table = self.table(cycle)
+        boot = self.boot_of(cycle)
+        ceiling = table[self.vstate[f // self.f_per_v][1].at(cycle)][1]
+        return boot if table[boot][1] <= ceiling else 0
+
     def pll_wanted(self, f, cycle, mode, held, bound=None):
         """P-states that PLL f may start to in a mode, held being its locked P-state."""
         if mode == "boot":
-            return {self.boot_of(cycle)}
+            return {self.pll_boot(f, cycle)}
         if mode == "fresh":
             return {min(t, held) for t in self.choices(f, cycle)}
         return set(self.choices(f, cycle))
@@ -368,13 +375,13 @@ class DvfsChecker:
                 ceiling = table[vbound.at(start)][1]
                 held = index.at(start)
                 wanted = self.pll_wanted(f, start, m, held)
+                if table[q][1] > ceiling:
+                    self.fail(f"{where}: frequency {table[q][1]:#04x} above the ceiling "
+                              f"{ceiling:#04x} of regulator {d} (low bound "
+                              f"P{vbound.at(start)})")
                 if m != "boot":
                     if m == "normal" and q == held:
                         self.fail(f"{where}: requests P{q}, which it already holds")
-                    if table[q][1] > ceiling:
-                        self.fail(f"{where}: frequency {table[q][1]:#04x} above the ceiling "
-                                  f"{ceiling:#04x} of regulator {d} (low bound "
-                                  f"P{vbound.at(start)})")
                     if m == "normal" and q > held and vmode.at(start) != "normal":
                         self.fail(f"{where}: raises to P{q} with regulator {d} in "
                                   f"{vmode.at(start)} mode")
@@ -391,14 +398,15 @@ class DvfsChecker:
                 # ceiling comes from the low bound, which never sits above the acknowledged
                 # index, so with codes that never fall this follows from the ceiling rule.
                 # P-states that share a code may therefore raise before their own voltage.
+                # A boot start counts the P0 voltage held at reset release as acknowledged.
                 if q > held:
                     self.count("frequency_raises")
                     voltage = vindex.at(start)
-                    if m != "boot" and table[q][1] > table[voltage][1]:
+                    if table[q][1] > table[voltage][1]:
                         self.fail(f"{where}: raises to P{q} (frequency {table[q][1]:#04x}) "
                                   f"before regulator {d} acknowledged a voltage for it, the "
                                   f"acknowledged P{voltage} carries {table[voltage][1]:#04x}")
-                    elif m != "boot" and q > voltage:
+                    elif q > voltage:
                         self.count("early_raises")
                 elif q < held:
                     self.count("frequency_lowerings")
@@ -479,9 +487,9 @@ class DvfsChecker:
             index, _bound, mode = self.fstate[f]
             _vindex, vbound, vmode = self.vstate[d]
             m = mode.at(cycle)
-            if m == "boot":
-                return True
             ceiling = table[vbound.at(cycle)][1]
+            if m == "boot":
+                return table[self.pll_boot(f, cycle)][1] <= ceiling
             held = index.at(cycle)
             options, boot = choices(cycle)
             for option in options:

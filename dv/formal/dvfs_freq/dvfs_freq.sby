@@ -8,8 +8,11 @@
 # the register block: a write is taken only with the enable low, the core not
 # busy and no domain error flag set. A taken write is a non-decreasing table
 # that keeps entry 0 and keeps every regulator's vf[vlb].fcode at or above the
-# high bound of each PLL on it. The boot P-state is 0, and the timeouts are 3
-# (regulator) and 2 (PLL) cycles with a gap of 2.
+# high bound of each PLL on it. The boot P-state resets to 0 and takes any
+# value written after reset. The wrapper also follows each regulator's lowest
+# possible voltage from the ports, starting from vf[0].vcode at reset release,
+# and checks every PLL request and lock against the table frequency of that
+# voltage. The timeouts are 3 (regulator) and 2 (PLL) cycles with a gap of 2.
 # variants: rail ivr
 # The invariants under the FORMAL define in the voltage and frequency domain
 # modules and the wrapper's immediate checks make the properties inductive in

@@ -1,5 +1,7 @@
-# Reachability of the frequency ceiling proof: each PLL locks above the
-# table's lowest frequency at a P-state above 1, a table write is taken, and
+# Reachability of the frequency ceiling proof: each PLL takes a boot lock at
+# P0 under a boot P-state whose frequency is higher and a boot lock at a
+# P-state above 0, each PLL locks above the table's lowest frequency at a
+# P-state above 1, a table write is taken, and
 # each PLL locks again after an error, a table write refused during it and
 # the clear, so the proof's assumptions leave these paths open. The tasks
 # use the same shapes as the proof. The rail_noref and ivr_noref tasks, which

@@ -14,6 +14,8 @@ module lat_dvfs_freq_fv
     input logic                 i_enable,
     input logic                 i_vf_write,
     input fcode_t [NPSTATE-1:0] i_fcode,
+    input logic                 i_boot_write,
+    input pstate_t              i_boot_pstate,
 
     // Free epoch position and targets
     input logic                                i_epoch_start,
@@ -34,6 +36,7 @@ module lat_dvfs_freq_fv
   logic init_r = 1'b0;
   logic rst_n;
   fcode_t [NPSTATE-1:0] fcode_r;
+  pstate_t boot_pstate_r;
   dvfs_cfg_t cfg;
 
   // Table writes as the register block answers them
@@ -60,8 +63,10 @@ module lat_dvfs_freq_fv
   logic                 busy;
   logic                 ack_unexpected;
 
-  // Regulator modes and locked codes seen at the ports
-  logic   [NVD_FV-1:0] normal_r;
+  // Regulator modes, lowest possible voltages and locked codes seen at the ports
+  logic    [NVD_FV-1:0] normal_r;
+  pstate_t [NVD_FV-1:0] vlow_r;
+  pstate_t [NVD_FV-1:0] vlow;
   logic   [   NFD-1:0] locked_r;
   fcode_t [   NFD-1:0] locked_code_r;
 
@@ -85,11 +90,20 @@ module lat_dvfs_freq_fv
     end
   end
 
+  // Reset the boot P-state to 0 and take any value written after that
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      boot_pstate_r <= '0;
+    end else if (i_boot_write) begin
+      boot_pstate_r <= i_boot_pstate;
+    end
+  end
+
   // Build the settings from fixed voltage codes and the written frequency codes
   always_comb begin
     cfg              = '0;
     cfg.enable       = i_enable;
-    cfg.boot_pstate  = '0;
+    cfg.boot_pstate  = boot_pstate_r;
     cfg.vreg_timeout = 16'd3;
     cfg.pll_timeout  = 16'd2;
     cfg.req_gap      = 16'd2;
@@ -167,6 +181,25 @@ module lat_dvfs_freq_fv
     end
   end
 
+  // Track the lowest voltage each regulator may be at, as a table index
+  // At reset release every regulator holds at least vf[0].vcode. A raised request counts only once
+  // acknowledged, and a lower one counts from its rise, because the device may move before it
+  // acknowledges or be left part way when the request is withdrawn.
+  for (genvar d = 0; d < NVD_FV; d++) begin : g_vlow
+    assign vlow[d] = (vreg_req[d] && (pstate_t'(vreg_code[d] / 8) < vlow_r[d]))
+        ? pstate_t'(vreg_code[d] / 8) : vlow_r[d];
+
+    always_ff @(posedge i_clk) begin
+      if (!rst_n) begin
+        vlow_r[d] <= '0;
+      end else if (vreg_req[d] && i_vreg_ack[d]) begin
+        vlow_r[d] <= pstate_t'(vreg_code[d] / 8);
+      end else begin
+        vlow_r[d] <= vlow[d];
+      end
+    end
+  end
+
   // Record the code of each PLL's last lock
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -224,6 +257,11 @@ module lat_dvfs_freq_fv
         // Tie the request and mode to the regulator's own state, for k-induction
         a_vreq_rise : assert (vreg_req[d] == (u_core.g_vdom[d].u_vdom.u_hs.state_r == 3'd3));
         a_mode_record : assert (normal_r[d] == u_core.g_vdom[d].u_vdom.known_r);
+
+        // Tie the port voltage record to the low bound and the code to the requested index
+        a_vlow_record : assert (u_core.g_vdom[d].u_vdom.vlb_r <= vlow_r[d]);
+        a_vcode_record :
+        assert (vreg_code[d] == vcode_t'(u_core.g_vdom[d].u_vdom.req_idx_r * 8));
       end
     end
   end
@@ -241,12 +279,30 @@ module lat_dvfs_freq_fv
         // Keep a requested code at most the ceiling of its regulator
         a_request_ceiling : assert (!pll_req[f] || (pll_code[f] <= u_core.ceiling[f/FPV_FV]));
 
+        // Keep a requested and a locked code within the lowest voltage the regulator may be at
+        a_request_voltage :
+        assert (!pll_req[f] || (pll_code[f] <= cfg.vf[vlow[f/FPV_FV]].fcode));
+        a_locked_voltage :
+        assert (!locked_r[f] || (locked_code_r[f] <= cfg.vf[vlow[f/FPV_FV]].fcode));
+
         // Keep a locked frequency within the acknowledged voltage
         a_locked_fits :
         assert (!(normal_r[f/FPV_FV] && locked_r[f])
             || (locked_code_r[f] <= cfg.vf[vidx[f/FPV_FV]].fcode));
       end
     end
+
+    // Reach a boot lock at P0 under a faster boot P-state, and one at a boot P-state above P0
+    c_boot_low :
+    cover property (@(posedge i_clk) disable iff (!rst_n)
+        u_core.g_fdom[f].u_fdom.boot_r && pll_req[f] && i_pll_ack[f]
+        && (u_core.g_fdom[f].u_fdom.req_idx_r == '0)
+        && (cfg.vf[boot_pstate_r].fcode > cfg.vf[0].fcode));
+
+    c_boot_high :
+    cover property (@(posedge i_clk) disable iff (!rst_n)
+        u_core.g_fdom[f].u_fdom.boot_r && pll_req[f] && i_pll_ack[f]
+        && (u_core.g_fdom[f].u_fdom.req_idx_r != '0));
 
     // Reach a raise above the lowest entry
     c_raise :

@@ -522,6 +522,7 @@ module tb_dvfs;
     end else begin
       int f;
       int d;
+      int boot_q;
       f = p - NV;
       d = reg_of(f);
       q = fidx_of(code_all[p]);
@@ -529,13 +530,15 @@ module tb_dvfs;
         fail($sformatf("PLL %0d code %0h not in the table", f, code_all[p]));
         return;
       end
+      if (code_all[p] > int'(cfg.vf[vlb_b[d]].fcode)) begin
+        fail($sformatf("PLL %0d request %0h above the ceiling of P%0d", f, code_all[p], vlb_b[d]));
+      end
       if (!f_booted[f]) begin
-        if (q != int'(cfg.boot_pstate)) fail($sformatf("PLL %0d boot request P%0d", f, q));
+        // Boot at P0 when the boot P-state does not fit the ceiling
+        boot_q = int'(cfg.boot_pstate);
+        if (cfg.vf[boot_q].fcode > cfg.vf[vlb_b[d]].fcode) boot_q = 0;
+        if (q != boot_q) fail($sformatf("PLL %0d boot request P%0d, expected P%0d", f, q, boot_q));
       end else begin
-        if (code_all[p] > int'(cfg.vf[vlb_b[d]].fcode)) begin
-          fail($sformatf("PLL %0d request %0h above the ceiling of P%0d", f, code_all[p], vlb_b[d]
-               ));
-        end
         if (!in_flight[p] && fresh_b[p] && (q > exp_idx[p] || q > target_b[f])) begin
           fail($sformatf("PLL %0d fresh request P%0d raises", f, q));
         end

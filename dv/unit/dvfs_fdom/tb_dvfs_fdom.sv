@@ -14,6 +14,8 @@ module tb_dvfs_fdom;
   logic                    clk;
   logic                    rst_n;
   vf_entry_t [NPSTATE-1:0] vf;
+  pstate_t                 boot_pstate;
+  fcode_t                  ceiling;
   logic                    target_valid;
   pstate_t                 target;
   logic                    ack;
@@ -49,12 +51,12 @@ module tb_dvfs_fdom;
       .i_rst_n       (rst_n),
       .i_enable      (1'b1),
       .i_vf          (vf),
-      .i_boot_pstate ('0),
+      .i_boot_pstate (boot_pstate),
       .i_timeout     (16'(TIMEOUT)),
       .i_gap         (16'(GAP)),
       .i_target_valid(target_valid),
       .i_target      (target),
-      .i_ceiling     ('1),
+      .i_ceiling     (ceiling),
       .i_vnormal     (1'b1),
       .i_vstart      (1'b0),
       .o_fhb         (fhb),
@@ -192,7 +194,35 @@ module tb_dvfs_fdom;
     if (err !== 1'b0) fail("error flag after a successful retry");
   endtask
 
+  // Boot P-state above the ceiling boots at P0 and raises once the ceiling allows it
+  task automatic boot_above_ceiling();
+    $display("tb_dvfs_fdom: boot P-state 8 with the ceiling at the P0 frequency");
+    expect_lock(pstate_t'(0), 100);
+    if (boot !== 1'b0) fail("still in boot mode after the P0 lock");
+    grant();
+    wait_cycles(60);
+    if (req !== 1'b0) fail("raise requested above the ceiling");
+    if (fidx !== pstate_t'(0)) fail($sformatf("locked P%0d under the P0 ceiling", fidx));
+
+    // Lift the ceiling as a regulator acknowledge of P8 would
+    $display("tb_dvfs_fdom: ceiling raised to the P8 frequency");
+    ceiling = vf[8].fcode;
+    expect_lock(pstate_t'(8), 40);
+    grant();
+  endtask
+
+  // Boot P-state within the ceiling boots there at once
+  task automatic boot_within_ceiling();
+    $display("tb_dvfs_fdom: boot P-state 8 with the ceiling at the P8 frequency");
+    expect_lock(pstate_t'(8), 100);
+    grant();
+    wait_cycles(20);
+    if (req !== 1'b0) fail("request after the boot lock at the target");
+  endtask
+
   initial begin
+    string test;
+    if (!$value$plusargs("TEST=%s", test)) test = "command_and_retry";
     errors = 0;
     stuck = 1'b0;
     target_valid = 1'b0;
@@ -205,14 +235,27 @@ module tb_dvfs_fdom;
       vf[q].vcode = vcode_t'(8 * q + 4);
       vf[q].fcode = fcode_t'(16 * q + 8);
     end
+    boot_pstate = '0;
+    ceiling = '1;
+    if (test != "command_and_retry") boot_pstate = pstate_t'(8);
+    if (test == "boot_low") ceiling = vf[0].fcode;
+    if (test == "boot_fits") ceiling = vf[8].fcode;
     rst_n = 1'b0;
     wait_cycles(4);
     rst_n = 1'b1;
 
-    // Boot lock at P0, then keep its command waiting
-    expect_lock(pstate_t'(0), 100);
-    command_blocks_start();
-    retry_lock_in_grant();
+    // Run the chosen sequence
+    if (test == "command_and_retry") begin
+      expect_lock(pstate_t'(0), 100);
+      command_blocks_start();
+      retry_lock_in_grant();
+    end else if (test == "boot_low") begin
+      boot_above_ceiling();
+    end else if (test == "boot_fits") begin
+      boot_within_ceiling();
+    end else begin
+      fail({"unknown test ", test});
+    end
 
     lat_unit_pkg::finish_test(errors);
   end

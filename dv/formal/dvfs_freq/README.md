@@ -25,13 +25,20 @@ neither shape tells a PLL-to-regulator index of `f/FPV` from one of
 ## Properties
 
 The wrapper records, from the core's ports only, whether each regulator is
-in normal mode (set by an acknowledged request, cleared by its error flag)
-and the code of each PLL's last lock.
+in normal mode (set by an acknowledged request, cleared by its error flag),
+the code of each PLL's last lock, and the lowest voltage that each regulator
+may be at. That voltage is kept as a table index. It is 0 at reset release,
+because a regulator holds at least `vf[0].vcode` then whatever boot P-state
+is written later. A request to a lower voltage counts from its rise, because
+the regulator may move before it acknowledges or stop part way, and any
+acknowledged request sets the index to its own.
 
 | Assertion | Checks |
 |---|---|
 | `a_locked_fits` | While its regulator is in normal mode, the last locked code of a PLL is at most `vf[o_vidx].fcode` of that regulator |
 | `a_request_ceiling` | A PLL request carries a code at most the ceiling `vf[vlb].fcode` of its regulator |
+| `a_request_voltage`, `a_locked_voltage` | A PLL request and the last lock of a PLL are at most the table frequency of the lowest voltage its regulator may be at, boot requests included |
+| `a_vlow_record`, `a_vcode_record` | The low bound is at most the port record of the lowest voltage, and the regulator code is that of its requested index |
 | `a_mode_record`, `a_lock_record` | The port records match the domains' own registers |
 | `a_vreq_rise`, `a_pll_req_rise` | Each request port is high exactly while its handshake engine waits for the acknowledge |
 | table order | Every pair of held table entries is in order |
@@ -53,9 +60,11 @@ one of them breaks the proof.
 ## Environment
 
 Targets, acknowledges, error clears, grants, the enable, reset, the epoch
-position and table writes are free. The boot P-state is 0, the timeouts are
-3 cycles (regulator) and 2 cycles (PLL), and the request gap is 2 cycles.
-The voltage codes are fixed at `8*q`.
+position and table writes are free. The boot P-state is held in a register
+that resets to 0 and takes any value in any cycle after reset, as
+`DVFS_BOOT_PSTATE` does. The timeouts are 3 cycles (regulator) and 2 cycles
+(PLL), and the request gap is 2 cycles. The voltage codes are fixed at
+`8*q`.
 
 A table write is taken only under the `DVFS_VF` rule: the enable is low, the
 core is not busy and no regulator or PLL error flag is set. A taken table
@@ -74,15 +83,22 @@ was between 10 and 20, so expect shorter runs on an idle one.
 
 | Check | Engine | Depth | Result | Wall time | Process time |
 |---|---|---|---|---|---|
-| `dvfs_freq.sby rail` | smtbmc bitwuzla | k-induction, 1 | pass | 37 s | 32 s |
-| `dvfs_freq.sby ivr` | smtbmc bitwuzla | k-induction, 1 | pass | 24 s | 20 s |
-| `dvfs_freq.sby rail` | smtbmc yices | k-induction, 1 | pass | 391 s | 313 s |
-| `dvfs_freq.sby ivr` | smtbmc yices | k-induction, 1 | pass | 891 s | 538 s |
-| `dvfs_freq_cover.sby rail` | smtbmc yices | cover, 60 | all 5 reached | 8 s | 4 s |
-| `dvfs_freq_cover.sby ivr` | smtbmc yices | cover, 60 | all 5 reached | 16 s | 9 s |
+| `dvfs_freq.sby rail` | smtbmc bitwuzla | k-induction, 1 | pass | 32 s | 31 s |
+| `dvfs_freq.sby ivr` | smtbmc bitwuzla | k-induction, 1 | pass | 28 s | 27 s |
+| `dvfs_freq_cover.sby rail` | smtbmc yices | cover, 60 | all 9 reached | 4 s | 4 s |
+| `dvfs_freq_cover.sby ivr` | smtbmc yices | cover, 60 | all 9 reached | 4 s | 4 s |
 
-Yices proves the same properties but takes ten to thirty times as much
-process time, so bitwuzla is the engine of the proof.
+The boot covers are reached at step 6 in both shapes. Before the boot
+P-state was freed, yices also proved the properties with k-induction of
+depth 1, in 313 s of process time (rail) and 538 s (ivr), ten to thirty
+times the bitwuzla time, so bitwuzla is the engine of the proof. Yices has
+not been run on the present wrapper.
+
+With the earlier boot rule, under which a PLL in boot mode requested the
+boot P-state without regard to the ceiling, a bounded run of depth 12
+(smtbmc bitwuzla, rail shape) fails `a_request_voltage` at step 5, once the
+inductive invariants of `lat_dvfs_fdom` and `a_request_ceiling` are taken
+out.
 
 ## Table writes during a domain error
 
@@ -95,17 +111,20 @@ with `sby -f dvfs_freq.sby rail_noref` in this folder.
 
 | Shape | Engine | Depth | Result | Wall time | Process time |
 |---|---|---|---|---|---|
-| rail | smtbmc bitwuzla | k-induction, 1 | pass | 46 s | 30 s |
-| rail | smtbmc yices | k-induction, 1 | pass | 792 s | 479 s |
-| rail | abc pdr | unbounded | pass | 2,778 s | 1,618 s |
-| ivr | smtbmc bitwuzla | k-induction, 1 | pass | 36 s | 32 s |
-| ivr | smtbmc yices | k-induction, 1 | pass | 213 s | 196 s |
+| rail | smtbmc bitwuzla | k-induction, 1 | pass | 37 s | 34 s |
+| ivr | smtbmc bitwuzla | k-induction, 1 | pass | 37 s | 36 s |
+
+Before the boot P-state was freed, the same tasks also passed with smtbmc
+yices (k-induction, 1) in 479 s (rail) and 196 s (ivr) of process time, and
+with abc pdr in the rail shape in 1,618 s. Those engines have not been run
+on the present wrapper.
 
 The cover tasks of the same names show that these runs are not vacuous. In
 both shapes a table that changes the frequency codes is taken while an error
 flag is set (step 12), and a PLL lock and a regulator acknowledge with a
-locked PLL follow after the clear (steps 14 and 15), all within the cover's
-depth of 60.
+locked PLL follow after the clear (steps 14 and 15 in the rail shape, both
+at step 14 in the ivr shape), all within the cover's depth of 60. All 12
+cover points of each task are reached.
 
 The abc pdr run used an earlier form of the wrapper on the same core and the
 same environment, with the checks written as clocked assertions and the
