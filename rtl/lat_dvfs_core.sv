@@ -56,6 +56,7 @@ module lat_dvfs_core
   fcode_t  [NFD-1:0] fhb;
   logic    [NFD-1:0] fboot;
   pstate_t [NFD-1:0] ftarget;
+  fcode_t            boot_fcode;
 
   // Status gathered per domain
   logic    [NVD-1:0] vbusy;
@@ -97,6 +98,9 @@ module lat_dvfs_core
     );
   end
 
+  // Look up the boot frequency once for every PLL
+  assign boot_fcode = i_cfg.vf[i_cfg.boot_pstate].fcode;
+
   for (genvar f = 0; f < NFD; f++) begin : g_fdom
     lat_dvfs_fdom u_fdom (
         .i_clk         (i_clk),
@@ -104,6 +108,7 @@ module lat_dvfs_core
         .i_enable      (i_cfg.enable),
         .i_vf          (i_cfg.vf),
         .i_boot_pstate (i_cfg.boot_pstate),
+        .i_boot_fcode  (boot_fcode),
         .i_timeout     (i_cfg.pll_timeout),
         .i_gap         (i_cfg.req_gap),
         .i_target_valid(i_target_valid),

@@ -9,6 +9,7 @@ module lat_dvfs_fdom
     input logic                    i_enable,
     input vf_entry_t [NPSTATE-1:0] i_vf,
     input pstate_t                 i_boot_pstate,
+    input fcode_t                  i_boot_fcode,
     input logic      [       15:0] i_timeout,
     input logic      [       15:0] i_gap,
 
@@ -79,7 +80,7 @@ module lat_dvfs_fdom
   assign fresh  = !boot_r && !known_r;
 
   // Boot at P-state 0 while the boot P-state is above the ceiling
-  assign boot_idx = (i_vf[i_boot_pstate].fcode <= i_ceiling) ? i_boot_pstate : '0;
+  assign boot_idx = (i_boot_fcode <= i_ceiling) ? i_boot_pstate : '0;
 
   // Choose the next request
   always_comb begin

@@ -52,6 +52,7 @@ module tb_dvfs_fdom;
       .i_enable      (1'b1),
       .i_vf          (vf),
       .i_boot_pstate (boot_pstate),
+      .i_boot_fcode  (vf[boot_pstate].fcode),
       .i_timeout     (16'(TIMEOUT)),
       .i_gap         (16'(GAP)),
       .i_target_valid(target_valid),
