@@ -79,7 +79,7 @@ module lat_dvfs_fdom
   assign target = target_loaded_r ? target_r : i_boot_pstate;
   assign fresh  = !boot_r && !known_r;
 
-  // Boot at P-state 0 while the boot P-state is above the ceiling
+  // Boot at P-state 0 while the boot P-state is above the ceiling, which at reset is vf[0].fcode
   assign boot_idx = (i_boot_fcode <= i_ceiling) ? i_boot_pstate : '0;
 
   // Choose the next request

@@ -83,10 +83,10 @@ was between 10 and 20, so expect shorter runs on an idle one.
 
 | Check | Engine | Depth | Result | Wall time | Process time |
 |---|---|---|---|---|---|
-| `dvfs_freq.sby rail` | smtbmc bitwuzla | k-induction, 1 | pass | 32 s | 31 s |
-| `dvfs_freq.sby ivr` | smtbmc bitwuzla | k-induction, 1 | pass | 28 s | 27 s |
+| `dvfs_freq.sby rail` | smtbmc bitwuzla | k-induction, 1 | pass | 26 s | 26 s |
+| `dvfs_freq.sby ivr` | smtbmc bitwuzla | k-induction, 1 | pass | 32 s | 31 s |
 | `dvfs_freq_cover.sby rail` | smtbmc yices | cover, 60 | all 9 reached | 4 s | 4 s |
-| `dvfs_freq_cover.sby ivr` | smtbmc yices | cover, 60 | all 9 reached | 4 s | 4 s |
+| `dvfs_freq_cover.sby ivr` | smtbmc yices | cover, 60 | all 9 reached | 5 s | 5 s |
 
 The boot covers are reached at step 6 in both shapes. Before the boot
 P-state was freed, yices also proved the properties with k-induction of
