@@ -111,8 +111,8 @@ with `sby -f dvfs_freq.sby rail_noref` in this folder.
 
 | Shape | Engine | Depth | Result | Wall time | Process time |
 |---|---|---|---|---|---|
-| rail | smtbmc bitwuzla | k-induction, 1 | pass | 37 s | 34 s |
-| ivr | smtbmc bitwuzla | k-induction, 1 | pass | 37 s | 36 s |
+| rail | smtbmc bitwuzla | k-induction, 1 | pass | 31 s | 31 s |
+| ivr | smtbmc bitwuzla | k-induction, 1 | pass | 40 s | 39 s |
 
 Before the boot P-state was freed, the same tasks also passed with smtbmc
 yices (k-induction, 1) in 479 s (rail) and 196 s (ivr) of process time, and
