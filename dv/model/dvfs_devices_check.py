@@ -108,8 +108,8 @@ def check_stretch(number, folder, plan, meta, hdr, variant, last):
     # Boot P-state above 0
     if plan["boot"] > 0:
         boots = (checker.counts.get("pll_boot", 0), checker.counts.get("regulator_boot", 0))
-        print(f"dvfs_devices_check: {boots[0]} PLL and {boots[1]} regulator starts in boot "
-              f"mode to P{plan['boot']}", flush=True)
+        print(f"dvfs_devices_check: {boots[0]} PLL starts in boot mode and {boots[1]} "
+              f"regulator boot starts to P{plan['boot']}", flush=True)
         if not boots[0] or not boots[1]:
             checker.fail(f"boot P{plan['boot']} was not requested by a PLL and a regulator")
 

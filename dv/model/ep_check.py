@@ -442,9 +442,7 @@ class Checker:
             rises = [(c, code) for (c, (level, code)), before in
                      zip(list(zip(req.cycles, req.values))[1:], req.values[:-1])
                      if level == 1 and before[0] == 0]
-            for number, (cycle, code) in enumerate(rises):
-                if number == 0:
-                    continue
+            for cycle, code in rises:
                 requests += 1
                 table = ep_log.vf_table(self.regs.at(cycle))
                 ceiling = table[low_bound[d].at(cycle)][1]

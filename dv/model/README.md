@@ -58,8 +58,8 @@ saturation flags clear). Every test also checks, on every epoch with results, th
 dynamic and leakage), the averager, the capping controller (grant,
 integrator, headroom, binding limit and flags) and the allocator (every
 target, floor sum and floor-limit flag) against the model, and every PLL
-request outside boot mode against the table frequency of its regulator's
-voltage low bound. Each unit is fed the design's own results of the unit
+request, the boot request included, against the table frequency of its
+regulator's voltage low bound. Each unit is fed the design's own results of the unit
 before it, so a mismatch points at one unit.
 
 ### Program
