@@ -122,8 +122,8 @@ and no power figure is measured.
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents, 148 s wall-clock time | `make equiv` |
 | One 400 MHz clock on ASAP7 | rail: 249,947 cells, 31,226 um2, worst setup slack +563.3 ps. ivr: 396,228 cells, 48,512 um2, worst setup slack +422.0 ps. Slow corner, before placement, reset fan-out left out, on the time-shared allocator and the split register tables. The ivr run's flow step was stopped after yosys had written its netlist and cell report, and the report step of `make synth` was run alone on them. The allocator's modules together: rail 83,438 cells (alloc 19,670, alloc_level 21,892, alloc_ptab 4,899, alloc_rail_price 36,977), ivr 75,100 (alloc 34,167, alloc_level 26,001, alloc_ptab 3,232, alloc_publish 11,700), each in the synthesis of its own layout partition | `make synth`, `make pnr PNR_STEP=synth` |
 | Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 9 of 27 partitions routed clean (the eight shared units counted here). ivr: 2 of 19 routed clean. Three rail partitions routed with a setup violation (regs_direct and regs_alloc_price by 3.4 and 2.3 ps on their second run, regs against a settle fraction that has since been changed), and the others did not reach a routed layout since their last change (see Layout) | `make pnr` |
-| The synthesized netlist passes one top-level test | rail: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model) and `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) pass on the netlist, which was synthesized before the BUILD_ID register and the event-log write rewrite. ivr: not run | `make gls` |
-| The netlist, started from X in Icarus, leaves reset with every control output known | rail: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, and an APB read set up in cycle 0 returns known data (same netlist). ivr: not run | `make gls` |
+| The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model) and `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) pass on the netlist of each build. Both netlists were synthesized from the RTL before the register block's setup-phase write refusal and registered table reads and before the DVFS boot request came under the ceiling, so those two changes are not covered. `make gls` took 16 min 49 s and 3.3 GB (rail) and 22 min 47 s and 5.1 GB (ivr) on a shared machine | `make gls` |
+| The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, and an APB read set up in cycle 0 returns known data with PSLVERR low (same netlists) | `make gls` |
 | 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 2,006 of 2,006, branches 726 of 726, cover points 127 of 127. ivr: lines 1,952 of 1,952, branches 718 of 718, cover points 127 of 127. 83 (rail) and 80 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
 
 The step of the long limit itself has no target. `ep_limit_step` measures

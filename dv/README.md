@@ -582,28 +582,25 @@ net in `build/gls/<variant>/reset/x_flops_<run>.txt`.
 
 ### Figures
 
-These figures were measured with `make gls VARIANT=rail BUILD_JOBS=2`, run
-once with `GLS_CHECK=top` and once with `GLS_CHECK=reset`, on the rail netlist of `make synth` (288,757 cells of 48 types, 25,351 flops, every
-flop a `DFFHQx4`), on a shared machine. That netlist was synthesized from an
-RTL a few commits older than the current one, before the `BUILD_ID` register
-was added, so a test that reads `BUILD_ID` would fail on it. The two tests
-below do not read it.
+These figures were measured with `make gls VARIANT=rail BUILD_JOBS=2` and
+`make gls VARIANT=ivr BUILD_JOBS=2` on a machine shared with layout runs and
+a CI run. The netlists are those of `make synth` on the RTL before the
+register block's setup-phase write refusal and registered table reads and
+before the DVFS boot request came under the ceiling, so the two checks do
+not cover those changes. Every flop of both netlists is a `DFFHQx4`.
 
-| Step | Result | Wall time | Peak memory |
-|---|---|---|---|
-| Icarus compile of the reset bench | Built | 44 s | 2.98 GB |
-| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 7,135 still X after the reset edge, 2,368 at the end (`u_evt_log.entry_r` only) | 166 s | 1.01 GB |
-| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low | 36 s | 1.01 GB |
-| yosys cell flattening | 726,499 generic cells (347,997 `$_AND_`, 196,108 `$_OR_`, 157,043 `$_NOT_`, 25,351 `$_DFF_P_`), no cell left without a function | 154 s | 3.02 GB |
-| Verilator build of the flattened netlist bench | Built. 278 C++ files (129 MB), of which Verilator took 345 s to write and the compiler 740 s | 1,088 s | 3.72 GB (`verilator_bin`, resident during the compile) |
-| `droop_during_vramp` | Passed. 88 P-state landings and every throttle event match the droop model | 10.6 s for 42 us (about 1,700 cycles per second) | below 0.1 GB |
-| `ep_random_a` | Passed. 601 result values match the reference model | 14.4 s for 53 us | below 0.1 GB |
+| Step | rail | ivr |
+|---|---|---|
+| Netlist | 249,947 cells of 53 types, 25,016 flops | 396,228 cells of 45 types, 40,825 flops |
+| yosys cell flattening | 614,006 gates and flops, 118 s, 2.59 GB | 947,927 gates and flops, 154 s, 4.14 GB |
+| Verilator build of the flattened netlist bench | 687 s, 3.15 GB | 887 s, 4.85 GB |
+| `droop_during_vramp` | Passed, 3.6 s | Passed, 6.0 s |
+| `ep_random_a` | Passed, 5.6 s | Passed, 9.0 s |
+| Icarus compile of the reset bench | 26 s, 2.62 GB | 42 s, 4.13 GB |
+| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 6,803 still X after the reset edge, 2,368 at the end (`u_evt_log.entry_r` only), 140 s | Passed. 7,248 X after the reset edge, 7,126 at the end (`u_evt_log.entry_r`, allocator data flops that are loaded before they are read, and the PLL domains' `target_r`, which is not used until the first target is loaded), 222 s |
+| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 24 s | Passed, the same read, 44 s |
+| Whole `make gls` | 16 min 49 s, 3.3 GB peak | 22 min 47 s, 5.1 GB peak |
 
-The same netlist could not be built with the cell models. That build was
-stopped after 32 minutes with `verilator_bin` at 6.4 GB and two compilers at
-3.8 GB each.
-
-No check has run on the ivr netlist (643,728 cells, 2.2 times the rail
-netlist). Scaled by cell count from the rail figures, its flattening needs
-about 6 minutes and 7 GB, and its top-level build about 40 minutes and 8 GB
-on two jobs.
+The netlists could not be built with the cell models. That build of the
+older rail netlist was stopped after 32 minutes with `verilator_bin` at
+6.4 GB and two compilers at 3.8 GB each.
