@@ -195,9 +195,9 @@ issues list says why.
 | `droop_seq` | both | lat_droop_seq |  | 1,206 | 161 | 60.3 | 212.2 | 0.0 | 18.4 | 0 | 0 | clean |
 | `evt_log` | both | lat_evt_log |  | 17,434 | | | | | | | | not finished |
 | `cur_therm` | both | lat_cur_therm |  | 2,080 | 331 | 71.7 | 14.9 | 0.0 | 18.8 | 0 | 0 | clean |
-| `tlm_tree` | both | lat_tlm_tree |  | 9,124 | | | | | | | | not finished |
+| `tlm_tree` | both | lat_tlm_tree |  | 9,099 | 1,553 | 36.2 | 222.0 | 0.0 | 15.8 | 0 | 0 | clean |
 | `limit_avg` | both | lat_limit_avg |  | 2,159 | 255 | 56.9 | 214.3 | 0.0 | 18.0 | 0 | 0 | clean |
-| `cap_ctrl` | both | lat_cap_ctrl |  | 9,535 | | | | | | | | not finished |
+| `cap_ctrl` | both | lat_cap_ctrl |  | 9,771 | 1,447 | 63.0 | 220.6 | 0.0 | 15.2 | 0 | 0 | clean |
 | `regs_est_weight` | both | lat_regs_est_weight |  | 19,941 | | | | | | | | not finished |
 | `regs_est_leak` | both | lat_regs_est_leak |  | 26,773 | | | | | | | | not finished |
 | `sync_vreg` | rail | lat_sync | WIDTH 4 | 16 | 7 | 10.1 | 235.7 | 0.0 | 20.3 | 0 | 0 | clean |
@@ -205,18 +205,18 @@ issues list says why.
 | `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,344 | | | | | | | | not finished |
 | `estimator` | rail | lat_estimator |  | 31,463 | | | | | | | | not finished, stopped in detailed routing (after global routing +233.8 setup WC, +20.0 hold) |
 | `regs` | rail | lat_regs, sub-blocks cut |  | 2,917 | 536 | 20.3 | -82.0 | -82.0 | 13.5 | 0 | 0 | fails setup at WC and BC (PENABLE to the event read strobe), fraction since changed and not rerun |
-| `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | | | | | | | | not finished |
-| `regs_alloc_domain` | rail | lat_regs_alloc_domain |  | 2,598 | 371 | 62.3 | 4.4 | 0.0 | 17.3 | 0 | 0 | clean |
+| `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 |  |  |  |  |  |  |  | not finished: routed clean (+4.8 setup, +1.4 hold) before its sub-blocks' reads were registered, and its partition synthesis since misses the hit flags' 70% by 27.2 ps |
+| `regs_alloc_domain` | rail | lat_regs_alloc_domain |  | 2,598 |  |  |  |  |  |  |  | not finished: routed clean (+4.4, +17.3) before its read was registered, not rerun |
 | `regs_alloc_bound` | rail | lat_regs_alloc_bound |  | 6,407 | | | | | | | | not finished |
 | `regs_alloc_price` | rail | lat_regs_alloc_price |  | 6,901 | 960 | 60.7 | -2.3 | -2.3 | 16.6 | 0 | 0 | fails setup (address to shadow read-back at 60%), second run |
-| `regs_direct` | rail | lat_regs_direct |  | 5,839 | 860 | 66.4 | -3.4 | -5.7 | 15.8 | 0 | 0 | fails setup (write strobe at 75% to a settings flop), second run |
+| `regs_direct` | rail | lat_regs_direct |  | 5,839 | 857 | 66.2 | 18.2 | 0.0 | 16.1 | 0 | 0 | clean (run with the write value settling at 45%, re-timed at the committed 50%) |
 | `regs_limits` | rail | lat_regs_limits |  | 6,796 | | | | | | | | not finished |
 | `regs_evt` | rail | lat_regs_evt |  | 445 | 81 | 26.8 | 18.1 | 0.0 | 20.5 | 0 | 0 | clean |
 | `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish, lat_alloc_promote; level, ptab and rail_price cut |  | 19,670 | | | | | | | | not finished |
 | `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 21,892 | | | | | | | | not finished |
-| `alloc_ptab` | rail | lat_alloc_ptab | NMAX 4 | 4,899 | | | | | | | | not finished |
+| `alloc_ptab` | rail | lat_alloc_ptab | NMAX 4 | 4,899 | 736 | 47.1 | 123.4 | 0.0 | 16.0 | 0 | 0 | clean |
 | `alloc_rail_price` | rail | lat_alloc_rail_price |  | 36,977 | | | | | | | | not finished |
-| `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 20,640 | | | | | | | | not finished |
+| `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 20,640 |  |  |  |  |  |  |  | not finished, boot rule changed this session |
 | `sync_vreg` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
 | `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,907 | | | | | | | | not finished |
@@ -227,8 +227,8 @@ issues list says why.
 | `regs_alloc_bound` | ivr | lat_regs_alloc_bound |  | 26,240 | | | | | | | | not finished |
 | `regs_alloc_price` | ivr | lat_regs_alloc_price |  | 7,208 | | | | | | | | not finished |
 | `regs_direct` | ivr | lat_regs_direct |  | not run | | | | | | | | not finished |
-| `regs_limits` | ivr | lat_regs_limits |  | not run | | | | | | | | not finished |
-| `regs_evt` | ivr | lat_regs_evt |  | not run | | | | | | | | not finished |
+| `regs_limits` | ivr | lat_regs_limits |  | 6,767 | 990 | 61.0 | 42.6 | 0.0 | 17.5 | 0 | 0 | clean |
+| `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.8 | 18.1 | 0.0 | 20.5 | 0 | 0 | clean |
 | `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes; level, ptab and publish cut |  | 34,167 | | | | | | | | not finished |
 | `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,001 | | | | | | | | not finished |
 | `alloc_ptab` | ivr | lat_alloc_ptab | NMAX 1 | 3,232 | | | | | | | | not finished |
