@@ -231,7 +231,7 @@ issues list says why.
 | `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.8 | 18.1 | 0.0 | 20.5 | 0 | 0 | clean |
 | `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes; level, ptab and publish cut |  | 34,167 | | | | | | | | not finished |
 | `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,001 | | | | | | | | not finished |
-| `alloc_ptab` | ivr | lat_alloc_ptab | NMAX 1 | 3,232 | | | | | | | | not finished |
+| `alloc_ptab` | ivr | lat_alloc_ptab | NMAX 1 | 3,232 | 489 | 65.3 | 145.6 | 0.0 | 18.4 | 0 | 0 | clean |
 | `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,700 | | | | | | | | not finished |
 | `dvfs` | ivr | lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs (lat_dvfs_ivr holds no logic) | NVD 16 of 64, FPV 1 | 36,955 | | | | | | | | not finished |
 
