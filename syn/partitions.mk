@@ -102,6 +102,7 @@ PART_UTIL_thr_tree = $(if $(filter ivr,$(VARIANT)),18,50)
 PART_UTIL_regs_tables = 3
 PART_UTIL_alloc = 35
 PART_UTIL_alloc_ptab = $(if $(filter ivr,$(VARIANT)),55,40)
+PART_UTIL_regs_direct = $(if $(filter ivr,$(VARIANT)),45,55)
 PART_UTIL_regs = 15
 PART_UTIL_regs_evt = 20
 PART_UTIL_sync_vreg = 5
