@@ -208,7 +208,7 @@ issues list says why.
 | `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 |  |  |  |  |  |  |  | not finished: routed clean (+4.8 setup, +1.4 hold) before its sub-blocks' reads were registered, and its partition synthesis since misses the hit flags' 70% by 27.2 ps |
 | `regs_alloc_domain` | rail | lat_regs_alloc_domain |  | 2,598 |  |  |  |  |  |  |  | not finished: routed clean (+4.4, +17.3) before its read was registered, not rerun |
 | `regs_alloc_bound` | rail | lat_regs_alloc_bound |  | 6,407 | | | | | | | | not finished |
-| `regs_alloc_price` | rail | lat_regs_alloc_price |  | 6,901 | 960 | 60.7 | -2.3 | -2.3 | 16.6 | 0 | 0 | fails setup (address to shadow read-back at 60%), second run |
+| `regs_alloc_price` | rail | lat_regs_alloc_price |  | 6,926 | 984 | 61.3 | 205.0 | 0.0 | 16.2 | 0 | 0 | clean, third run, after its read was registered |
 | `regs_direct` | rail | lat_regs_direct |  | 5,839 | 857 | 66.2 | 18.2 | 0.0 | 16.1 | 0 | 0 | clean (run with the write value settling at 45%, re-timed at the committed 50%) |
 | `regs_limits` | rail | lat_regs_limits |  | 6,796 | | | | | | | | not finished |
 | `regs_evt` | rail | lat_regs_evt |  | 445 | 81 | 26.8 | 18.1 | 0.0 | 20.5 | 0 | 0 | clean |
