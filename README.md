@@ -124,23 +124,27 @@ and no power figure is measured.
 | Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 15 of 27 partitions routed clean on the present RTL (the ten units shared with ivr counted here). ivr: 5 of 17 routed clean. regs_tables misses its hit flags' settle time by 27.2 ps in its own synthesis, and the other partitions did not reach a routed layout on the present RTL (see Layout) | `make pnr` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model) and `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) pass on the netlist of each build. Both netlists were synthesized from the RTL before the register block's setup-phase write refusal and registered table reads and before the DVFS boot request came under the ceiling, so those two changes are not covered. `make gls` took 16 min 49 s and 3.3 GB (rail) and 22 min 47 s and 5.1 GB (ivr) on a shared machine | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, and an APB read set up in cycle 0 returns known data with PSLVERR low (same netlists) | `make gls` |
-| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 2,006 of 2,006, branches 726 of 726, cover points 127 of 127. ivr: lines 1,952 of 1,952, branches 718 of 718, cover points 127 of 127. 83 (rail) and 80 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
+| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 2,042 of 2,042, branches 742 of 742, cover points 127 of 127. ivr: lines 1,988 of 1,988, branches 734 of 734, cover points 127 of 127. 79 (rail) and 76 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
 
 The step of the long limit itself has no target. `ep_limit_step` measures
 it: from 160,000 to 120,000 mW the long window is within 2% of the limit in
 20 epochs (rail and ivr), and back up in 21 (rail) and 20 (ivr) epochs, with
 overshoots of 19.8% and 13.8% of the step in the rail build.
 
-`make test COVERAGE=1` in `.ci/run` ran 119 tests in the rail build and 111
+`make test COVERAGE=1` in `.ci/run` ran 127 tests in the rail build and 119
 in the ivr build, all passing. The mutant step ran 42 rail rows (35 killed,
 5 proved equivalent, 2 waived) and 4 ivr rows (all killed). On a fresh
-clone with an empty HOME, `.ci/run` took 48 minutes 27 seconds on eight
-cores (10,178 CPU seconds), measured with `/usr/bin/time`. For its first
-minutes it shared the machine with the end of a synthesis run, and for its
-last 20 minutes with two layout runs of two threads each, while its own
-mutant step used two job slots. The run was not measured on two cores, where
-the last measurement (1 hour 16 minutes, before the rows and tests added
-since) is the only figure.
+clone with an empty HOME, `.ci/run` took 45 minutes 30 seconds on eight
+cores (9,702 CPU seconds), measured with `/usr/bin/time`. For its first 20
+minutes it shared the machine with the end of an earlier CI run, and
+throughout with three or four layout runs of one and two threads, at a
+lower priority. On two cores (`taskset -c 0,1`, every other job of the
+machine kept to the other six), the run on a commit a few changes older,
+with the same test list less the allocator-target, boot and reset cases
+added since, took 1 hour 28 minutes 14 seconds (9,825 CPU seconds) and
+passed 232 tests. On fewer than four cores `.ci/run` starts the proofs and
+mutants after the tests, because beside them the bench builds overran
+their 30-minute limit.
 
 ## Layout
 
