@@ -376,6 +376,9 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `reg_access` | Random writes with byte strobes, every refused transfer with no state change, shadow writes while pending, zero window lengths, VF-table writes while enabled or busy |
 | `commit_window` | `LIM_LONG_MW = 250000` with `LIM_COMMIT` switching exactly at the long boundary, short and epoch groups, a commit completing on the boundary cycle, a committed length moving the next boundary |
 | `reset_traffic` | Reset in the access phase of a write, with handshakes in flight and mid-epoch, a refused transfer whose setup phase is in reset, a transfer in cycle 0, telemetry and the request gap after reset |
+| `pstate_cmd_reset` | Reset in every cycle from 2 to NF+8 cycles after the boot PLL lock, so in each P-state command's grant cycle, the three cycles after it and its landing, and again 2 to 12 cycles after the first lock towards a target. Every lock lands once at its own cores, every domain returns to P0 and its boot state, and the targets land afterwards |
+| `dvfs_boot_low` | Reset, `DVFS_BOOT_PSTATE = 8` written in the request gap with every regulator at the P0 voltage, then DVFS enabled. No PLL runs above the frequency of its regulator's voltage, and every domain ends at its boot state |
+| `dvfs_boot_held` | The same boot with every regulator already at the P-state 8 voltage before the reset |
 | `droop_directed` | Latency 6 on every cluster in both scopes, the `DRP_THRESH[5] = 0x2A` and `DRP_RELEASE_DWELL = 96` case, re-arm at the trip code plus one, escalation, trips during the release ramp, the filter, threshold writes on a crossing |
 | `droop_rand_*` | Seeded droop waveforms with threshold writes around crossings, current trips and DVFS traffic, filter and scope fixed or changing |
 | `cur_limit` | Throttle 4 cycles after the Nth over-limit sample, release through the ramp, a droop on a held rail |

@@ -41,6 +41,7 @@ unless the line says otherwise.
 | `ep_avg_window` | Short and long shifts and lengths committed at their boundaries, a refused shadow write while pending, boundary registers |
 | `ep_cap` | Integrator held at its top clamp with Ki 0, 1 and 0xFFFF, grant at the floor sum with the limit exceeded, recovery after a load drop |
 | `ep_alloc` | Equal weights with rotating promotion, floors above the budget, gated domains, manual mode, random weights and ceilings |
+| `ep_alloc_reset` | 78 segments, each with its own weights, ceilings, floors, gating and fast limit, checked for two epochs and then reset in epoch 3, at 77 epoch cycles from 20 to the grant plus 400: every cycle from one before the grant to three after it, from 229 to 268 after it (the walks, promotion and pricing of both builds) and from 316 to 323 after it (around the publish). Each segment after a reset is checked against the model, `ALLOC_TARGET` reads 0 in cycle 0 and before the first result, and the publish must fall on epoch cycle 645 |
 | `ep_rail_mixed` | Rail build only: one cluster per rail at P12 and three at P4 with the table total at the fast limit, then a step from 50 to 100 percent activity. The fast window must stay within the fast limit plus 5 percent |
 | `ep_vrep_return` | A raise acknowledged early in an epoch with a return targeted in the same epoch: at most one voltage change per regulator and epoch at the ports, and an estimate that differs from a no-change report |
 | `ep_closed_loop` | Step from 50 to 100 percent activity with the loop closed. Prints the long-window settling and the fast-window overshoot beside the targets, then runs `pi_check.py` |
