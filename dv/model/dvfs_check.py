@@ -1,9 +1,7 @@
 #!/usr/bin/env python3
 """Check the DVFS traffic test against the models (post script)."""
 
-import argparse
 import bisect
-import json
 import sys
 from functools import partial
 from pathlib import Path
@@ -15,7 +13,6 @@ import dvfs_ref as dv  # noqa: E402
 import ep_check  # noqa: E402
 import ep_log  # noqa: E402
 import lat_ref as ref  # noqa: E402
-import regs_header  # noqa: E402
 
 EPOCH = ref.EPOCH_CYCLES
 NCORE = ref.NCORE
@@ -751,17 +748,7 @@ class DvfsChecker:
 
 def run(name, checker_class, description):
     """Parse the post-script arguments and run the epoch chain and the sequencer checks."""
-    parser = argparse.ArgumentParser(description=description)
-    parser.add_argument("--variant", required=True, choices=["rail", "ivr"])
-    parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--case-dir", required=True)
-    parser.add_argument("--test", required=True)
-    args = parser.parse_args()
-
-    case = Path(args.case_dir)
-    meta = json.loads((case / "program.json").read_text())
-    hdr = regs_header.load(args.variant)
-    print(f"{name}: reading {case / 'bench.log'}", flush=True)
+    args, case, meta, hdr = ep_check.post_args(name, description)
     log = ep_log.BenchLog(case / "bench.log", args.variant)
     chain = ep_check.Checker(log, hdr, meta, args.variant)
     check_chain(chain, log)

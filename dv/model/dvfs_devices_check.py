@@ -1,8 +1,6 @@
 #!/usr/bin/env python3
 """Check the DVFS device and reset test against the models (post script)."""
 
-import argparse
-import json
 import sys
 from pathlib import Path
 
@@ -13,7 +11,6 @@ import dvfs_check  # noqa: E402
 import dvfs_ref as dv  # noqa: E402
 import ep_check  # noqa: E402
 import ep_log  # noqa: E402
-import regs_header  # noqa: E402
 
 # Landings the test must check over all its stretches in each build
 LANDING_FLOOR = {"rail": 400, "ivr": 1500}
@@ -185,17 +182,7 @@ def check_stretch(number, folder, plan, meta, hdr, variant, last):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--variant", required=True, choices=["rail", "ivr"])
-    parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--case-dir", required=True)
-    parser.add_argument("--test", required=True)
-    args = parser.parse_args()
-
-    case = Path(args.case_dir)
-    meta = json.loads((case / "program.json").read_text())
-    hdr = regs_header.load(args.variant)
-    print(f"dvfs_devices_check: reading {case / 'bench.log'}", flush=True)
+    args, case, meta, hdr = ep_check.post_args("dvfs_devices_check", __doc__)
     folders = split_log(case / "bench.log", case)
     plans = meta["segments"]
     failures = 0

@@ -704,8 +704,9 @@ class Checker:
         return count
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+def post_args(name, description):
+    """Parse a post script's arguments and read the case's program and register header."""
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("--variant", required=True, choices=["rail", "ivr"])
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--case-dir", required=True)
@@ -715,7 +716,12 @@ def main():
     case = Path(args.case_dir)
     meta = json.loads((case / "program.json").read_text())
     hdr = regs_header.load(args.variant)
-    print(f"ep_check: reading {case / 'bench.log'}", flush=True)
+    print(f"{name}: reading {case / 'bench.log'}", flush=True)
+    return args, case, meta, hdr
+
+
+def main():
+    args, case, meta, hdr = post_args("ep_check", __doc__)
     log = ep_log.BenchLog(case / "bench.log", args.variant)
     checker = Checker(log, hdr, meta, args.variant)
     checks = meta["check"]

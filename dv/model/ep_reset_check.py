@@ -1,10 +1,8 @@
 #!/usr/bin/env python3
 """Check each reset segment of ep_alloc_reset against the model (post script)."""
 
-import argparse
 import contextlib
 import io
-import json
 import sys
 from pathlib import Path
 
@@ -14,7 +12,6 @@ sys.path.insert(0, str(HERE))
 import ep_check  # noqa: E402
 import ep_log  # noqa: E402
 import lat_ref as ref  # noqa: E402
-import regs_header  # noqa: E402
 
 EPOCH = ref.EPOCH_CYCLES
 STATUS_SOURCES = 0x7FC
@@ -49,16 +46,7 @@ def split_segments(path):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--variant", required=True, choices=["rail", "ivr"])
-    parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--case-dir", required=True)
-    parser.add_argument("--test", required=True)
-    args = parser.parse_args()
-
-    case = Path(args.case_dir)
-    meta = json.loads((case / "program.json").read_text())
-    hdr = regs_header.load(args.variant)
+    args, case, meta, hdr = ep_check.post_args("ep_reset_check", __doc__)
     plan = meta["segments"]
     failures = []
 
@@ -67,7 +55,6 @@ def main():
         if len(failures) <= SHOW:
             print(f"  MISMATCH {text}", flush=True)
 
-    print(f"ep_reset_check: reading {case / 'bench.log'}", flush=True)
     segments, ends = split_segments(case / "bench.log")
     if len(segments) != len(plan) + 1:
         fail(f"{len(segments)} segments in the log, the program has {len(plan) + 1}")
