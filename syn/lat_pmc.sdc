@@ -142,7 +142,7 @@ set settle_table {
         o_short_boundary i_short_boundary o_long_boundary i_long_boundary
         o_head* i_evt_head* o_overflow i_evt_overflow
         lat_cut_u_tables__i_load i_load}
-  0.60 {lat_cut_u_est_*__o_hit lat_cut_u_alloc_*__o_hit lat_cut_u_alloc_*__o_read_only}
+  0.55 {lat_cut_u_est_*__o_hit lat_cut_u_alloc_*__o_hit lat_cut_u_alloc_*__o_read_only}
   0.60 {lat_cut_u_limits__i_load*}
   0.70 {lat_cut_u_tables__o_hit lat_cut_u_tables__o_read_only lat_cut_u_tables__o_lock*
         lat_cut_u_limits__o_hit lat_cut_u_limits__o_group* lat_cut_u_limits__o_lock*
@@ -189,13 +189,15 @@ if {$design eq "lat_regs_limits"} {
 }
 # Ports of the five table sub-blocks, named from their own side. The hit
 # and read-only flags are decoded from the address, which arrives at 36%,
-# and settle by 60%, which leaves the OR of the five in lat_regs_tables the
-# time to its own 70%. The read itself is registered at the end of the
-# setup phase and leaves a flop.
+# and reach the ports by 48% of the period in the routed price table, so
+# they settle by 55%. That leaves the OR of the five in lat_regs_tables,
+# which takes about 180 ps with its port buffers, the time to its own 70%.
+# The read itself is registered at the end of the setup phase and leaves a
+# flop.
 if {[lsearch -exact {lat_regs_est_weight lat_regs_est_leak lat_regs_alloc_domain
     lat_regs_alloc_bound lat_regs_alloc_price} $design] >= 0} {
   lappend settle_table 0.30 {i_alloc_target*} 0.36 {i_addr*} \
-    0.45 {i_setup i_write} 0.50 {i_write_value*} 0.60 {o_hit o_read_only}
+    0.45 {i_setup i_write} 0.50 {i_write_value*} 0.55 {o_hit o_read_only}
 }
 if {$design eq "lat_alloc_level"} {
   lappend settle_table 0.30 {i_start i_weight* i_floor* i_ceil* o_done}
