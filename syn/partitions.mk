@@ -6,7 +6,7 @@
 
 # Units the same in both builds, laid out from the rail build
 SHARED_PARTS = timebase droop_fe droop_seq evt_log cur_therm tlm_tree limit_avg cap_ctrl \
-  regs_est_weight regs_est_leak
+  regs_est_weight regs_est_leak regs_limits
 PART_MODULE_timebase = lat_timebase
 PART_INST_timebase = u_timebase
 PART_MODULE_droop_fe = lat_droop_fe
@@ -25,7 +25,7 @@ PART_MODULE_cap_ctrl = lat_cap_ctrl
 PART_INST_cap_ctrl = u_cap_ctrl
 
 # Units whose ports or tables follow the build's domain counts
-BUILD_PARTS = sync_vreg sync_pll thr_tree estimator regs regs_tables regs_direct regs_limits regs_evt \
+BUILD_PARTS = sync_vreg sync_pll thr_tree estimator regs regs_tables regs_direct regs_evt \
   regs_alloc_domain regs_alloc_bound regs_alloc_price
 PART_MODULE_sync_vreg = lat_sync
 PART_INST_sync_vreg = u_sync_vreg

@@ -121,7 +121,7 @@ and no power figure is measured.
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4 | `make formal`, `tlm_slot` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents, 148 s wall-clock time | `make equiv` |
 | One 400 MHz clock on ASAP7 | rail: 249,947 cells, 31,226 um2, worst setup slack +563.3 ps. ivr: 396,228 cells, 48,512 um2, worst setup slack +422.0 ps. Slow corner, before placement, reset fan-out left out, on the time-shared allocator and the split register tables, before the register block's setup-phase write refusal and registered table reads and the DVFS boot change. For ivr the flow was run to the yosys netlist and cell report only (the flow's own step after it reads the whole netlist into OpenROAD), and the report step of `make synth` was run alone on them. The allocator's modules together: rail 83,438 cells (alloc 19,670, alloc_level 21,892, alloc_ptab 4,899, alloc_rail_price 36,977), ivr 75,100 (alloc 34,167, alloc_level 26,001, alloc_ptab 3,232, alloc_publish 11,700), each in the synthesis of its own layout partition | `make synth`, `make pnr PNR_STEP=synth` |
-| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 15 of 27 partitions routed clean on the present RTL (the ten units shared with ivr counted here). ivr: 6 of 17 routed clean. regs_tables misses its hit flags' settle time by 27.2 ps in its own synthesis, and the other partitions did not reach a routed layout on the present RTL (see Layout) | `make pnr` |
+| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 15 of 27 partitions routed clean on the present RTL (the eleven units shared with ivr counted here). ivr: 5 of 16 routed clean. regs_tables misses its hit flags' settle time by 27.2 ps in its own synthesis, and the other partitions did not reach a routed layout on the present RTL (see Layout) | `make pnr` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model) and `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) pass on the netlist of each build. Both netlists were synthesized from the RTL before the register block's setup-phase write refusal and registered table reads and before the DVFS boot request came under the ceiling, so those two changes are not covered. `make gls` took 16 min 49 s and 3.3 GB (rail) and 22 min 47 s and 5.1 GB (ivr) on a shared machine | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, and an APB read set up in cycle 0 returns known data with PSLVERR low (same netlists) | `make gls` |
 | 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 2,042 of 2,042, branches 742 of 742, cover points 127 of 127. ivr: lines 1,988 of 1,988, branches 734 of 734, cover points 127 of 127. 79 (rail) and 76 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
@@ -214,7 +214,7 @@ issues list says why.
 | `regs_alloc_bound` | rail | lat_regs_alloc_bound |  | 6,407 | | | | | | | | not finished |
 | `regs_alloc_price` | rail | lat_regs_alloc_price |  | 6,926 | 984 | 61.3 | 205.0 | 0.0 | 16.2 | 0 | 0 | clean, third run, after its read was registered |
 | `regs_direct` | rail | lat_regs_direct |  | 5,839 | 857 | 66.2 | 18.2 | 0.0 | 16.1 | 0 | 0 | clean (run with the write value settling at 45%, re-timed at the committed 50%) |
-| `regs_limits` | rail | lat_regs_limits |  | 6,767 | 990 | 61.0 | 42.6 | 0.0 | 17.5 | 0 | 0 | clean (laid out with the write strobe and value settling at 75%, later than the present 45% and 50%) |
+| `regs_limits` | both | lat_regs_limits |  | 6,767 | 990 | 61.0 | 42.6 | 0.0 | 17.5 | 0 | 0 | clean, laid out in each build with identical figures before it became a unit the same in both (write strobe and value settling at 75%, later than the present 45% and 50%) |
 | `regs_evt` | rail | lat_regs_evt |  | 445 | 81 | 26.8 | 18.1 | 0.0 | 20.5 | 0 | 0 | clean (laid out with the write strobe settling at 75%, later than the present 45%) |
 | `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish, lat_alloc_promote; level, ptab and rail_price cut |  | 19,670 | | | | | | | | not finished |
 | `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 21,892 | | | | | | | | not finished |
@@ -231,7 +231,6 @@ issues list says why.
 | `regs_alloc_bound` | ivr | lat_regs_alloc_bound |  | 26,240 | | | | | | | | not finished |
 | `regs_alloc_price` | ivr | lat_regs_alloc_price |  | 7,320 | 1,026 | 61.3 | 214.7 | 0.0 | 15.3 | 0 | 0 | clean |
 | `regs_direct` | ivr | lat_regs_direct |  | 7,146 |  |  |  |  |  |  |  | not finished, stopped in detailed routing |
-| `regs_limits` | ivr | lat_regs_limits |  | 6,767 | 990 | 61.0 | 42.6 | 0.0 | 17.5 | 0 | 0 | clean (laid out with the write strobe and value settling at 75%, later than the present 45% and 50%) |
 | `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.8 | 18.1 | 0.0 | 20.5 | 0 | 0 | clean (laid out with the write strobe settling at 75%, later than the present 45%) |
 | `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes; level, ptab and publish cut |  | 34,167 | | | | | | | | not finished |
 | `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,001 | | | | | | | | not finished |
