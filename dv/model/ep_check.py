@@ -2,6 +2,8 @@
 """Check the bench log of an epoch-loop test against the model (post script)."""
 
 import argparse
+import contextlib
+import io
 import json
 import subprocess
 import sys
@@ -19,6 +21,8 @@ EST_CYCLE = 292
 AVG_CYCLE = 293
 CAP_START = AVG_CYCLE
 ALLOC_START = CAP_START + 32
+ALLOC_CYCLES = 320
+PUBLISH_CYCLE = ALLOC_START + ALLOC_CYCLES
 SETTLE_BAND = 0.02
 SETTLE_EPOCHS = 40
 FAST_OVERSHOOT = 0.05
@@ -31,8 +35,9 @@ def signed(value, bits):
 
 
 class Checker:
-    def __init__(self, log, hdr, meta, variant):
+    def __init__(self, log, hdr, meta, variant, label=""):
         self.log = log
+        self.label = label
         self.hdr = hdr
         self.meta = meta
         self.variant = variant
@@ -52,9 +57,9 @@ class Checker:
         self.alloc_runs = {}
 
     def fail(self, text):
-        self.failures.append(text)
+        self.failures.append(self.label + text)
         if len(self.failures) <= SHOW_LIMIT:
-            print(f"  MISMATCH {text}", flush=True)
+            print(f"  MISMATCH {self.label}{text}", flush=True)
 
     def compare(self, what, seen, expected):
         self.checked += 1
@@ -720,78 +725,121 @@ def post_args(name, description):
     return args, case, meta, hdr
 
 
-def main():
-    args, case, meta, hdr = post_args("ep_check", __doc__)
-    log = ep_log.BenchLog(case / "bench.log", args.variant)
-    checker = Checker(log, hdr, meta, args.variant)
+def check_case(checker, meta, variant):
+    """Every check of one reset segment that the program asks for, from the model's reset state."""
+    log = checker.log
     checks = meta["check"]
-
+    cases = None
     checker.check_alignment()
     if log.errors:
         checker.fail(f"bench reported {len(log.errors)} errors, first: {log.errors[0]}")
     if not checker.epochs:
         checker.fail("no epoch results in the log")
-    else:
-        checker.check_result_status()
-        checker.check_reset_status()
-        changes = checker.check_estimator()
-        checker.check_averager()
-        flags = checker.check_cap()
-        cases = checker.check_alloc()
-        checker.check_dvfs_bounds()
-        if checks.get("vchange") and changes == 0:
-            checker.fail("no voltage change fell inside a counted epoch")
-        if checks.get("sibling") and checker.sibling_cover() == 0:
-            checker.fail("no cluster ran below its rail's voltage")
-        if checks.get("tlm"):
-            missing, oos = checker.check_tlm_status()
-            if missing == 0 or oos == 0:
-                checker.fail("the stimulus made no missing or no out-of-slot beat")
-        if checks.get("windows"):
-            checker.check_windows()
-        if checks.get("cap"):
-            if flags["sat_hi"] == 0 or flags["sat_lo"] == 0:
-                checker.fail("the capping run never saturated on both sides")
-            checker.check_cap_story()
-        if checks.get("alloc_cover"):
-            for name in ("floor_limit", "gated", "manual", "promoted"):
-                if cases[name] == 0:
-                    checker.fail(f"no allocator run covered the {name} case")
-        if checks.get("one_change"):
-            early = checker.check_one_change()
-            if checks.get("early_raise"):
-                if early:
-                    checker.check_no_change_visible(early)
-                else:
-                    checker.fail("no raise was acknowledged early in an epoch")
-        if "fast_bound" in checks:
-            checker.fast_bound(checks["fast_bound"])
-        if checks.get("floor_recovery"):
-            checker.check_floor_recovery(meta["load_drop_epoch"])
-        if checks.get("sibling_ceiling"):
-            checker.check_sibling_ceiling()
-        if checks.get("limit_step"):
-            planned = meta["limit_epochs"]
-            settle, overshoot = checker.closed_loop(meta["step_epoch"], planned[0])
-            print(f"ep_check: activity step: long window settles in {settle} epochs, "
-                  f"fast-window overshoot {100 * overshoot:+.2f}%", flush=True)
-            for before, after, at, lsettle, lover, binding, runs in \
-                    checker.limit_steps(planned):
-                text = "not inside the run" if lsettle is None else f"{lsettle} epochs"
-                print(f"ep_check: long limit {before} to {after} mW at epoch {at}: long "
-                      f"window within {SETTLE_BAND:.0%} of the limit in {text}, overshoot "
-                      f"{100 * lover:.1f}% of the step, long limit binding in {binding} of "
-                      f"{runs} runs (measured, no target)", flush=True)
-        if checks.get("closed_loop"):
-            checker.closed_loop(meta["step_epoch"])
-            print("ep_check: running the SciPy check of the shipped gains", flush=True)
-            code = subprocess.call([sys.executable, str(HERE / "pi_check.py"),
-                                    "--variant", args.variant])
-            if code != 0:
-                checker.fail(f"pi_check exited {code}")
+        return cases
+    checker.check_result_status()
+    checker.check_reset_status()
+    changes = checker.check_estimator()
+    checker.check_averager()
+    flags = checker.check_cap()
+    cases = checker.check_alloc()
+    checker.check_dvfs_bounds()
+    if checks.get("vchange") and changes == 0:
+        checker.fail("no voltage change fell inside a counted epoch")
+    if checks.get("sibling") and checker.sibling_cover() == 0:
+        checker.fail("no cluster ran below its rail's voltage")
+    if checks.get("tlm"):
+        missing, oos = checker.check_tlm_status()
+        if missing == 0 or oos == 0:
+            checker.fail("the stimulus made no missing or no out-of-slot beat")
+    if checks.get("windows"):
+        checker.check_windows()
+    if checks.get("cap"):
+        if flags["sat_hi"] == 0 or flags["sat_lo"] == 0:
+            checker.fail("the capping run never saturated on both sides")
+        checker.check_cap_story()
+    if checks.get("alloc_cover"):
+        for name in ("floor_limit", "gated", "manual", "promoted"):
+            if cases[name] == 0:
+                checker.fail(f"no allocator run covered the {name} case")
+    if checks.get("one_change"):
+        early = checker.check_one_change()
+        if checks.get("early_raise"):
+            if early:
+                checker.check_no_change_visible(early)
+            else:
+                checker.fail("no raise was acknowledged early in an epoch")
+    if "fast_bound" in checks:
+        checker.fast_bound(checks["fast_bound"])
+    if checks.get("floor_recovery"):
+        checker.check_floor_recovery(meta["load_drop_epoch"])
+    if checks.get("sibling_ceiling"):
+        checker.check_sibling_ceiling()
+    if checks.get("limit_step"):
+        planned = meta["limit_epochs"]
+        settle, overshoot = checker.closed_loop(meta["step_epoch"], planned[0])
+        print(f"ep_check: activity step: long window settles in {settle} epochs, "
+              f"fast-window overshoot {100 * overshoot:+.2f}%", flush=True)
+        for before, after, at, lsettle, lover, binding, runs in \
+                checker.limit_steps(planned):
+            text = "not inside the run" if lsettle is None else f"{lsettle} epochs"
+            print(f"ep_check: long limit {before} to {after} mW at epoch {at}: long "
+                  f"window within {SETTLE_BAND:.0%} of the limit in {text}, overshoot "
+                  f"{100 * lover:.1f}% of the step, long limit binding in {binding} of "
+                  f"{runs} runs (measured, no target)", flush=True)
+    if checks.get("closed_loop"):
+        checker.closed_loop(meta["step_epoch"])
+        print("ep_check: running the SciPy check of the shipped gains", flush=True)
+        code = subprocess.call([sys.executable, str(HERE / "pi_check.py"),
+                                "--variant", variant])
+        if code != 0:
+            checker.fail(f"pi_check exited {code}")
+    return cases
 
-    total = len(checker.failures)
-    print(f"ep_check: {checker.checked} values compared, {total} failures")
+
+def check_segments(path, hdr, meta, variant, quiet=False):
+    """Check each reset segment of a bench log on its own, the model restarted at each release.
+
+    With quiet set, a segment prints only its failures and its summary line.
+    """
+    parts = ep_log.split_resets(path)
+    several = len(parts) > 1
+    checkers = []
+    shown = 0
+    for number, lines in enumerate(parts):
+        log = ep_log.BenchLog(lines, variant)
+        last = number == len(parts) - 1
+
+        # End a segment cut by a reset in the cycle before it
+        if not last and log.end_cycle is None and log.reset_cycle is not None:
+            log.end_cycle = log.reset_cycle - 1
+        checker = Checker(log, hdr, meta, variant, f"segment {number}: " if several else "")
+        if several and not quiet:
+            print(f"ep_check: segment {number}, reset released at tick {log.release_tick}",
+                  flush=True)
+        if quiet:
+            with contextlib.redirect_stdout(io.StringIO()):
+                checker.cases = check_case(checker, meta, variant)
+            for text in checker.failures:
+                shown += 1
+                if shown <= SHOW_LIMIT:
+                    print(f"  MISMATCH {text}", flush=True)
+        else:
+            checker.cases = check_case(checker, meta, variant)
+        if several:
+            print(f"ep_check: segment {number}: {len(log.results)} epochs of results, "
+                  f"{checker.checked} values compared, {len(checker.failures)} failures",
+                  flush=True)
+        checkers.append(checker)
+    return checkers
+
+
+def main():
+    args, case, meta, hdr = post_args("ep_check", __doc__)
+    checkers = check_segments(case / "bench.log", hdr, meta, args.variant)
+    checked = sum(c.checked for c in checkers)
+    total = sum(len(c.failures) for c in checkers)
+    where = f" in {len(checkers)} reset segments" if len(checkers) > 1 else ""
+    print(f"ep_check: {checked} values compared, {total} failures{where}")
     if total:
         print("ep_check: FAIL")
         return 1

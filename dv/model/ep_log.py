@@ -35,14 +35,37 @@ class Timeline:
         return list(zip(self.cycles[lo:hi], self.values[lo:hi]))
 
 
-class BenchLog:
-    """Everything the epoch-loop checks read from bench.log."""
+def split_resets(path):
+    """Lines of a bench log cut at every reset release after the first.
 
-    def __init__(self, path, variant):
+    Each part holds one release and the lines up to the next one, so the
+    reset that ends a part stays with it.
+    """
+    parts = [[]]
+    released = False
+    with open(path, errors="replace") as handle:
+        for raw in handle:
+            fields = raw.split()
+            if fields[:1] == ["RST"] and fields[2:3] == ["1"]:
+                if released:
+                    parts.append([])
+                released = True
+            parts[-1].append(raw)
+    return parts
+
+
+class BenchLog:
+    """Everything the epoch-loop checks read from bench.log.
+
+    The source is a path or the lines of one reset segment.
+    """
+
+    def __init__(self, source, variant):
         self.variant = variant
         _, self.nv, self.na = ref.build_sizes(variant)
         self.nf = self.na
         self.release_tick = None
+        self.reset_cycle = None
         self.resets = 0
         self.errors = []
         self.writes = []
@@ -62,18 +85,24 @@ class BenchLog:
         self.pstate_landings = []
         self.end_cycle = None
         self.unparsed = []
-        self._parse(path)
+        self._parse(source)
 
-    def _parse(self, path):
-        with open(path, errors="replace") as handle:
-            for number, raw in enumerate(handle, 1):
-                fields = raw.split()
-                if not fields:
-                    continue
-                try:
-                    self._line(fields)
-                except (ValueError, IndexError) as err:
-                    self.unparsed.append(f"line {number}: {raw.strip()} ({err})")
+    def _parse(self, source):
+        if isinstance(source, list):
+            self._lines(source)
+            return
+        with open(source, errors="replace") as handle:
+            self._lines(handle)
+
+    def _lines(self, lines):
+        for number, raw in enumerate(lines, 1):
+            fields = raw.split()
+            if not fields:
+                continue
+            try:
+                self._line(fields)
+            except (ValueError, IndexError) as err:
+                self.unparsed.append(f"line {number}: {raw.strip()} ({err})")
 
     def _line(self, f):
         kind = f[0]
@@ -81,6 +110,9 @@ class BenchLog:
             if f[2] == "1":
                 self.resets += 1
                 self.release_tick = int(f[1])
+            elif self.release_tick is not None and self.reset_cycle is None:
+                # first reset after the release, in cycles of this segment
+                self.reset_cycle = int(f[1]) - self.release_tick
         elif kind == "ERROR":
             self.errors.append(" ".join(f[1:]))
         elif kind == "WR":

@@ -338,6 +338,134 @@ def alloc_rail_sibling_ceiling():
     assert info["target"][:4] == [2, 1, 2, 2]
 
 
+def reset_segment_lines(variant, hdr, release_tick, leak, next_reset):
+    """Log lines of one reset segment whose epoch 1 results come from the model at reset."""
+    import ep_log
+
+    _, nv, na = ref.build_sizes(variant)
+    epoch = ref.EPOCH_CYCLES
+    therm_code = 100
+
+    # Give every core the same leakage from epoch 1 on
+    writes = [("EST_LEAK_SCALE", 0, 0x8000)] + [("EST_LEAK", k, leak) for k in range(128)]
+    writes.append(("LIM_COMMIT", 0, 1))
+    wr = [{"cycle": 10 + 2 * i, "addr": hdr.addr(name, k), "data": data, "strb": 0xF,
+           "slverr": 0} for i, (name, k, data) in enumerate(writes)]
+    model = ep_log.RegisterModel(hdr)
+    model.replay(wr, 2 * epoch)
+    regs = model.at(epoch + 1)
+    present = [True] * ref.NCORE
+    counts = [[0] * ref.NEVENT for _ in range(ref.NCORE)]
+    vrep = [{"old_idx": 0, "new_idx": 0, "n_old": ref.EPOCH_CYCLES,
+             "vcode": ep_log.vf_table(regs)[0][0]}] * nv
+    therm = [therm_code] * 16
+
+    # Run the chain of one epoch from reset
+    est = ref.estimate(variant, counts, vrep, present, therm, ep_log.est_cfg(regs))
+    avg = ref.Averager().update(est["total_mw"] & ref.MW_MAX, regs["AVG_SHORT_SHIFT"][0] & 0xF,
+                                regs["AVG_LONG_SHIFT"][0] & 0xF)
+    cap = ref.CapCtrl()
+    reset_cap = {"CAP_GRANT_MW": cap.grant, "CAP_HEADROOM": cap.headroom & 0xFFFFFFFF,
+                 "CAP_INTEG_LO": cap.integ & 0xFFFFFFFF,
+                 "CAP_INTEG_HI": (cap.integ & (1 << 64) - 1) >> 32,
+                 "CAP_STATUS": cap.bind | (int(cap.sat_hi) << 8) | (int(cap.sat_lo) << 9)}
+    out = cap.update(avg, [0] * 4, therm, 0, ep_log.cap_cfg(regs), ep_log.ct_cfg(regs))
+    alloc = ref.Allocator(variant)
+    info = alloc.run(out["grant_mw"], present, ep_log.alloc_cfg(regs))
+    integ = out["integ"] & (1 << 64) - 1
+    results = {"RESULT_STATUS": 0xF, "EST_TOTAL_MW": est["total_mw"],
+               "EST_DYN_MW": est["dyn_mw"], "EST_LEAK_MW": est["leak_mw"],
+               "AVG_FAST_MW": avg["fast_mw"], "AVG_SHORT_MW": avg["short_mw"],
+               "AVG_LONG_MW": avg["long_mw"], "CAP_GRANT_MW": out["grant_mw"],
+               "CAP_INTEG_LO": integ & 0xFFFFFFFF, "CAP_INTEG_HI": integ >> 32,
+               "CAP_HEADROOM": out["headroom"] & 0xFFFFFFFF,
+               "CAP_STATUS": out["bind"] | (out["sat_hi"] << 8) | (out["sat_lo"] << 9),
+               "ALLOC_FLOOR_SUM_MW": alloc.floor_sum, "ALLOC_STATUS": int(alloc.floor_limit)}
+    idle = ref.Averager().outputs()
+    probe = {"RESULT_STATUS": 0, "EST_TOTAL_MW": 0, "EST_DYN_MW": 0, "EST_LEAK_MW": 0,
+             "AVG_FAST_MW": idle["fast_mw"], "AVG_SHORT_MW": idle["short_mw"],
+             "AVG_LONG_MW": idle["long_mw"], "ALLOC_FLOOR_SUM_MW": 0, "ALLOC_STATUS": 0,
+             **reset_cap}
+
+    # Write the ports and the reads as the bench logs them
+    lines = [f"RST {release_tick} 1", "S_PG 0 0000000000000000",
+             *(f"WR {release_tick + w['cycle']} {w['addr']:03x} {w['data']:08x} f 1 0"
+               for w in wr),
+             "S_EP 3 ffffffffffffffff", f"S_EP {ref.EPOCH_CYCLES + 3} ffffffffffffffff"]
+    lines += [f"S_THM 500 {k} {therm_code}" for k in range(16)]
+    lines += [f"RES 0 {1000 + 2 * i} {name} 0 {value:08x}"
+              for i, (name, value) in enumerate(probe.items())]
+    cycle = ref.EPOCH_CYCLES + 700
+    for name, value in results.items():
+        lines.append(f"RES 1 {cycle} {name} 0 {value:08x}")
+        cycle += 2
+    for k in range(na):
+        lines.append(f"RES 1 {cycle} ALLOC_TARGET {k} {info['target'][k]:08x}")
+        cycle += 2
+    lines.append(f"EPEND {cycle}")
+    if next_reset is not None:
+        lines.append(f"RST {next_reset} 0")
+    return [line + "\n" for line in lines], avg
+
+
+@check
+def ep_check_every_reset_segment():
+    import contextlib
+    import io
+    import os
+    import tempfile
+
+    import ep_check
+    import regs_header
+
+    variant = "rail"
+    hdr = regs_header.load(variant)
+    meta = {"check": {}}
+    ticks = [9, 3000, 6000]
+    lines = []
+    averages = []
+    for number, (tick, leak) in enumerate(zip(ticks, (300, 900, 600))):
+        cut = ticks[number + 1] - 1 if number + 1 < len(ticks) else None
+        segment, avg = reset_segment_lines(variant, hdr, tick, leak, cut)
+        lines += segment
+        averages.append(avg)
+
+    # A model carried over the resets would give other averages in the last segment
+    carried = ref.Averager()
+    for avg in averages:
+        out = carried.update(avg["fast_mw"], hdr.reset("AVG_SHORT_SHIFT"),
+                             hdr.reset("AVG_LONG_SHIFT"))
+    assert out != averages[2] and averages[2]["fast_mw"] > 0, (out, averages[2])
+
+    def run(text):
+        handle, path = tempfile.mkstemp(suffix=".log")
+        with os.fdopen(handle, "w") as out:
+            out.write("".join(text))
+        try:
+            with contextlib.redirect_stdout(io.StringIO()):
+                return ep_check.check_segments(path, hdr, meta, variant)
+        finally:
+            os.unlink(path)
+
+    # Every segment of the clean log passes
+    checkers = run(lines)
+    assert len(checkers) == 3
+    assert all(c.checked > 30 for c in checkers), [c.checked for c in checkers]
+    assert [c.failures for c in checkers] == [[], [], []], [c.failures for c in checkers]
+
+    # One grant after the second reset is off by 1 mW
+    wrong = list(lines)
+    place = [i for i, line in enumerate(wrong) if line.startswith("RES 1 ")
+             and " CAP_GRANT_MW " in line][2]
+    fields = wrong[place].split()
+    grant = int(fields[5], 16)
+    wrong[place] = " ".join(fields[:5] + [f"{grant + 1:08x}"]) + "\n"
+    checkers = run(wrong)
+    assert [len(c.failures) for c in checkers[:2]] == [0, 0]
+    assert checkers[2].failures == [f"segment 2: epoch 1 CAP_GRANT_MW: expected {grant}, "
+                                    f"seen {grant + 1}"], checkers[2].failures
+
+
 def main():
     failed = 0
     for func in CHECKS:
