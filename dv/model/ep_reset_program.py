@@ -8,13 +8,13 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
+import ep_check  # noqa: E402
 import ep_program as ep  # noqa: E402
 import lat_ref as ref  # noqa: E402
 
 EPOCH = ref.EPOCH_CYCLES
-# Grant of the epoch schedule (estimate 292, averages 293, capping run of 32 cycles)
-GRANT_CYCLE = 325
-RUN_CYCLES = 320
+GRANT_CYCLE = ep_check.ALLOC_START
+PUBLISH_CYCLE = ep_check.PUBLISH_CYCLE
 RESET_EPOCH = 3
 LAST_EPOCHS = 4
 FLOOR_LIMIT_BIT = 4
@@ -22,15 +22,19 @@ FLOOR_TOTAL = 320000
 
 
 def reset_offsets():
-    """Epoch cycles of the resets, as (cycle, offset from the grant)."""
+    """Planned epoch cycles of the resets, as (cycle, offset from the grant, placement)."""
     before = [20, 150, 277, 292, 293, 294, 310]
     grant = list(range(-1, 4))
     search = [8, 40, 64, 100, 127, 128, 129, 131, 132, 160, 200, 227, 228]
     # walks, remainder promotion and pricing of both builds lie in this band
     walk = list(range(229, 269))
     publish = [280, 300] + list(range(316, 324)) + [330, 400]
-    cycles = sorted(set(before) | {GRANT_CYCLE + o for o in grant + search + walk + publish})
-    return [(c, c - GRANT_CYCLE) for c in cycles]
+    offsets = sorted(set(grant + search + walk + publish))
+
+    # Let the bench move the resets placed from the grant by the publish cycle it measures
+    placed = {c: "FIXED" for c in before}
+    placed.update({GRANT_CYCLE + o: "GRANT" for o in offsets})
+    return [(c, c - GRANT_CYCLE, placed[c]) for c in sorted(placed)]
 
 
 def segment(prog, number, last):
@@ -73,7 +77,7 @@ def main():
         return 1
     prog = ep.Program(args.variant, args.seed)
     offsets = reset_offsets()
-    text = []
+    text = [f"0 SCHEDULE {GRANT_CYCLE} {PUBLISH_CYCLE}\n"]
     plan = []
     for number in range(len(offsets) + 1):
         last = number == len(offsets)
@@ -83,21 +87,23 @@ def main():
             end = max(cycle for cycle, _, _ in lines) + 1
             text.append(f"{end} END\n")
             break
-        cycle, offset = offsets[number]
+        cycle, offset, placed = offsets[number]
         length = prog.rng.choice([1, 1, 2, 3, 4])
         at = RESET_EPOCH * EPOCH + cycle
-        text.append(f"{at} RESET {length}\n")
+        text.append(f"{at} RESET {length} {placed}\n")
         plan.append({"reset_cycle": at, "reset_len": length, "epoch_cycle": cycle,
-                     "grant_offset": offset})
+                     "grant_offset": offset, "placed": placed.lower()})
     case = Path(args.case_dir)
     (case / "program.txt").write_text("".join(text))
     meta = {"variant": args.variant, "seed": args.seed, "test": args.test,
-            "grant_cycle": GRANT_CYCLE, "publish_cycle": GRANT_CYCLE + RUN_CYCLES,
+            "grant_cycle": GRANT_CYCLE, "publish_cycle": PUBLISH_CYCLE,
             "floor_limit_bit": FLOOR_LIMIT_BIT, "segments": plan,
             "check": {"chain": True}}
     (case / "program.json").write_text(json.dumps(meta, indent=1))
+    grant_placed = sum(1 for p in plan if p["placed"] == "grant")
     print(f"ep_reset_program: {len(plan) + 1} segments, resets from grant offset "
-          f"{plan[0]['grant_offset']} to {plan[-1]['grant_offset']}, "
+          f"{plan[0]['grant_offset']} to {plan[-1]['grant_offset']}, {grant_placed} of them "
+          f"placed from the grant at epoch cycle {GRANT_CYCLE} (publish {PUBLISH_CYCLE}), "
           f"{len(text)} lines written")
     return 0
 
