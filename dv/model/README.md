@@ -11,12 +11,12 @@ results with it on every epoch.
 | File | Contents |
 |---|---|
 | `lat_ref.py` | The model: telemetry slots, estimator, averager, windows, capping controller, allocator |
-| `test_lat_ref.py` | Self-tests on hand-worked cases, including the worked examples of the specification |
+| `test_lat_ref.py` | Self-tests on hand-worked cases, including the worked examples of the specification, and a synthetic log of three reset segments that `ep_check.py` must pass and on which it must report one wrong grant after the second reset |
 | `plant.py` | Floating-point plant of the bench's cores, regulators and PLLs, and the table calibration that matches it |
 | `regs_header.py` | Register addresses and reset values, read from the software header through the runner's parser |
 | `ep_program.py` | Pre script of the epoch-loop tests, writes the stimulus program |
-| `ep_log.py` | Reads the bench log into timelines and replays the register writes with their commits |
-| `ep_check.py` | Post script of the epoch-loop tests, checks the log against the model |
+| `ep_log.py` | Reads the bench log, whole or one reset segment, into timelines and replays the register writes with their commits |
+| `ep_check.py` | Post script of the epoch-loop tests, checks the log against the model, each reset segment on its own from the model's reset state |
 | `pi_check.py` | SciPy check of the shipped PI gains against the plant |
 | `droop_model.py` | Droop path model, kept with the bench |
 | `dvfs_ref.py` | Sequencer rules of the DVFS tests: the handshake engine, the safe bounds and the domain modes, with every code resolved to its P-state |
@@ -41,7 +41,7 @@ unless the line says otherwise.
 | `ep_avg_window` | Short and long shifts and lengths committed at their boundaries, a refused shadow write while pending, boundary registers |
 | `ep_cap` | Integrator held at its top clamp with Ki 0, 1 and 0xFFFF, grant at the floor sum with the limit exceeded, recovery after a load drop |
 | `ep_alloc` | Equal weights with rotating promotion, floors above the budget, gated domains, manual mode, random weights and ceilings |
-| `ep_alloc_reset` | 78 segments, each with its own weights, ceilings, floors, gating and fast limit, checked for two epochs and then reset in epoch 3, at 77 epoch cycles from 20 to the grant plus 400: every cycle from one before the grant to three after it, from 229 to 268 after it (the walks, promotion and pricing of both builds) and from 316 to 323 after it (around the publish). Each segment after a reset is checked against the model, `ALLOC_TARGET` reads 0 in cycle 0 and before the first result, and the publish must fall on epoch cycle 645 |
+| `ep_alloc_reset` | 78 segments, each with its own weights, ceilings, floors, gating and fast limit, checked for two epochs and then reset in epoch 3, at 77 epoch cycles from 20 to the grant plus 400: every cycle from one before the grant to three after it, from 229 to 268 after it (the walks, promotion and pricing of both builds) and from 316 to 323 after it (around the publish). Each segment after a reset is checked against the model, `ALLOC_TARGET` reads 0 in cycle 0 and before the first result, The program plans the resets from the model's schedule (grant at epoch cycle 325, publish at 645). The bench measures the publish from the floor-limit interrupt of the first segment and moves the 70 resets placed from the grant by the difference, while the seven before the grant keep their epoch cycles, so a change of the schedule shifts the sweep. The publish must come by epoch cycle 700 |
 | `ep_rail_mixed` | Rail build only: one cluster per rail at P12 and three at P4 with the table total at the fast limit, then a step from 50 to 100 percent activity. The fast window must stay within the fast limit plus 5 percent |
 | `ep_vrep_return` | A raise acknowledged early in an epoch with a return targeted in the same epoch: at most one voltage change per regulator and epoch at the ports, and an estimate that differs from a no-change report |
 | `ep_closed_loop` | Step from 50 to 100 percent activity with the loop closed. Prints the long-window settling and the fast-window overshoot beside the targets, then runs `pi_check.py` |
@@ -62,6 +62,10 @@ target, floor sum and floor-limit flag) against the model, and every PLL
 request, the boot request included, against the table frequency of its
 regulator's voltage low bound. Each unit is fed the design's own results of the unit
 before it, so a mismatch points at one unit.
+
+A log with several resets is cut at every reset release, and each segment
+is checked as a run of its own from the model's reset state. Its failures
+name the segment.
 
 ### Program
 
