@@ -15,8 +15,12 @@ import ep_log  # noqa: E402
 # Landings the test must check over all its stretches in each build
 LANDING_FLOOR = {"rail": 400, "ivr": 1500}
 
-# Request gap after reset, the reset value of DVFS_REQ_GAP, which the test keeps
-RESET_GAP = 300
+# Cycles from the device raising its acknowledge to the sequencer seeing it (Device rules)
+SEEN_CYCLES = 3
+
+# Timeouts before the first request and the error of each kind of hold through reset
+HOLD_KINDS = {0: ("in the reset gap", 0, 0), 1: ("in the first Low phase", 0, 0),
+              2: ("through one Low timeout", 1, 0), 3: ("through two Low timeouts", 2, 1)}
 
 
 class StretchChecker(dvfs_check.DvfsChecker):
@@ -76,6 +80,103 @@ def device_times(req, ack):
     return raise_times, drop_times
 
 
+def handshakes(engine, ack):
+    """(rise, code, port delay of the acknowledge or None) of every request of an engine."""
+    out = []
+    for rise, fall, code in engine.requests:
+        stop = fall if fall is not None else rise + 100000
+        up = [c for c, v in ack.changes(rise, stop - 1) if v == 1]
+        out.append((rise, code, up[0] - rise if up else None))
+    return out
+
+
+def check_gap_write(checker, log, plan, hdr):
+    """The request gap is written once, with every engine out of Gap around the write."""
+    addr = hdr.addr("DVFS_REQ_GAP")
+    writes = [w for w in log.writes if w["addr"] == addr and not w["slverr"]]
+    if len(writes) != 1 or writes[0]["data"] & 0xFFFF != plan["gap"]:
+        checker.fail(f"DVFS_REQ_GAP was not written once with {plan['gap']}: "
+                     f"{[(w['cycle'], w['data']) for w in writes]}")
+        return
+    cycle = writes[0]["cycle"]
+    near = [e.name for e in checker.vreg + checker.pll
+            if any(e.state_at(c) == dv.GAP for c in range(cycle - 2, cycle + 3))]
+    print(f"dvfs_devices_check: request gap {plan['gap']} written in cycle {cycle}, "
+          f"{len(near)} engines in Gap beside it", flush=True)
+    if near:
+        checker.fail(f"DVFS_REQ_GAP written in cycle {cycle} beside the Gap of {near[0]}, "
+                     f"where the specification leaves open which value ends it")
+
+
+def check_edge(checker, log, plan, seen):
+    """Regulator acknowledges just under and just over the timeout on a part of the table,
+    and PLL locks just under it and just over it twice."""
+    vto = plan["vreg_timeout"]
+    pto = plan["pll_timeout"]
+    codes = [(checker.hdr.reset("DVFS_VF", q) >> 8) & 0xFF for q in range(dv.NPSTATE)]
+    full = max(codes) - min(codes)
+    found = {"under raise": 0, "under lowering": 0, "over raise": 0, "over lowering": 0}
+    for d, engine in enumerate(checker.vreg):
+        held = None
+        rows = handshakes(engine, log.vack[d])
+        for number, (rise, code, up) in enumerate(rows):
+            if up is None or held is None or code == held or abs(code - held) >= full:
+                held = code if up is not None else held
+                continue
+            way = "raise" if code > held else "lowering"
+            timed_out = rise + vto - 1 in engine.timeouts
+            if up == vto - SEEN_CYCLES and not timed_out:
+                found[f"under {way}"] += 1
+            elif up == vto - SEEN_CYCLES + 1 and timed_out:
+                retry = rows[number + 1] if number + 1 < len(rows) else None
+                if retry is None or retry[1] != code or retry[2] is None:
+                    checker.fail(f"regulator {d}: the request of cycle {rise} timed out with "
+                                 f"its acknowledge one cycle late, and no retry of code "
+                                 f"{code:#04x} was acknowledged")
+                else:
+                    found[f"over {way}"] += 1
+            held = code
+    errors = [e.name for e in checker.vreg if any(c <= checker.end for c, _ in e.errors)]
+    print(f"dvfs_devices_check: regulator moves of {plan['distance']} codes at "
+          f"{plan['slew']} cycles a code against timeout {vto}: {found}, "
+          f"{len(errors)} regulators in error", flush=True)
+    for key, count in found.items():
+        if not count:
+            checker.fail(f"no regulator acknowledge {key.split()[0]} its timeout on a "
+                         f"{key.split()[1]} of less than the full range")
+    if errors:
+        checker.fail(f"{errors[0]} went into error, although every retry was in time")
+
+    # PLL locks at the last cycle and one cycle after it
+    under = 0
+    failed = 0
+    for f, engine in enumerate(checker.pll):
+        rows = handshakes(engine, log.pack[f])
+        under += sum(1 for rise, _, up in rows
+                     if up == pto - SEEN_CYCLES and rise + pto - 1 not in engine.timeouts)
+        late = [rise for rise, _, up in rows
+                if up == pto - SEEN_CYCLES + 1 and rise + pto - 1 in engine.timeouts]
+        if len(late) >= 2 and any(c <= checker.end for c, _ in engine.errors):
+            failed += 1
+    fresh = checker.counts.get("pll_fresh", 0)
+    print(f"dvfs_devices_check: {under} PLL locks in the last cycle before timeout {pto}, "
+          f"{failed} PLLs in error after two locks one cycle late, {fresh} fresh PLL starts, "
+          f"PLL error seen set in {seen['DVFS_PLL_ERR']} reads and DVFS_ERR in {seen['IRQ']}",
+          flush=True)
+    if not under or not failed or not fresh or not seen["DVFS_PLL_ERR"] or not seen["IRQ"]:
+        checker.fail("the PLL locks did not reach both sides of the timeout, the error and "
+                     "its clear")
+
+
+def hold_seen_low(log, kind, domain):
+    """First cycle after release in which the sequencer sees a held acknowledge low."""
+    ack = (log.vack if kind == "VFAULT" else log.pack)[domain]
+    falls = [c for c, v in ack.changes(0, 100000) if v == 0]
+    if ack.at(0) == 0:
+        return 0
+    return falls[0] + dv.SYNC_CYCLES if falls else None
+
+
 def before_first_request(engine):
     """Timeouts and errors of an engine before its first request rose."""
     first = engine.requests[0][0] if engine.requests else None
@@ -99,8 +200,9 @@ def check_stretch(number, folder, plan, meta, hdr, variant, last):
     dvfs_check.check_chain(chain, log)
     checker = StretchChecker(log, chain, hdr, variant, folder)
     checker.cut = not last
-    dvfs_check.check_sequencer(checker, plan, settled=last)
+    seen, _ = dvfs_check.check_sequencer(checker, plan, settled=last)
     end = checker.end
+    check_gap_write(checker, log, plan, hdr)
 
     # Boot P-state above 0
     if plan["boot"] > 0:
@@ -119,14 +221,15 @@ def check_stretch(number, folder, plan, meta, hdr, variant, last):
             ups += up
             downs += down
         times[kind] = (ups, downs)
+        timeout = plan["vreg_timeout" if kind == "regulator" else "pll_timeout"]
         if ups and downs:
             print(f"dvfs_devices_check: {kind} acknowledge {min(ups)} to {max(ups)} cycles "
-                  f"after the request rose, dropped {min(downs)} to {max(downs)} cycles "
-                  f"after it fell", flush=True)
+                  f"after the request rose (timeout {timeout}), dropped {min(downs)} to "
+                  f"{max(downs)} cycles after it fell", flush=True)
         else:
             checker.fail(f"no {kind} handshake completed")
-    limits = meta["limits"]
-    timeouts = meta["timeouts"]
+    limits = plan["limits"]
+    timeouts = {"vreg": plan["vreg_timeout"], "pll": plan["pll_timeout"]}
     if plan["timing"] == "min" and times["PLL"][0] and times["regulator"][1]:
         if min(times["PLL"][0]) != 0 or min(times["PLL"][1]) != 0 or \
                 min(times["regulator"][1]) != 0:
@@ -145,21 +248,32 @@ def check_stretch(number, folder, plan, meta, hdr, variant, last):
                 max(times["regulator"][1]) != limits["vreg_drop"]:
             checker.fail("the device drops did not reach the abort time")
 
+    if plan["timing"] == "edge":
+        check_edge(checker, log, plan, seen)
+
     # Faults held through the reset that started this stretch
     held = meta["segments"][number - 1]["holds"] if number else []
     failed_boot = False
-    for kind, domain, extra in held:
+    reset_gap = hdr.reset("DVFS_REQ_GAP")
+    for kind, domain, extra, rounds in held:
         engine = (checker.vreg if kind == "VFAULT" else checker.pll)[domain]
+        timeout = timeouts["vreg" if kind == "VFAULT" else "pll"]
         timeouts_before, errors_before = before_first_request(engine)
+        where, want_timeouts, want_errors = HOLD_KINDS[rounds]
+        low = hold_seen_low(log, kind, domain)
+        edges = [0, reset_gap, reset_gap + timeout, reset_gap + 2 * timeout + plan["gap"],
+                 None]
         print(f"dvfs_devices_check: {engine.name} held its acknowledge {extra} cycles after "
-              f"release: {len(timeouts_before)} timeouts and {len(errors_before)} errors "
-              f"before its first request", flush=True)
-        rounds = extra // (RESET_GAP + timeouts["vreg" if kind == "VFAULT" else "pll"])
-        failed_boot |= rounds >= 2
-        if (len(timeouts_before), len(errors_before)) != (min(rounds, 2), int(rounds >= 2)):
-            checker.fail(f"{engine.name}: held through {rounds} gaps and Low phases, but "
-                         f"{len(timeouts_before)} timeouts and {len(errors_before)} errors "
-                         f"came before its first request")
+              f"release, seen low in cycle {low}: {len(timeouts_before)} timeouts and "
+              f"{len(errors_before)} errors before its first request", flush=True)
+        if low is None or low < edges[rounds] or (edges[rounds + 1] is not None and
+                                                  low >= edges[rounds + 1]):
+            checker.fail(f"{engine.name}: the acknowledge meant to fall {where} was seen low "
+                         f"in cycle {low}")
+        failed_boot |= rounds == 3
+        if (len(timeouts_before), len(errors_before)) != (want_timeouts, want_errors):
+            checker.fail(f"{engine.name}: held {where}, but {len(timeouts_before)} timeouts "
+                         f"and {len(errors_before)} errors came before its first request")
     if failed_boot:
         fresh = (checker.counts.get("regulator_fresh", 0), checker.counts.get("pll_fresh", 0))
         print(f"dvfs_devices_check: {fresh[0]} regulator and {fresh[1]} PLL fresh starts "

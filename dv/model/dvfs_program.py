@@ -226,45 +226,144 @@ def prog_dvfs_traffic(prog, epochs):
     prog.meta["settle_from"] = last_work + 1
 
 
-# Device timing of the device test. The timeouts cover the worst move or lock plus the three
-# cycles to the sequencer, and the drop is at most the abort time (Device rules).
-DEV_VREG_TIMEOUT = 800
-DEV_PLL_TIMEOUT = 300
+# Device timing of the device test (Device rules). A timeout covers the worst move or lock
+# plus the three cycles to the sequencer, a drop comes within the abort time and is seen low
+# before the Fall timeout, and the request gap is at least the abort time plus three cycles.
 SEEN_CYCLES = 3
 ABORT_CYCLES = 256
+MIN_GAP = ABORT_CYCLES + SEEN_CYCLES
 BENCH_SLEW = 4
-RESET_GAP = 300
 FAULT_HELD_THROUGH_RESET = 4
+
+# Ranges the timeouts and the request gap are drawn from in each stretch
+VREG_TIMEOUT_MAX = 1200
+PLL_TIMEOUTS = (40, 600)
+GAPS = (MIN_GAP, 700)
+
+# Margin of a held acknowledge to the phase edges that decide its timeouts, and the cycle by
+# which the first device timing of a stretch is set
+HOLD_MARGIN = 16
+PLANT_CYCLE = 24
 
 # A stretch ends by about epoch cycle 600 of its last epoch, before the new targets of that
 # epoch can be used, because that epoch's results are never read
 RESET_WAIT = 560
 
 
-def latency_limits(hdr):
+def table_vcodes(hdr):
+    return [(hdr.reset("DVFS_VF", q) >> 8) & 0xFF for q in range(ref.NPSTATE)]
+
+
+def latency_limits(hdr, vreg_timeout, pll_timeout):
     """Largest acknowledge, lock and drop latencies that the device rules allow."""
-    codes = [(hdr.reset("DVFS_VF", q) >> 8) & 0xFF for q in range(ref.NPSTATE)]
+    codes = table_vcodes(hdr)
     worst_move = BENCH_SLEW * (max(codes) - min(codes))
-    return {"vreg_ack": DEV_VREG_TIMEOUT - SEEN_CYCLES - worst_move, "vreg_drop": ABORT_CYCLES,
-            "pll_lock": DEV_PLL_TIMEOUT - SEEN_CYCLES, "pll_drop": ABORT_CYCLES}
+    return {"vreg_ack": vreg_timeout - SEEN_CYCLES - worst_move,
+            "vreg_drop": min(ABORT_CYCLES, vreg_timeout - SEEN_CYCLES),
+            "pll_lock": pll_timeout - SEEN_CYCLES,
+            "pll_drop": min(ABORT_CYCLES, pll_timeout - SEEN_CYCLES)}
 
 
-def plant(prog, vreg_ack, vreg_drop, pll_lock, pll_drop):
-    prog.add(f"PLANT {vreg_ack} {vreg_drop} {pll_lock} {pll_drop}")
+def draw_timing(rng, hdr, plan):
+    """Timeouts, request gap and the first device timing of one stretch."""
+    codes = table_vcodes(hdr)
+    low = BENCH_SLEW * (max(codes) - min(codes)) + SEEN_CYCLES
+    if plan["timing"] == "edge":
+        plan["vreg_timeout"] = rng.randint(600, 1100)
+        plan["pll_timeout"] = rng.randint(PLL_TIMEOUTS[0], 300)
+        plan["gap"] = MIN_GAP
+    else:
+        plan["vreg_timeout"] = rng.randint(low, VREG_TIMEOUT_MAX)
+        plan["pll_timeout"] = rng.randint(*PLL_TIMEOUTS)
+        plan["gap"] = rng.randint(*GAPS)
+    limits = latency_limits(hdr, plan["vreg_timeout"], plan["pll_timeout"])
+    plan["limits"] = limits
+    keys = ("vreg_ack", "vreg_drop", "pll_lock", "pll_drop")
+    if plan["timing"] == "min":
+        plan["plant"] = [0, 0, 0, 0, BENCH_SLEW]
+    elif plan["timing"] == "max":
+        plan["plant"] = [limits[key] for key in keys] + [BENCH_SLEW]
+    else:
+        plan["plant"] = [rng.randint(0, limits[key]) for key in keys] + [BENCH_SLEW]
+
+
+def plan_edge(rng, hdr, plan):
+    """Targets that swing every regulator across part of the table at a slew that brings its
+    acknowledge to the last cycle before the timeout, or one cycle after it."""
+    codes = table_vcodes(hdr)
+    span = rng.randint(2, 11)
+    low = rng.randint(0, ref.NPSTATE - 1 - span)
+    distance = codes[low + span] - codes[low]
+    timeout = plan["vreg_timeout"]
+    slew = (timeout - SEEN_CYCLES - rng.randint(2, 40)) // distance
+    under = timeout - SEEN_CYCLES - slew * distance
+    lock = plan["pll_timeout"] - SEEN_CYCLES
+    plan.update(boot=low, low=low, high=low + span, distance=distance, slew=slew,
+                vreg_under=under)
+    drops = [ABORT_CYCLES, plan["limits"]["pll_drop"]]
+
+    # Phase epochs, each used by the allocator from the next: regulators under and over in
+    # both directions, then the PLLs over, and a lowering in flight at the reset
+    phases = [(5, "high", under, lock), (8, "low", under, lock),
+              (11, "high", under + 1, lock), (14, "low", under + 1, lock),
+              (17, "high", under, lock + 1), (21, "clear", under, lock), (23, "low", under, lock)]
+    plan["phases"] = [{"epoch": e, "target": t, "plant": [a, drops[0], b, drops[1], slew]}
+                      for e, t, a, b in phases]
+    plan["epochs"] = 24
+
+
+def edge_hook(p, plan, epoch):
+    """Targets and device timing of one epoch of the edge stretch."""
+    base = epoch * EPOCH
+    phase = next((x for x in plan["phases"] if x["epoch"] == epoch), None)
+    if phase is not None:
+        p.at(base + 20)
+        plant(p, phase["plant"])
+    p.at(base + 40)
+    p.add("ERRS")
+    if phase is None:
+        return
+    if phase["target"] == "clear":
+        p.at(base + ep_program.HOOK_CYCLE - 40)
+        clear_errors(p)
+        p.add("ERRS")
+        return
+    p.at(base + ep_program.HOOK_CYCLE)
+    for k in range(p.na):
+        p.write("ALLOC_MANUAL_TARGET", plan[phase["target"]], k)
+    p.commit()
+
+
+def plant(prog, values):
+    prog.add("PLANT " + " ".join(str(v) for v in values))
 
 
 def random_plant(prog, limits):
     rng = prog.rng
-    plant(prog, *(rng.randint(0, limits[key]) for key in
-                  ("vreg_ack", "vreg_drop", "pll_lock", "pll_drop")))
+    plant(prog, [rng.randint(0, limits[key]) for key in
+                 ("vreg_ack", "vreg_drop", "pll_lock", "pll_drop")] + [BENCH_SLEW])
 
 
-def device_traffic(p, epoch, low=False):
+def hold_length(rng, rounds, timeout, gap, drop, reset_gap):
+    """Cycles after release that a held acknowledge stays up, for the timeouts wanted.
+
+    The acknowledge is seen low extra + 3 + drop cycles after release, drop being the
+    first drop latency of the stretch, which every hold outlasts. Rounds 0 puts that inside
+    the reset gap, rounds 1 inside the first Low phase, rounds 2 after one Low timeout and
+    rounds 3 after two, where the domain is in error.
+    """
+    edges = [drop + SEEN_CYCLES + PLANT_CYCLE - HOLD_MARGIN, reset_gap, reset_gap + timeout,
+             reset_gap + 2 * timeout + gap, reset_gap + 2 * timeout + gap + 400 + HOLD_MARGIN]
+    seen = rng.randint(edges[rounds] + HOLD_MARGIN, edges[rounds + 1] - 1 - HOLD_MARGIN)
+    return seen - SEEN_CYCLES - drop
+
+
+def device_traffic(p, epoch, kind=None):
     """Budget, limits or manual targets of one epoch, and two activity steps."""
     rng = p.rng
     base = epoch * EPOCH
     p.at(base + ep_program.HOOK_CYCLE)
-    kind = "low" if low else rng.choice(["pin", "swing", "loop", "manual"])
+    kind = kind or rng.choice(["pin", "swing", "loop", "manual"])
     p.write("ALLOC_MANUAL", int(kind == "manual"))
     if kind == "manual":
         for k in rng.sample(range(p.na), max(4, p.na // 2)):
@@ -274,7 +373,8 @@ def device_traffic(p, epoch, low=False):
         p.write("CAP_MAX_MW", 0xFFFFF)
         p.write("LIM_FAST_MW", rng.randrange(60000, 330000))
     else:
-        budget = {"low": PIN_LOW_MW, "pin": rng.randrange(PIN_LOW_MW, PIN_HIGH_MW),
+        budget = {"low": PIN_LOW_MW, "high": PIN_HIGH_MW,
+                  "pin": rng.randrange(PIN_LOW_MW, PIN_HIGH_MW),
                   "swing": PIN_HIGH_MW if epoch % 2 == 0 else PIN_LOW_MW}[kind]
         p.write("LIM_FAST_MW", 0xFFFFF)
         p.write("CAP_MIN_MW", budget)
@@ -286,25 +386,35 @@ def device_traffic(p, epoch, low=False):
                    rng.randrange(100, 1001))
 
 
-def device_segment(prog, plan, limits):
+def device_segment(prog, plan, following):
     """One stretch from reset: boot P-state, device timing, traffic and the reset that ends it."""
     rng = prog.rng
     hdr = prog.hdr
     epochs = plan["epochs"]
+    limits = plan["limits"]
     prog.at(4)
     prog.write("DVFS_BOOT_PSTATE", plan["boot"])
-    prog.write("DVFS_VREG_TIMEOUT", DEV_VREG_TIMEOUT)
-    prog.write("DVFS_PLL_TIMEOUT", DEV_PLL_TIMEOUT)
+    prog.write("DVFS_VREG_TIMEOUT", plan["vreg_timeout"])
+    prog.write("DVFS_PLL_TIMEOUT", plan["pll_timeout"])
     prog.write("IRQ_ENABLE", IRQ_DVFS_ERR)
-    if plan["timing"] == "min":
-        plant(prog, 0, 0, 0, 0)
-    elif plan["timing"] == "max":
-        plant(prog, *limits.values())
-    else:
-        random_plant(prog, limits)
-    ep_program.setup_tables(prog, extra={"LIM_FAST_MW": 0xFFFFF})
+    plant(prog, plan["plant"])
+
+    # The gap is written once every engine has left its reset gap, because a change inside
+    # a gap would leave open which value ends it
+    reset_gap = hdr.reset("DVFS_REQ_GAP")
+    resume = prog.cursor
+    prog.at(reset_gap + 4)
+    prog.write("DVFS_REQ_GAP", plan["gap"])
+    prog.at(resume)
+    extra = {"LIM_FAST_MW": 0xFFFFF}
+    if plan["timing"] == "edge":
+        extra.update(ALLOC_MANUAL=1, ALLOC_MANUAL_TARGET=[plan["low"]] * prog.na)
+    ep_program.setup_tables(prog, extra=extra)
 
     def hook(p, epoch):
+        if plan["timing"] == "edge":
+            edge_hook(p, plan, epoch)
+            return
         if plan.get("repair") == epoch:
             p.at(epoch * EPOCH + 20)
             p.add("REPAIR")
@@ -312,8 +422,11 @@ def device_segment(prog, plan, limits):
             clear_errors(p)
             p.add("ERRS")
         if plan["timing"] == "random":
-            p.at(epoch * EPOCH + rng.randrange(EPOCH))
-            random_plant(p, limits)
+            # no redraw before the acknowledges held through the reset have dropped
+            cycle = epoch * EPOCH + rng.randrange(EPOCH)
+            if cycle >= plan.get("quiet_until", 0):
+                p.at(cycle)
+                random_plant(p, limits)
         settle = plan.get("settle_from")
         if settle is not None and epoch >= settle:
             # fixed targets, because the rotating promotion moves targets under a fixed budget
@@ -324,15 +437,23 @@ def device_segment(prog, plan, limits):
                     p.write("ALLOC_MANUAL_TARGET", rng.randrange(ref.NPSTATE), k)
                 p.commit()
             return
-        # every target at P0 after the clear, so that a regulator that failed in boot mode
-        # can make its fresh request to its low bound of P0
-        device_traffic(p, epoch, low=plan.get("repair") == epoch - 1)
+        # Every target at P0 after the clear, so that a regulator that failed in boot mode
+        # can make its fresh request to its low bound of P0. Before a reset every domain goes
+        # to P0 and then to P15 from epoch cycle 646 of the last epoch, so a regulator either
+        # raises over the whole table across the boundary or, still lowering then, raises
+        # from the boundary. Either way a request is up when the reset comes.
+        kind = None
+        if plan.get("repair") == epoch - 1 or (following and epoch == epochs - 2):
+            kind = "low"
+        elif following and epoch == epochs - 1:
+            kind = "high"
+        device_traffic(p, epoch, kind)
         if epoch % 3 == 0:
             p.at(epoch * EPOCH + 20)
             p.add("ERRS")
 
     ep_program.run_epochs(prog, 1, epochs, hook)
-    if plan.get("next_boot") is None:
+    if following is None:
         prog.at(epochs * EPOCH + 900)
         prog.add("IDX")
         prog.add("ERRS")
@@ -343,61 +464,87 @@ def device_segment(prog, plan, limits):
     # Faults held through the coming reset, then the reset once a request is up
     base = (epochs + 1) * EPOCH
     prog.at(base + 2)
-    for kind, domain, extra in plan.get("holds", []):
-        prog.add(f"{kind} {domain} {FAULT_HELD_THROUGH_RESET} {extra}")
+    for kind, domain in plan.get("released", []):
+        prog.add(f"{kind} {domain} {FAULT_NONE} 0")
+    for kind, domain, extra_cycles, _ in plan.get("holds", []):
+        prog.add(f"{kind} {domain} {FAULT_HELD_THROUGH_RESET} {extra_cycles}")
     offset = rng.randint(*plan["offset"])
-    vcode = (hdr.reset("DVFS_VF", plan["next_boot"]) >> 8) & 0xFF
+    vcode = table_vcodes(hdr)[following["boot"]]
     prog.add(f"RESET {RESET_WAIT - offset} {offset} {rng.randint(3, 8)} {vcode}")
 
 
+def plan_holds(rng, hdr, plan, following, wanted):
+    """Hold lengths into the next stretch, drawn for its timeouts, gap and first drops."""
+    reset_gap = hdr.reset("DVFS_REQ_GAP")
+    holds = []
+    ends = []
+    for kind, domain, rounds in wanted:
+        timeout = following["vreg_timeout" if kind == "VFAULT" else "pll_timeout"]
+        drop = following["plant"][1 if kind == "VFAULT" else 3]
+        extra = hold_length(rng, rounds, timeout, following["gap"], drop, reset_gap)
+        holds.append([kind, domain, extra, rounds])
+        ends.append(extra + SEEN_CYCLES + drop)
+    plan["holds"] = holds
+    following["quiet_until"] = max(ends, default=0) + 64
+    following["released"] = [[kind, domain] for kind, domain, _, _ in holds]
+    return max(ends, default=0)
+
+
 def prog_dvfs_devices(make_program):
-    """Four stretches from reset with the device timing at its limits and in between."""
+    """Five stretches from reset with the device timing at its limits and in between."""
     first = make_program()
     rng = first.rng
-    limits = latency_limits(first.hdr)
+    hdr = first.hdr
     nv, nf = first.nv, first.na
 
-    # Acknowledges held after release: inside the gap, through one Low timeout, through two
-    once = {"v": RESET_GAP + DEV_VREG_TIMEOUT + 100, "p": RESET_GAP + DEV_PLL_TIMEOUT + 100}
-    twice = {"v": 2 * (RESET_GAP + DEV_VREG_TIMEOUT) + 200,
-             "p": 2 * (RESET_GAP + DEV_PLL_TIMEOUT) + 200}
-    vregs = rng.sample(range(nv), min(nv, 2))
-    plls = rng.sample(range(nf), 3)
-    holds = [("VFAULT", vregs[0], twice["v"]), ("PFAULT", plls[0], once["p"]),
-             ("PFAULT", plls[1], twice["p"])]
-    if len(vregs) > 1:
-        holds.append(("VFAULT", vregs[1], once["v"]))
-    boots = [0, rng.randint(8, 15), rng.randint(1, 7), rng.randint(1, 15)]
     plans = [
-        {"timing": "min", "epochs": 12, "offset": (0, 0),
-         "holds": [("VFAULT", vregs[-1], 60), ("PFAULT", plls[2], 100)]},
-        {"timing": "max", "epochs": 12, "offset": (1, 40), "holds": holds},
-        {"timing": "random", "epochs": 14, "offset": (5, 120), "repair": 3},
+        {"timing": "min", "epochs": 12, "offset": (0, 0)},
+        {"timing": "max", "epochs": 12, "offset": (1, 40)},
+        {"timing": "random", "epochs": 14, "offset": (5, 120)},
+        {"timing": "edge", "offset": (1, 40)},
         {"timing": "random", "epochs": 16, "settle_from": 12},
     ]
+    boots = [0, rng.randint(8, 15), rng.randint(1, 7), None, rng.randint(1, 15)]
+    for plan, boot in zip(plans, boots):
+        draw_timing(rng, hdr, plan)
+        if plan["timing"] == "edge":
+            plan_edge(rng, hdr, plan)
+        else:
+            plan["boot"] = boot
+
+    # Acknowledges held after release: in the reset gap, in the first Low phase, through one
+    # Low timeout and through two
+    vregs = rng.sample(range(nv), min(nv, 2))
+    plls = rng.sample(range(nf), 3)
+    plan_holds(rng, hdr, plans[0], plans[1],
+               [("VFAULT", vregs[-1], rng.randint(0, 1)), ("PFAULT", plls[2], rng.randint(0, 1))])
+    wanted = [("VFAULT", vregs[0], 3), ("PFAULT", plls[0], 2), ("PFAULT", plls[1], 3)]
+    if len(vregs) > 1:
+        wanted.append(("VFAULT", vregs[1], 2))
+    end = plan_holds(rng, hdr, plans[1], plans[2], wanted)
+    plans[2]["repair"] = max(3, (end + 64) // EPOCH + 1)
+
     segments = []
     for number, plan in enumerate(plans):
-        plan["boot"] = boots[number]
-        plan["next_boot"] = boots[number + 1] if number + 1 < len(plans) else None
+        following = plans[number + 1] if number + 1 < len(plans) else None
         prog = first if number == 0 else make_program()
         prog.rng = rng
-        device_segment(prog, plan, limits)
-        prog.meta.update({key: plan[key] for key in ("timing", "boot", "epochs")})
+        device_segment(prog, plan, following)
+        prog.meta.update({key: plan[key] for key in plan if key not in ("offset",)})
         prog.meta["holds"] = plan.get("holds", [])
         segments.append(prog)
     segments[-1].end()
-    return segments, limits
+    return segments
 
 
-def save_segments(segments, limits, case_dir, meta):
+def save_segments(segments, case_dir, meta):
     """One program file, each stretch in its own time order, its cycles counted from its reset."""
     lines = []
     for prog in segments:
         lines += [f"{cycle} {text}\n" for cycle, _, text in sorted(prog.lines)]
     path = Path(case_dir) / "program.txt"
     path.write_text("".join(lines))
-    meta = dict(meta, limits=limits, timeouts={"vreg": DEV_VREG_TIMEOUT, "pll": DEV_PLL_TIMEOUT},
-                segments=[prog.meta for prog in segments])
+    meta = dict(meta, segments=[prog.meta for prog in segments])
     (Path(case_dir) / "program.json").write_text(json.dumps(meta, indent=1))
     print(f"dvfs_program: {len(lines)} lines in {len(segments)} stretches written to {path}")
 
@@ -407,14 +554,19 @@ def main():
     if args is None:
         return 1
     if args.test == "dvfs_devices":
-        segments, limits = prog_dvfs_devices(lambda: ep_program.Program(args.variant, args.seed))
-        save_segments(segments, limits, args.case_dir,
+        segments = prog_dvfs_devices(lambda: ep_program.Program(args.variant, args.seed))
+        save_segments(segments, args.case_dir,
                       {"variant": args.variant, "seed": args.seed, "test": args.test})
         for number, prog in enumerate(segments):
-            print(f"dvfs_program: stretch {number}: {prog.meta['timing']} device timing, boot "
-                  f"P{prog.meta['boot']}, {prog.meta['epochs']} epochs, held through the reset "
-                  f"that ends it {prog.meta['holds']}")
-        print(f"dvfs_program: latency limits {limits}")
+            m = prog.meta
+            print(f"dvfs_program: stretch {number}: {m['timing']} device timing, boot "
+                  f"P{m['boot']}, {m['epochs']} epochs, timeouts {m['vreg_timeout']} and "
+                  f"{m['pll_timeout']}, request gap {m['gap']}, first plant {m['plant']}, held "
+                  f"through the reset that ends it {m['holds']}")
+            if m["timing"] == "edge":
+                print(f"dvfs_program: stretch {number}: P{m['low']} to P{m['high']} "
+                      f"({m['distance']} codes) at {m['slew']} cycles a code, acknowledge "
+                      f"latency {m['vreg_under']}")
         return 0
     prog = ep_program.Program(args.variant, args.seed)
     prog.meta["test"] = args.test

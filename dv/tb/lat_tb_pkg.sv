@@ -528,13 +528,24 @@ package lat_tb_pkg;
     int fault_extra[SIZE];
     int held_cycles[SIZE];
 
+    // Give up the request that reset withdrew
+    virtual function void abandon(int domain);
+      late_timer[domain] = -1;
+      drop_timer[domain] = -1;
+    endfunction
+
     // Hold the acknowledge through reset when the fault asks for it
+    // The device still takes the fall of its request at reset as an abandon, because a timer
+    // left running would raise an acknowledge that no request explains once the hold ends.
     function bit held_through_reset(int domain, bit req, bit in_reset);
       if (fault[domain] != FAULT_HELD_THROUGH_RESET || !(in_reset || held_cycles[domain] > 0))
         return 0;
       ack[domain] = 1;
       if (!in_reset) held_cycles[domain]--;
-      else held_cycles[domain] = fault_extra[domain];
+      else begin
+        held_cycles[domain] = fault_extra[domain];
+        abandon(domain);
+      end
       req_seen[domain] = req;
       return 1;
     endfunction
@@ -558,18 +569,22 @@ package lat_tb_pkg;
     real volt_code[COUNT_MAX];
     int target[COUNT_MAX];
     int slew_cycles = 4;
+    int move_slew[COUNT_MAX];
     int ack_latency = 8;
     int ack_timer[COUNT_MAX];
+    int boot_vcode;
     abort_e abort_rule = ABORT_HOLD;
     int transitions[COUNT_MAX];
 
     function new(int count, longint unsigned seed, int start_code);
       this.count = count;
       drop_latency = 3;
+      boot_vcode = 0;
       rng = new(seed ^ 64'hA5);
       foreach (volt_code[d]) begin
         volt_code[d] = real'(start_code);
         target[d] = start_code;
+        move_slew[d] = slew_cycles;
         fault[d] = FAULT_NONE;
         ack_timer[d] = -1;
         drop_timer[d] = -1;
@@ -582,57 +597,81 @@ package lat_tb_pkg;
       return int'($floor(volt_code[domain]));
     endfunction
 
+    virtual function void abandon(int domain);
+      super.abandon(domain);
+      ack_timer[domain] = -1;
+      target[domain] = volt_low(domain);
+    endfunction
+
+    // Come out of reset at the boot voltage or above
+    function void hold_boot_voltage(int domain);
+      if (target[domain] < boot_vcode) target[domain] = boot_vcode;
+      if (volt_code[domain] < real'(boot_vcode)) volt_code[domain] = real'(boot_vcode);
+    endfunction
+
+    // Move the output toward the target at the slew of the move
+    function void slew(int domain);
+      real rate;
+      rate = 1.0 / real'(move_slew[domain]);
+      if (volt_code[domain] < real'(target[domain])) begin
+        volt_code[domain] += rate;
+        if (volt_code[domain] > real'(target[domain])) volt_code[domain] = real'(target[domain]);
+      end else if (volt_code[domain] > real'(target[domain])) begin
+        volt_code[domain] -= rate;
+        if (volt_code[domain] < real'(target[domain])) volt_code[domain] = real'(target[domain]);
+      end
+    endfunction
+
+    // Answer the request of one domain
+    function void respond(int d, bit req, vcode_t code);
+      int distance;
+
+      // Late acknowledge of a withdrawn request
+      if (late_timer[d] >= 0) begin
+        if (late_timer[d] == 0) begin
+          ack[d] = 1;
+          drop_timer[d] = -1;
+        end
+        late_timer[d]--;
+      end
+
+      if (req && !req_seen[d]) begin
+        // New request, at the slew set when it rises
+        target[d] = int'(code);
+        transitions[d]++;
+        move_slew[d] = slew_cycles;
+        distance = int'(code) > volt_low(d) ? int'(code) - volt_low(d) : volt_low(d) - int'(code);
+        ack_timer[d] = ack_latency + move_slew[d] * distance;
+        if (fault[d] == FAULT_LATE) ack_timer[d] += fault_extra[d];
+        if (fault[d] == FAULT_MISSING) ack_timer[d] = -1;
+        if (fault[d] == FAULT_ACK_AFTER_WITHDRAW) ack_timer[d] = -1;
+        drop_timer[d] = -1;
+      end else if (!req && req_seen[d]) begin
+        // Withdrawal or the third phase
+        if (!ack[d]) begin
+          // An abandoned move stops where it is, unless the fault completes it late
+          if (fault[d] != FAULT_ACK_AFTER_WITHDRAW && abort_rule == ABORT_HOLD)
+            target[d] = volt_low(d);
+          ack_timer[d] = -1;
+          if (fault[d] == FAULT_ACK_AFTER_WITHDRAW) late_timer[d] = fault_extra[d];
+        end else if (fault[d] != FAULT_STUCK_HIGH) begin
+          drop_timer[d] = drop_latency;
+        end
+      end
+      req_seen[d] = req;
+
+      if (ack_timer[d] >= 0) begin
+        if (ack_timer[d] == 0) ack[d] = 1;
+        ack_timer[d]--;
+      end
+      drop_step(d, req);
+    endfunction
+
     function void step(logic [NV-1:0] req, vcode_t code[NV], bit in_reset);
       for (int d = 0; d < count; d++) begin
-        // Move the output toward the target
-        if (volt_code[d] < real'(target[d])) begin
-          volt_code[d] += 1.0 / real'(slew_cycles);
-          if (volt_code[d] > real'(target[d])) volt_code[d] = real'(target[d]);
-        end else if (volt_code[d] > real'(target[d])) begin
-          volt_code[d] -= 1.0 / real'(slew_cycles);
-          if (volt_code[d] < real'(target[d])) volt_code[d] = real'(target[d]);
-        end
-
-        if (held_through_reset(d, req[d], in_reset)) continue;
-
-        // Late acknowledge of a withdrawn request
-        if (late_timer[d] >= 0) begin
-          if (late_timer[d] == 0) begin
-            ack[d] = 1;
-            drop_timer[d] = -1;
-          end
-          late_timer[d]--;
-        end
-
-        if (req[d] && !req_seen[d]) begin
-          // New request
-          target[d] = int'(code[d]);
-          transitions[d]++;
-          ack_timer[d] = ack_latency + slew_cycles * ((int'(code[d]) > volt_low(d)) ? int'(code[d])
-                                                      - volt_low(d) : volt_low(d) - int'(code[d]));
-          if (fault[d] == FAULT_LATE) ack_timer[d] += fault_extra[d];
-          if (fault[d] == FAULT_MISSING) ack_timer[d] = -1;
-          if (fault[d] == FAULT_ACK_AFTER_WITHDRAW) ack_timer[d] = -1;
-          drop_timer[d] = -1;
-        end else if (!req[d] && req_seen[d]) begin
-          // Withdrawal or the third phase
-          if (!ack[d]) begin
-            // An abandoned move stops where it is, unless the fault completes it late
-            if (fault[d] != FAULT_ACK_AFTER_WITHDRAW && abort_rule == ABORT_HOLD)
-              target[d] = volt_low(d);
-            ack_timer[d] = -1;
-            if (fault[d] == FAULT_ACK_AFTER_WITHDRAW) late_timer[d] = fault_extra[d];
-          end else if (fault[d] != FAULT_STUCK_HIGH) begin
-            drop_timer[d] = drop_latency;
-          end
-        end
-        req_seen[d] = req[d];
-
-        if (ack_timer[d] >= 0) begin
-          if (ack_timer[d] == 0) ack[d] = 1;
-          ack_timer[d]--;
-        end
-        drop_step(d, req[d]);
+        slew(d);
+        if (!held_through_reset(d, req[d], in_reset)) respond(d, req[d], code[d]);
+        if (in_reset) hold_boot_voltage(d);
       end
     endfunction
   endclass
@@ -666,41 +705,49 @@ package lat_tb_pkg;
       return freq_code[domain];
     endfunction
 
-    function void step(logic [NF-1:0] req, fcode_t code[NF], bit in_reset);
-      for (int f = 0; f < count; f++) begin
-        if (held_through_reset(f, req[f], in_reset)) continue;
-        if (late_timer[f] >= 0) begin
-          if (late_timer[f] == 0) begin
-            ack[f] = 1;
-            freq_code[f] = freq_pending[f];
-            relocking[f] = 0;
-          end
-          late_timer[f]--;
+    virtual function void abandon(int domain);
+      super.abandon(domain);
+      lock_timer[domain] = -1;
+    endfunction
+
+    // Answer the request of one domain
+    function void respond(int f, bit req, fcode_t code);
+      if (late_timer[f] >= 0) begin
+        if (late_timer[f] == 0) begin
+          ack[f] = 1;
+          freq_code[f] = freq_pending[f];
+          relocking[f] = 0;
         end
-        if (req[f] && !req_seen[f]) begin
-          freq_pending[f] = int'(code[f]);
-          relocking[f] = 1;
-          lock_timer[f] = lock_cycles;
-          if (fault[f] == FAULT_LATE) lock_timer[f] += fault_extra[f];
-          if (fault[f] == FAULT_MISSING || fault[f] == FAULT_ACK_AFTER_WITHDRAW) lock_timer[f] = -1;
-          drop_timer[f] = -1;
-        end else if (!req[f] && req_seen[f]) begin
-          if (!ack[f]) begin
-            lock_timer[f] = -1;
-            if (fault[f] == FAULT_ACK_AFTER_WITHDRAW) late_timer[f] = fault_extra[f];
-          end else if (fault[f] != FAULT_STUCK_HIGH) drop_timer[f] = drop_latency;
-        end
-        req_seen[f] = req[f];
-        if (lock_timer[f] >= 0) begin
-          if (lock_timer[f] == 0) begin
-            ack[f] = 1;
-            freq_code[f] = freq_pending[f];
-            relocking[f] = 0;
-          end
-          lock_timer[f]--;
-        end
-        drop_step(f, req[f]);
+        late_timer[f]--;
       end
+      if (req && !req_seen[f]) begin
+        freq_pending[f] = int'(code);
+        relocking[f] = 1;
+        lock_timer[f] = lock_cycles;
+        if (fault[f] == FAULT_LATE) lock_timer[f] += fault_extra[f];
+        if (fault[f] == FAULT_MISSING || fault[f] == FAULT_ACK_AFTER_WITHDRAW) lock_timer[f] = -1;
+        drop_timer[f] = -1;
+      end else if (!req && req_seen[f]) begin
+        if (!ack[f]) begin
+          lock_timer[f] = -1;
+          if (fault[f] == FAULT_ACK_AFTER_WITHDRAW) late_timer[f] = fault_extra[f];
+        end else if (fault[f] != FAULT_STUCK_HIGH) drop_timer[f] = drop_latency;
+      end
+      req_seen[f] = req;
+      if (lock_timer[f] >= 0) begin
+        if (lock_timer[f] == 0) begin
+          ack[f] = 1;
+          freq_code[f] = freq_pending[f];
+          relocking[f] = 0;
+        end
+        lock_timer[f]--;
+      end
+      drop_step(f, req);
+    endfunction
+
+    function void step(logic [NF-1:0] req, fcode_t code[NF], bit in_reset);
+      for (int f = 0; f < count; f++)
+      if (!held_through_reset(f, req[f], in_reset)) respond(f, req[f], code[f]);
     endfunction
   endclass
 
@@ -906,6 +953,9 @@ package lat_tb_pkg;
       safety = new();
       void'($value$plusargs("MAX_TICKS=%d", max_ticks));
       load_vf_reset();
+
+      // Regulators come out of reset at the lowest voltage of the reset table or above
+      vreg.boot_vcode = int'(safety.vf[0].vcode);
     endfunction
 
     // Take the VF table reset contents from the header
@@ -913,6 +963,7 @@ package lat_tb_pkg;
       int index;
       reg_info_t info;
       logic [31:0] value;
+      safety.dirty = 1;
       index = reg_index("DVFS_VF");
       if (index < 0) begin
         for (int p = 0; p < NPSTATE; p++) begin
@@ -1056,7 +1107,11 @@ package lat_tb_pkg;
         tick++;
         vif.rst_n = clock.level(tick);
         if (vif.rst_n !== 1'b1) begin
-          if (!in_reset) log.line($sformatf("RST %0d 0", tick));
+          // The register block holds its reset table from the first reset cycle
+          if (!in_reset) begin
+            log.line($sformatf("RST %0d 0", tick));
+            load_vf_reset();
+          end
           in_reset = 1;
         end else begin
           if (in_reset) begin

@@ -25,18 +25,16 @@ class test_dvfs_boot_reset extends lat_test_base;
       check_eq($sformatf("regulator %0d voltage code at P0", d), env.vreg.volt_low(d),
                env.safety.vf[0].vcode);
 
-    // Raise the regulators to the boot voltage before the reset when the case holds it
+    // Let the regulators come out of reset at the boot voltage when the case holds it
     entry = env.safety.vf[boot];
-    if (held != 0) begin
-      for (int d = 0; d < NV; d++) begin
-        env.vreg.volt_code[d] = real'(entry.vcode);
-        env.vreg.target[d] = int'(entry.vcode);
-      end
-    end
-    note($sformatf("reset with the regulators at voltage code %0d, boot P-state %0d written in the request gap",
-                   env.vreg.volt_low(0), boot));
+    if (held != 0) env.vreg.boot_vcode = int'(entry.vcode);
+    note($sformatf("reset with the regulators booting at voltage code %0d, boot P-state %0d written in the request gap",
+                   env.vreg.boot_vcode, boot));
     violations_before = env.safety.violations;
     env.reset(4);
+    for (int d = 0; d < NV; d++)
+      check_eq($sformatf("regulator %0d voltage code at reset release", d), env.vreg.volt_low(d),
+               held != 0 ? entry.vcode : env.safety.vf[0].vcode);
 
     // Set the boot P-state and enable the sequencer inside the request gap
     write("DVFS_BOOT_PSTATE", boot);
