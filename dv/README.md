@@ -297,7 +297,7 @@ cycle, or the response has X.
 |---|---|
 | `detector` | `nominal[k]` (48), `noise_amp` (1), `noise_hold` (16), `noise_common`, `force_at(tick, k, code)` (code -1 releases), `add_droop(droop_t)`, `random_droop(start, clusters, max_depth)` |
 | `cores` | `activity[c]` (permille, 500, counted every cycle), `gated[c]`, `skip_beat[c][b]` (one-shot missing beat), `env.schedule_oos_beat(c, tick)`, `emit_enable`, `log_beats`, thermal constants |
-| `vreg` | `slew_cycles` (4 per code), `ack_latency` (8), `drop_latency` (3), `fault[d]`, `fault_extra[d]`, `volt_code[d]` (plant voltage, kept through reset) |
+| `vreg` | `slew_cycles` (4 cycles a code, taken by each move when its request rises), `ack_latency` (8), `drop_latency` (3), `boot_vcode` (voltage code of entry 0 of the reset table), `fault[d]`, `fault_extra[d]`, `volt_code[d]` (plant voltage, kept through reset and raised to `boot_vcode` while reset is low) |
 | `pll` | `lock_cycles` (20), `drop_latency` (2), `fault[f]`, `fault_extra[f]`, `freq_code[f]` |
 | `adc` | `period` (400), `phase[r]`, `forced[r]`, `forced_value[r]`, `enable` (periodic samples), `sample_at(tick, r, value)`, `amps_per_lsb` |
 
@@ -313,6 +313,10 @@ holds the acknowledge high through every reset and `fault_extra` cycles
 after it, and `FAULT_ACK_AFTER_WITHDRAW` completes a withdrawn request and
 raises the acknowledge `fault_extra` cycles after each withdrawal. A
 withdrawn move otherwise stops where it is, as the DVFS device rules allow.
+
+Reset is a fall of every request. A regulator or PLL gives up the request
+that reset dropped, also while `FAULT_HELD_THROUGH_RESET` holds its
+acknowledge, and every regulator leaves reset at `boot_vcode` or above.
 
 A core counts event e of an epoch as the sum over the cycles since the
 previous strobe of activity times its PLL frequency code, times (e + 1),
@@ -339,7 +343,8 @@ and that `o_core_epoch` is high on all 64 cores at epoch cycle 3 and never
 elsewhere. The DVFS safety monitor checks in every cycle that no PLL model
 may run above the highest VF-table frequency whose voltage is at or below
 the lowest voltage its regulator model may be at. It tracks VF-table writes
-that complete without `PSLVERR`.
+that complete without `PSLVERR` and goes back to the reset table in the
+first cycle of every reset.
 
 ## Event log
 
@@ -378,7 +383,7 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `reset_traffic` | Reset in the access phase of a write, with handshakes in flight and mid-epoch, a refused transfer whose setup phase is in reset, a transfer in cycle 0, telemetry and the request gap after reset |
 | `pstate_cmd_reset` | Reset in every cycle from 2 to NF+8 cycles after the boot PLL lock, so in each P-state command's grant cycle, the three cycles after it and its landing, and again 2 to 12 cycles after the first lock towards a target. Every lock lands once at its own cores, every domain returns to P0 and its boot state, and the targets land afterwards |
 | `dvfs_boot_low` | Reset, `DVFS_BOOT_PSTATE = 8` written in the request gap with every regulator at the P0 voltage, then DVFS enabled. No PLL runs above the frequency of its regulator's voltage, and every domain ends at its boot state |
-| `dvfs_boot_held` | The same boot with every regulator already at the P-state 8 voltage before the reset |
+| `dvfs_boot_held` | The same boot with every regulator leaving reset at the P-state 8 voltage (`vreg.boot_vcode`) |
 | `droop_directed` | Latency 6 on every cluster in both scopes, the `DRP_THRESH[5] = 0x2A` and `DRP_RELEASE_DWELL = 96` case, re-arm at the trip code plus one, escalation, trips during the release ramp, the filter, threshold writes on a crossing |
 | `droop_rand_*` | Seeded droop waveforms with threshold writes around crossings, current trips and DVFS traffic, filter and scope fixed or changing |
 | `cur_limit` | Throttle 4 cycles after the Nth over-limit sample, release through the ramp, a droop on a held rail |
