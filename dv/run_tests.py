@@ -519,12 +519,27 @@ def signal_quietly(pid, number):
         pass
 
 
-def read_filelist(path):
-    defines, files = [], []
+def expand_filelist(path, root=None):
+    """Lines of a file list without comments, with each -f line replaced by the lines of the list it names."""
+    root = ROOT if root is None else Path(root)
+    lines = []
     for line in Path(path).read_text().splitlines():
         line = line.split("//", 1)[0].split("#", 1)[0].strip()
-        if not line:
-            continue
+        words = line.split(None, 1)
+
+        # Refuse -F, whose paths are relative to the list, because every list here names paths from the root
+        if words[:1] == ["-F"]:
+            raise ValueError(f"{path} includes a list with -F")
+        if words[:1] == ["-f"] and len(words) == 2:
+            lines += expand_filelist(root / words[1], root)
+        elif line:
+            lines.append(line)
+    return lines
+
+
+def read_filelist(path):
+    defines, files = [], []
+    for line in expand_filelist(path):
         if line.startswith("+define+") or line.startswith("+incdir+"):
             defines.append(line)
         else:
@@ -629,7 +644,11 @@ def build_unit(build_dir, variant, unit, threads=2):
     if not listing.exists():
         listing = unit_dir / "files.f"
     if listing.exists():
-        extra_defines, extra_files = read_filelist(listing)
+        try:
+            extra_defines, extra_files = read_filelist(listing)
+        except (OSError, ValueError) as err:
+            log.write_text(f"RUNNER: cannot read {listing.relative_to(ROOT)}: {err}\n")
+            return False, log
         for define in extra_defines:
             if define not in defines:
                 defines.append(define)
@@ -668,7 +687,10 @@ def bench_weight(bench, variant):
         listing = unit_dir / "files.f"
     if not listing.exists():
         return 0
-    return len(read_filelist(listing)[1])
+    try:
+        return len(read_filelist(listing)[1])
+    except (OSError, ValueError):
+        return 0
 
 
 # Runs

@@ -6,10 +6,17 @@ REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
 export PLATFORM = asap7
 
-# Read the build's file list, dropping its define line
+# Read a file list and every list that it names with -f, paths from the repository root
+lat_read_word = $(if $(filter -F,$(2)),$(error $(1) names a list with -F))$(if $(filter -f:%,$(2)),\
+  $(call lat_read_list,$(REPO_DIR)/$(patsubst -f:%,%,$(2))),$(2))
+lat_read_list = $(if $(wildcard $(1)),,$(error file list $(1) is missing))$(foreach lat_word,\
+  $(shell sed -e 's|//.*||' -e 's|^[[:space:]]*-f[[:space:]][[:space:]]*|-f:|' $(1)),$(call lat_read_word,$(1),$(lat_word)))
+
+# Read the build's file list, splitting off its define line
 FILELIST := $(REPO_DIR)/rtl/lat_pmc_$(VARIANT).f
-export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(filter-out +define+%,$(shell cat $(FILELIST))))
-export VERILOG_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(shell cat $(FILELIST))))
+LAT_LIST := $(call lat_read_list,$(FILELIST))
+export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(filter-out +define+%,$(LAT_LIST)))
+export VERILOG_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(LAT_LIST)))
 export SDC_FILE = $(SYN_DIR)/lat_pmc.sdc
 
 # Whole build, or one partition of it (see partitions.mk)

@@ -10,6 +10,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 RTL = ROOT / "rtl"
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import expand_filelist  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 
@@ -93,8 +95,7 @@ def build_files(variant):
     if not listing.exists():
         raise SystemExit(f"draw: {listing.relative_to(ROOT)} is missing")
     names = set()
-    for line in listing.read_text().splitlines():
-        text = line.strip()
+    for text in expand_filelist(listing, ROOT):
         if text.startswith("rtl/"):
             names.add(Path(text).name)
     return names

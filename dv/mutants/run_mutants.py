@@ -14,6 +14,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 DV = ROOT / "dv"
+sys.path.insert(0, str(DV))
+from run_tests import expand_filelist  # noqa: E402
 TABLE = DV / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 PROOFS = DV / "mutants" / "proofs"
@@ -118,8 +120,7 @@ def write_filelist(case, variant):
     """Write the design file list of the copy, with paths inside the copy."""
     source = ROOT / "rtl" / f"lat_pmc_{variant}.f"
     out = []
-    for line in source.read_text().splitlines():
-        text = line.strip()
+    for text in expand_filelist(source, ROOT):
         if text.startswith("rtl/"):
             if not (case / text).exists():
                 raise FileNotFoundError(f"{text} is missing from the copy")
@@ -131,7 +132,6 @@ def write_filelist(case, variant):
 
 def run_inner(case, arguments):
     """Run the project runner on the copy, with its root moved to the copy."""
-    sys.path.insert(0, str(DV))
     import run_tests  # noqa: PLC0415
 
     case = Path(case).resolve()
@@ -239,8 +239,7 @@ def prove_equivalent(key, row, limit, jobs):
     # Read each design with every file of its build, from its own tree
     for side, tree in (("gold", ROOT), ("gate", case)):
         lines = []
-        for line in (ROOT / "rtl" / f"lat_pmc_{row['variant']}.f").read_text().splitlines():
-            text = line.strip()
+        for text in expand_filelist(ROOT / "rtl" / f"lat_pmc_{row['variant']}.f", ROOT):
             lines.append(str(tree / text) if text.startswith("rtl/") else text)
         (proof / f"{side}.f").write_text("\n".join(lines) + "\n")
     (proof / "mutant.eqy").write_text(eqy_script(row, proof))
