@@ -36,7 +36,9 @@ a safe order. It runs on one 400 MHz clock and is written in SystemVerilog.
 | File list | `rtl/lat_pmc_rail.f` | `rtl/lat_pmc_ivr.f` |
 
 The estimator, limits, droop path and trees are the same in both builds.
-Only the allocator and the DVFS sequencer differ.
+Only the allocator and the DVFS sequencer differ. Both build lists name
+`rtl/lat_pmc_common.f`, the files of the units both builds contain, with
+`-f`.
 
 ## Features
 

@@ -447,6 +447,10 @@ with `variant=` runs only in that build. The runner compiles the packages
 first, with the ivr define in the ivr build, and adds `-y rtl`. Each test
 runs with `+SEED=<n>` and `+CASE_DIR=<dir>`.
 
+A file list may name another list with `-f <path>`, the path from the
+repository root, and every reader reads that list in its place. `-F` is
+refused.
+
 Every unit bench includes `dv/unit/lat_unit_tb.svh` for its clock, its cycle
 watchdog (`+MAX_CYCLES=<n>` overrides the bench's limit), the verdict line and
 the zeroing of the coverage counts at the first edge out of reset.
