@@ -17,7 +17,6 @@ module tb_alloc;
   localparam int PROMOTE_LANES = RAIL ? 4 : 16;
   localparam int RESET_STEP = 8;
   localparam int NPHASE = 6;
-  localparam int SHORT_PHASE = 3 * RESET_STEP;
 
   // Clock and reset
   logic clk;
@@ -97,6 +96,7 @@ module tb_alloc;
   longint exp_inc[NA];
   longint exp_level;
   bit exp_last_rejected;
+  int exp_lower_rounds;
   int exp_trial_high;
   bit exp_promote[NA];
   bit exp_raise[NA];
@@ -112,7 +112,6 @@ module tb_alloc;
   int total_sibling_ties;
   int total_sibling_refusals;
   int total_remain_ties;
-  longint equal_budget;
   int floor_runs;
   int tie_runs;
 
@@ -139,13 +138,50 @@ module tb_alloc;
 
   // Resets taken during a run
   int reset_plan[$];
+  bit reset_lowering[$];
+  bit lowering_trial;
   int reset_hits[LATENCY+2];
+  int lowering_hits[LATENCY+2];
+  int lowering_short;
   int pointer_sensitive;
   int pointer_zero_runs;
 
-  // Random helpers
+  // Stimulus generator
+  // Each run draws from its own generator, keyed by the seed, the mode and the run index, so that
+  // a change to the draws of one run or mode leaves the others alone. The generator is written
+  // out rather than taken from $urandom, so a seed gives the same stimulus in every simulator.
+  longint unsigned draw_state;
+
+  function automatic longint unsigned mix64(longint unsigned value);
+    longint unsigned x;
+    x = value;
+    x = (x ^ (x >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    x = (x ^ (x >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return x ^ (x >> 31);
+  endfunction
+
+  function automatic longint unsigned mode_key(string name);
+    longint unsigned key;
+    key = 64'hCBF2_9CE4_8422_2325;
+    for (int i = 0; i < name.len(); i++) begin
+      key = (key ^ longint'(name.getc(i))) * 64'h0000_0100_0000_01B3;
+    end
+    return key;
+  endfunction
+
+  function automatic void draw_start(int index);
+    draw_state = mix64(mix64(mix64(longint'(seed)) ^ mode_key(mode)) ^ longint'(index));
+  endfunction
+
+  function automatic int unsigned draw();
+    longint unsigned value;
+    draw_state = draw_state + 64'h9E37_79B9_7F4A_7C15;
+    value = mix64(draw_state);
+    return value[63:32];
+  endfunction
+
   function automatic int unsigned rand_range(int unsigned low, int unsigned high);
-    return low + ($urandom % (high - low + 1));
+    return low + (draw() % (high - low + 1));
   endfunction
 
   // Look up the phase cycles of the interface specification, the level search starting at the grant
@@ -189,46 +225,28 @@ module tb_alloc;
     return "wait for the publish";
   endfunction
 
-  function automatic void plan_add(int offset);
-    foreach (reset_plan[i]) begin
-      if (reset_plan[i] == offset) return;
-    end
-    reset_plan.push_back(offset);
-  endfunction
-
-  // Take two cycles on each side of a phase edge, so that a table counted from t0 + 1 is covered too
-  function automatic void plan_edge(int start);
-    for (int offset = start - 2; offset <= start + 1; offset++) plan_add(offset);
-  endfunction
-
-  // Plan the reset offsets of mode phases
+  // Plan a reset in every cycle from the grant to the cycle after o_valid
   // A reset in the cycle before a grant needs no trial of its own, because the run after every
   // trial is granted in the first cycle after its reset.
   function automatic void plan_resets();
     reset_plan.delete();
-
-    // Take the grant and o_valid cycles and the cycles either side of them
-    plan_add(0);
-    plan_add(1);
-    plan_add(LATENCY - 1);
-    plan_add(LATENCY);
-    plan_add(LATENCY + 1);
-
-    // Sample the whole run
-    for (int offset = 1; offset < LATENCY; offset += RESET_STEP) plan_add(offset);
-
-    // Take both sides of every phase edge and every cycle of a short phase
-    for (int p = 0; p < NPHASE; p++) begin
-      int start;
-      start = phase_start(p);
-      if (phase_cycles(p) == 0) continue;
-      if (p > 0) plan_edge(start);
-      if (phase_cycles(p) < SHORT_PHASE) begin
-        for (int offset = start; offset < start + phase_cycles(p); offset++) plan_add(offset);
-      end
+    reset_lowering.delete();
+    for (int offset = 0; offset <= LATENCY + 1; offset++) begin
+      reset_plan.push_back(offset);
+      reset_lowering.push_back(1'b0);
     end
-    plan_edge(phase_start(NPHASE));
-    reset_plan.sort();
+
+    // Repeat the lowering rounds and two cycles either side with a run that lowers in every round
+    // The walk runs of the plan lower nothing, so their resets meet idle rounds only. One more
+    // lowering trial resets after o_valid, so that a whole lowering run is checked as well.
+    if (phase_cycles(2) > 0) begin
+      for (int offset = phase_start(2) - 2; offset <= phase_start(3) + 1; offset++) begin
+        reset_plan.push_back(offset);
+        reset_lowering.push_back(1'b1);
+      end
+      reset_plan.push_back(LATENCY + 1);
+      reset_lowering.push_back(1'b1);
+    end
   endfunction
 
   // Reference model, written from the interface specification
@@ -375,6 +393,7 @@ module tb_alloc;
     exp_budget_fit = effective;
 
     // Lower the top P-states until the rail-priced total fits
+    exp_lower_rounds = 0;
     if (RAIL) begin
       /*verilator unroll_disable*/
       for (int round = 0; round < ROUNDS; round++) begin
@@ -385,6 +404,7 @@ module tb_alloc;
           if (n[k] > 0 && q[k] > top) top = q[k];
         end
         if (total_of(q, n) > effective && top > 0) begin
+          exp_lower_rounds++;
           /*verilator unroll_disable*/
           for (int k = 0; k < NA; k++) begin
             if (n[k] > 0 && q[k] == top) q[k]--;
@@ -532,7 +552,7 @@ module tb_alloc;
       cfg.weight[k] = 8'd128;
       cfg.floor_mw[k] = 16'd0;
       cfg.ceil_mw[k] = 16'hFFFF;
-      cfg.manual_target[k] = pstate_t'($urandom);
+      cfg.manual_target[k] = pstate_t'(draw());
     end
     cfg.manual = 1'b0;
   endtask
@@ -854,6 +874,35 @@ module tb_alloc;
     endcase
   endtask
 
+  // Lower in every round of a rail run
+  // The lead cluster of each rail has one core and a floor at its top P-state price, and its
+  // siblings have every core present at P0. With a nearly flat price table, the siblings' cost
+  // at the rail voltage keeps the total above the floor sum until every cluster is at P0.
+  task automatic lowering_setup(int index, output longint budget);
+    int top_rail;
+    top_rail = rand_range(0, NRAIL - 1);
+    for (int q = 0; q < NPSTATE; q++) cfg.pcoef[q] = 16'(rand_range(2000, 2100));
+    budget = 0;
+    for (int g = 0; g < NRAIL; g++) begin
+      int lead;
+      int top;
+      lead = g * PER_RAIL + rand_range(0, PER_RAIL - 1);
+      top  = (g == top_rail) ? NPSTATE - 1 : rand_range(1, NPSTATE - 1);
+      for (int c = 1; c < CORES; c++) core_pg[lead*CORES+c] = 1'b1;
+      for (int i = 0; i < PER_RAIL; i++) begin
+        int k;
+        k = g * PER_RAIL + i;
+        cfg.weight[k]   = 8'd0;
+        cfg.floor_mw[k] = (k == lead) ? 16'(price(top, top)) : 16'd0;
+        cfg.ceil_mw[k]  = 16'hFFFF;
+        budget += cfg.floor_mw[k];
+      end
+    end
+
+    // Set the floor limit in every other trial
+    if ((index / 2) % 2 == 1) budget -= rand_range(1, 100);
+  endtask
+
   // Set up one run of the selected mode
   task automatic setup_run(int index, int ptr, output longint budget);
     longint top;
@@ -862,12 +911,9 @@ module tb_alloc;
     budget  = 0;
     case (mode)
       "equal": begin
-        // Keep one budget and one table so the promoted set rotates
-        void'($urandom(seed));
-        default_tables();
+        // Every run draws the same table and budget, so only the pointer moves the promoted set
         top = table_total();
-        if (index == 0) equal_budget = rand_range(int'(top / 3), int'(top));
-        budget = equal_budget;
+        budget = rand_range(int'(top / 3), int'(top));
       end
       "floors": begin
         for (int k = 0; k < NA; k++) begin
@@ -922,7 +968,11 @@ module tb_alloc;
       "ties": begin
         tie_setup(index, ptr, budget);
       end
-      "rotation", "raise", "phases": begin
+      "phases": begin
+        if (lowering_trial) lowering_setup(index, budget);
+        else walk_setup(index, ptr, budget);
+      end
+      "rotation", "raise": begin
         walk_setup(index, ptr, budget);
       end
       "final": begin
@@ -939,7 +989,7 @@ module tb_alloc;
           cfg.ceil_mw[k]  = 16'(rand_range(0, 16000 * CORES > 65535 ? 65535 : 16000 * CORES));
         end
         for (int q = 0; q < NPSTATE; q++) begin
-          if (rand_range(0, 7) == 0) cfg.pcoef[q] = 16'($urandom);
+          if (rand_range(0, 7) == 0) cfg.pcoef[q] = 16'(draw());
         end
         top = table_total();
         budget = rand_range(0, int'(top) + 20000);
@@ -1085,6 +1135,9 @@ module tb_alloc;
     int pulses;
     int first_pulse;
     bit completes;
+
+    // Draw every run of mode equal from the key of run 0, so that only the pointer changes
+    draw_start((mode == "equal") ? 0 : index);
     setup_run(index, ptr, budget);
     model_run(budget, ptr);
     // A reset in the o_valid cycle acts only after that edge, so the run has already published
@@ -1102,8 +1155,8 @@ module tb_alloc;
     last = (cut < 0) ? LATENCY + 10 : cut + hold - 1;
     if (last > 0) begin
       grant_valid <= 1'b0;
-      grant_mw    <= mw_t'($urandom);
-      core_pg     <= NCORE'({$urandom, $urandom});
+      grant_mw    <= mw_t'(draw());
+      core_pg     <= NCORE'({draw(), draw()});
     end
 
     // Wait for o_valid, or to the last reset cycle
@@ -1223,7 +1276,6 @@ module tb_alloc;
     if (!$value$plusargs("EPOCHS=%d", epochs)) epochs = 8;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if ($value$plusargs("SWEEPS=%d", sweeps)) epochs = sweeps * NA;
-    void'($urandom(seed));
     errors = 0;
     checks = 0;
     cycle_count = 0;
@@ -1260,6 +1312,9 @@ module tb_alloc;
       hit_raise_siblings[k] = 0;
     end
     foreach (reset_hits[i]) reset_hits[i] = 0;
+    foreach (lowering_hits[i]) lowering_hits[i] = 0;
+    lowering_short = 0;
+    lowering_trial = 1'b0;
 
     // Give mode phases one trial of two runs for every planned reset
     if (mode == "phases") begin
@@ -1271,7 +1326,9 @@ module tb_alloc;
     $display("tb_alloc: %s build, mode %s, %0d epochs, seed %0d", RAIL ? "rail" : "ivr", mode,
              epochs, seed);
 
+    // Draw the power-up tables from a key outside the run indexes
     cfg = '0;
+    draw_start(-1);
     default_tables();
     grant_valid = 1'b0;
     grant_mw = '0;
@@ -1302,9 +1359,11 @@ module tb_alloc;
       trial = (mode == "reset") ? 12 : e / 2;
       cut = -1;
       hold = 0;
+      lowering_trial = 1'b0;
       if (cut_run) begin
         cut  = (mode == "reset") ? 1 + RESET_STEP * trial : reset_plan[trial];
         hold = 1 + trial % 3;
+        lowering_trial = (mode == "phases") && reset_lowering[trial];
       end
 
       // Align to the grant cycle of each epoch
@@ -1314,9 +1373,18 @@ module tb_alloc;
       run_epoch(e, pointer, after_reset ? 0 : GRANT_CYCLE - 1, cut, hold);
       if (cut_run) begin
         pointer = 0;
-        reset_hits[cut]++;
-        $display("trial %0d: reset %0d cycles after the grant (%s) for %0d cycles, %0d errors so far",
-                 trial, cut, reset_place(cut), hold, errors);
+        if (!lowering_trial) begin
+          reset_hits[cut]++;
+          $display("trial %0d: reset %0d cycles after the grant (%s) for %0d cycles, %0d errors so far",
+                   trial, cut, reset_place(cut), hold, errors);
+          continue;
+        end
+
+        // Count a lowering trial whose run would not have lowered in every round
+        lowering_hits[cut]++;
+        if (exp_lower_rounds != ROUNDS) lowering_short++;
+        $display("trial %0d: reset %0d cycles after the grant (%s) for %0d cycles in a run lowering in %0d rounds, %0d errors so far",
+                 trial, cut, reset_place(cut), hold, exp_lower_rounds, errors);
         continue;
       end
       pointer = (pointer + 1) % NA;
@@ -1417,10 +1485,9 @@ module tb_alloc;
     end
     if (mode == "phases") begin
       int missed;
-      int window;
       missed = 0;
 
-      // Every cycle of a short phase, and both sides of every phase edge
+      // Report the resets taken in each phase
       for (int p = 0; p < NPHASE; p++) begin
         int start;
         int taken;
@@ -1432,30 +1499,26 @@ module tb_alloc;
         if (phase_cycles(p) > 0)
           $display("%s: %0d cycles from %0d, %0d of them reset", phase_name(p), phase_cycles(p),
                    start, taken);
-        if (phase_cycles(p) > 0 && phase_cycles(p) < SHORT_PHASE && taken != phase_cycles(p))
-          missed++;
-        if (phase_cycles(p) > 0 && p > 0) begin
-          for (int offset = start - 2; offset <= start + 1; offset++) begin
-            if (reset_hits[offset] == 0) missed++;
-          end
-        end
-      end
-      for (int offset = phase_start(NPHASE) - 2; offset <= phase_start(NPHASE) + 1; offset++) begin
-        if (reset_hits[offset] == 0) missed++;
       end
 
-      // The grant and o_valid cycles, the cycles either side, and every window of the run
+      // Require a reset in every cycle from the grant to the cycle after o_valid
       foreach (reset_hits[i]) begin
-        if (i > LATENCY - 2 && reset_hits[i] == 0) missed++;
+        if (reset_hits[i] == 0) missed++;
       end
-      if (reset_hits[0] == 0 || reset_hits[1] == 0) missed++;
-      window = 0;
-      for (int offset = 1; offset < LATENCY; offset++) begin
-        window += reset_hits[offset];
-        if (offset % RESET_STEP == 0) begin
-          if (window == 0) missed++;
-          window = 0;
+
+      // Require a lowering trial in every lowering round cycle and two cycles either side
+      if (phase_cycles(2) > 0) begin
+        int lowered;
+        lowered = 0;
+        for (int offset = phase_start(2) - 2; offset <= phase_start(3) + 1; offset++) begin
+          if (lowering_hits[offset] == 0) missed++;
+          else lowered++;
         end
+        if (lowering_hits[LATENCY+1] == 0) missed++;
+        $display("%0d lowering trials reset from %0d to %0d cycles after the grant and %0d after o_valid, %0d of them short of %0d rounds",
+                 lowered, phase_start(2) - 2, phase_start(3) + 1, lowering_hits[LATENCY+1],
+                 lowering_short, ROUNDS);
+        if (lowering_short > 0) missed++;
       end
       $display("%0d resets in the grant cycle, %0d in the o_valid cycle, %0d of %0d runs from pointer 0 pointer-sensitive",
                reset_hits[0], reset_hits[LATENCY], pointer_sensitive, pointer_zero_runs);
