@@ -455,6 +455,15 @@ Every unit bench includes `dv/unit/lat_unit_tb.svh` for its clock, its cycle
 watchdog (`+MAX_CYCLES=<n>` overrides the bench's limit), the verdict line and
 the zeroing of the coverage counts at the first edge out of reset.
 
+The `alloc` bench draws each run from its own generator, keyed by the test's
+seed, the mode and the run index, so a change to one test leaves the
+stimulus of the others alone. Its `reset_phases` test cuts a run by reset in
+every cycle from the grant to the cycle after `o_valid`. In the rail build it
+also resets every cycle from 130 to 229 after the grant, and once after
+`o_valid`, in a run that lowers in all 15 rounds. After each reset the cut
+run must not publish, and the next run, granted in the first cycle after the
+reset, must give the model's targets from the reset pointer.
+
 The `timebase` bench checks `lat_timebase` against the window rules of the
 specification in every cycle, with window lengths drawn at random after each
 boundary. To reach the carry into the upper half it forces the counter and
