@@ -122,7 +122,7 @@ and no power figure is measured.
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4 | `make formal`, `tlm_slot` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents, 148 s wall-clock time | `make equiv` |
-| One 400 MHz clock on ASAP7 | rail: 249,947 cells, 31,226 um2, worst setup slack +563.3 ps. ivr: 396,228 cells, 48,512 um2, worst setup slack +422.0 ps. Slow corner, before placement, reset fan-out left out, on the time-shared allocator and the split register tables, before the register block's setup-phase write refusal and registered table reads and the DVFS boot change. For ivr the flow was run to the yosys netlist and cell report only (the flow's own step after it reads the whole netlist into OpenROAD), and the report step of `make synth` was run alone on them. The allocator's modules together: rail 83,438 cells (alloc 19,670, alloc_level 21,892, alloc_ptab 4,899, alloc_rail_price 36,977), ivr 75,100 (alloc 34,167, alloc_level 26,001, alloc_ptab 3,232, alloc_publish 11,700), each in the synthesis of its own layout partition | `make synth`, `make pnr PNR_STEP=synth` |
+| One 400 MHz clock on ASAP7 | rail: 250,270 cells, 31,224 um2, worst setup slack +497.3 ps (the estimator's leakage scale into its partial products). ivr: 397,278 cells, 48,582 um2, worst setup slack +367.2 ps (the promotion walk's row select into its stage sums). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 28 min 18 s and 1.0 GB (rail) on a shared machine. For ivr the flow was run to the yosys netlist and cell report only (39 min 6 s, 1.7 GB), because the flow's own step after it reads the whole netlist into OpenROAD, and the report step of `make synth` was run alone on them. The allocator's modules together: rail 83,438 cells (alloc 19,670, alloc_level 21,892, alloc_ptab 4,899, alloc_rail_price 36,977), ivr 75,100 (alloc 34,167, alloc_level 26,001, alloc_ptab 3,232, alloc_publish 11,700), each in the synthesis of its own layout partition | `make synth`, `make pnr PNR_STEP=synth` |
 | Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 15 of 27 partitions routed clean on the present RTL (the eleven units shared with ivr counted here). ivr: 5 of 16 routed clean. regs_tables misses its hit flags' settle time by 27.2 ps in its own synthesis, and the other partitions did not reach a routed layout on the present RTL (see Layout) | `make pnr` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model) and `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) pass on the netlist of each build. Both netlists were synthesized from the RTL before the register block's setup-phase write refusal and registered table reads and before the DVFS boot request came under the ceiling, so those two changes are not covered. `make gls` took 16 min 49 s and 3.3 GB (rail) and 22 min 47 s and 5.1 GB (ivr) on a shared machine | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, and an APB read set up in cycle 0 returns known data with PSLVERR low (same netlists) | `make gls` |
