@@ -1,0 +1,549 @@
+// Telemetry tree unit testbench
+`include "lat_unit_tb.svh"
+
+module tb_tlm_tree;
+
+  import lat_pkg::*;
+
+  // Schedule of the specification, kept apart from the package on purpose
+  localparam int SLOT_FIRST = 16;
+  localparam int SLOTS = 256;
+  localparam int SLOT_END = SLOT_FIRST + SLOTS - 1;
+  localparam int BEATS = 4;
+  localparam int LATENCY = 6;
+  localparam int EPOCH = 1024;
+  localparam int HIST = 8;
+
+  // Inputs of one cycle as the model sees them
+  typedef struct {
+    bit                     known;
+    logic                   rst_n;
+    epoch_cycle_t           epoch_cycle;
+    logic [NCORE-1:0]       valid;
+    logic [NCORE-1:0][31:0] data;
+    logic [NCORE-1:0]       pg;
+  } record_t;
+
+  logic                         clk;
+  logic                         rst_n;
+  epoch_cycle_t                 epoch_cycle;
+  logic         [    NCORE-1:0] tlm_valid;
+  logic         [NCORE-1:0][31:0] tlm_data_bus;
+  logic         [    NCORE-1:0] core_pg;
+  tlm_beat_t                    beat;
+  logic         [    NCORE-1:0] missing;
+  logic         [    NCORE-1:0] oos;
+  longint                       cycle;
+
+  lat_unit_clock #(.HALF_PERIOD_PS(5)) u_clock (.o_clk(clk));
+
+  lat_unit_watchdog u_watchdog (
+      .i_clk  (clk),
+      .i_limit(5000000),
+      .o_cycle(cycle)
+  );
+
+  lat_tlm_tree u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_epoch_cycle(epoch_cycle),
+      .i_tlm_valid  (tlm_valid),
+      .i_tlm_data   (tlm_data_bus),
+      .i_core_pg    (core_pg),
+      .o_beat       (beat),
+      .o_missing    (missing),
+      .o_oos        (oos)
+  );
+
+  lat_unit_coverage u_coverage (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
+
+  // Model state
+  record_t         hist          [HIST];
+  longint          tick;
+  bit              tally_open;
+  longint          due_tick      [SLOTS];
+  logic   [31:0]   due_data      [SLOTS];
+  logic            due_absent    [SLOTS];
+  int              got_count     [SLOTS];
+  logic   [31:0]   got_data      [SLOTS];
+  logic            got_absent    [SLOTS];
+  int              last_slot;
+  longint          reset_ticks   [$];
+
+  // Stimulus state
+  string           test;
+  int              seed;
+  int              epochs;
+  int              epoch_index;
+  int              pg_mode       [NCORE];
+  int              own_pct       [NCORE];
+  int              other_permille[NCORE];
+  logic            pg_state      [NCORE];
+
+  // Results
+  int              errors;
+  int              closed_epochs;
+  int              full_epochs;
+  int              beats_seen;
+  int              absent_seen;
+  int              ignored_valid;
+  int              missing_seen;
+  int              oos_seen;
+  int              oos_gated;
+  int              oos_outside;
+  int              multi_oos;
+  int              lost_beats;
+  int              resets;
+  int              trials;
+
+  task automatic error(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR [tick %0d epoch cycle %0d] %s", tick, epoch_cycle, what);
+  endtask
+
+  function automatic bit in_window(int e);
+    return e >= SLOT_FIRST && e <= SLOT_END;
+  endfunction
+
+  function automatic int owner_of(int e);
+    return in_window(e) ? (e - SLOT_FIRST) / BEATS : -1;
+  endfunction
+
+  // Epoch cycle of the next tick, as the timebase restarts with the tree
+  function automatic epoch_cycle_t next_epoch_cycle();
+    if (!hist[0].known) return epoch_cycle + 1'b1;
+    return hist[0].rst_n ? hist[0].epoch_cycle + 1'b1 : '0;
+  endfunction
+
+  // Beat expected at the root in this tick, from the slot cycle six ticks back
+  function automatic void expected_beat(output tlm_beat_t want, output bit sure);
+    record_t r;
+    int s;
+    int c;
+    want = '0;
+    sure = 1'b1;
+    for (int k = 0; k < LATENCY; k++) begin
+      if (hist[k].known && !hist[k].rst_n) return;
+    end
+    r = hist[LATENCY-1];
+    if (!r.known) begin
+      sure = 1'b0;
+      return;
+    end
+    if (!in_window(int'(r.epoch_cycle))) return;
+    s = int'(r.epoch_cycle) - SLOT_FIRST;
+    c = s / BEATS;
+    want.valid = 1'b1;
+    want.slot = 8'(s);
+    want.absent = r.pg[c];
+    want.data = (!r.pg[c] && r.valid[c]) ? r.data[c] : '0;
+  endfunction
+
+  // Error pulses expected in this tick, from the inputs of the tick before
+  function automatic void expected_errors(output logic [NCORE-1:0] want_missing,
+                                          output logic [NCORE-1:0] want_oos, output bit sure);
+    record_t r;
+    int owner;
+    r = hist[0];
+    want_missing = '0;
+    want_oos = '0;
+    sure = r.known;
+    if (!r.known || !r.rst_n) return;
+    owner = owner_of(int'(r.epoch_cycle));
+    for (int c = 0; c < NCORE; c++) begin
+      want_missing[c] = (c == owner) && !r.pg[c] && !r.valid[c];
+      want_oos[c] = r.valid[c] && (c != owner);
+    end
+  endfunction
+
+  // Compare every output of this tick with the model
+  task automatic check_outputs();
+    tlm_beat_t want;
+    logic [NCORE-1:0] want_missing;
+    logic [NCORE-1:0] want_oos;
+    bit sure_beat;
+    bit sure_errors;
+
+    expected_beat(want, sure_beat);
+    if (sure_beat && beat !== want)
+      error($sformatf(
+            "root valid %0b slot %0d absent %0b data %08h, expected valid %0b slot %0d absent %0b data %08h",
+            beat.valid,
+            beat.slot,
+            beat.absent,
+            beat.data,
+            want.valid,
+            want.slot,
+            want.absent,
+            want.data
+            ));
+
+    expected_errors(want_missing, want_oos, sure_errors);
+    if (sure_errors) begin
+      for (int c = 0; c < NCORE; c++) begin
+        if (missing[c] !== want_missing[c])
+          error($sformatf("core %0d missing %0b, expected %0b", c, missing[c], want_missing[c]));
+        if (oos[c] !== want_oos[c])
+          error($sformatf("core %0d out-of-slot %0b, expected %0b", c, oos[c], want_oos[c]));
+      end
+    end
+
+    // Count what reached the ports
+    if (sure_errors) begin
+      int count;
+      count = 0;
+      for (int c = 0; c < NCORE; c++) begin
+        if (missing[c] === 1'b1) missing_seen++;
+        if (oos[c] === 1'b1) begin
+          oos_seen++;
+          count++;
+          if (hist[0].pg[c]) oos_gated++;
+          if (!in_window(int'(hist[0].epoch_cycle))) oos_outside++;
+        end
+      end
+      if (count > 1) multi_oos++;
+    end
+    if (tally_open && beat.valid === 1'b1) begin
+      int s;
+      s = int'(beat.slot);
+      beats_seen++;
+      if (beat.absent === 1'b1) absent_seen++;
+      if (s <= last_slot) error($sformatf("slot %0d after slot %0d in one epoch", s, last_slot));
+      last_slot = s;
+      got_count[s]++;
+      got_data[s] = beat.data;
+      got_absent[s] = beat.absent;
+    end
+  endtask
+
+  // Start the tally of one epoch
+  task automatic open_tally();
+    for (int s = 0; s < SLOTS; s++) begin
+      due_tick[s] = -1;
+      got_count[s] = 0;
+    end
+    last_slot = -1;
+    reset_ticks.delete();
+    tally_open = 1'b1;
+  endtask
+
+  // Check that every slot reached in the epoch left the root exactly once
+  // A slot is lost when reset is low in any tick from its slot cycle to five ticks later.
+  task automatic close_tally();
+    int delivered;
+    delivered = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      bit due;
+      due = due_tick[s] >= 0;
+      foreach (reset_ticks[i]) begin
+        if (due && reset_ticks[i] >= due_tick[s] && reset_ticks[i] <= due_tick[s] + LATENCY - 1)
+          due = 1'b0;
+      end
+      if (due_tick[s] >= 0 && !due) lost_beats++;
+      if (due) begin
+        delivered++;
+        if (got_count[s] != 1)
+          error($sformatf("epoch %0d slot %0d left the root %0d times", closed_epochs, s, got_count[s]));
+        else if (got_data[s] !== due_data[s] || got_absent[s] !== due_absent[s])
+          error($sformatf(
+                "epoch %0d slot %0d carried absent %0b data %08h, formed absent %0b data %08h",
+                closed_epochs,
+                s,
+                got_absent[s],
+                got_data[s],
+                due_absent[s],
+                due_data[s]
+                ));
+      end else if (got_count[s] != 0) begin
+        error($sformatf("epoch %0d slot %0d left the root %0d times, expected lost or not reached",
+                        closed_epochs, s, got_count[s]));
+      end
+    end
+    closed_epochs++;
+    if (delivered == SLOTS) full_epochs++;
+  endtask
+
+  // Draw how each core behaves in the coming epoch
+  task automatic new_profile();
+    int pick;
+    for (int c = 0; c < NCORE; c++) begin
+      pick = $urandom_range(0, 99);
+      pg_mode[c] = pick < 65 ? 0 : pick < 80 ? 1 : 2;
+      pick = $urandom_range(0, 5);
+      own_pct[c] = pick < 2 ? 100 : pick == 2 ? 95 : pick == 3 ? 75 : pick == 4 ? 50 : 0;
+      pick = $urandom_range(0, 5);
+      other_permille[c] = pick < 3 ? 0 : pick == 3 ? 1 : pick == 4 ? 5 : 30;
+      pg_state[c] = 1'($urandom_range(0, 1));
+    end
+  endtask
+
+  // Random gating and valids, by profile
+  task automatic random_stimulus(int e);
+    int owner;
+    owner = owner_of(e);
+    for (int c = 0; c < NCORE; c++) begin
+      case (pg_mode[c])
+        0: core_pg[c] = 1'b0;
+        1: core_pg[c] = 1'b1;
+        default: begin
+          if ($urandom_range(0, 15) == 0) pg_state[c] = !pg_state[c];
+          core_pg[c] = pg_state[c];
+        end
+      endcase
+      if (c == owner) tlm_valid[c] = $urandom_range(0, 99) < own_pct[c];
+      else tlm_valid[c] = $urandom_range(0, 999) < other_permille[c];
+    end
+  endtask
+
+  // Directed gating corners, one pattern per epoch
+  task automatic gating_stimulus(int e);
+    int owner;
+    int beat_index;
+    int edge_cycle;
+    logic [7:0] combo;
+    owner = owner_of(e);
+    beat_index = in_window(e) ? (e - SLOT_FIRST) % BEATS : 0;
+    for (int c = 0; c < NCORE; c++) begin
+      edge_cycle = SLOT_FIRST + BEATS * c + (c % 7) - 1;
+      case (epoch_index)
+        0, 1, 2, 3: begin
+          // Every gating and valid pattern over the four beats, random gating elsewhere
+          combo = 8'(c + NCORE * epoch_index);
+          if (c == owner) begin
+            core_pg[c] = combo[beat_index];
+            tlm_valid[c] = combo[4+beat_index];
+          end else begin
+            core_pg[c] = 1'($urandom_range(0, 1));
+            tlm_valid[c] = 1'b0;
+          end
+        end
+        4, 5: begin
+          // Every core valid in every cycle
+          core_pg[c] = 1'($urandom_range(0, 1));
+          tlm_valid[c] = 1'b1;
+        end
+        6, 7: begin
+          // Valids only outside the own slots, half of the cores gated
+          core_pg[c] = epoch_index == 6 ? 1'(c % 2) : 1'($urandom_range(0, 1));
+          tlm_valid[c] = (c != owner) && ($urandom_range(0, 19) == 0);
+        end
+        8: begin
+          // Every core gated
+          core_pg[c] = 1'b1;
+          tlm_valid[c] = 1'($urandom_range(0, 1));
+        end
+        9: begin
+          // Gating rises in a cycle from one before the first slot to two after the last
+          core_pg[c] = e >= edge_cycle;
+          tlm_valid[c] = c == owner;
+        end
+        default: begin
+          // Gating falls in a cycle from one before the first slot to two after the last
+          core_pg[c] = e < edge_cycle;
+          tlm_valid[c] = c == owner;
+        end
+      endcase
+    end
+  endtask
+
+  // Run one tick: check, then drive the inputs of this tick
+  task automatic step(bit reset_low);
+    record_t r;
+    int e;
+
+    @(negedge clk);
+    check_outputs();
+
+    epoch_cycle = next_epoch_cycle();
+    rst_n = !reset_low;
+    e = int'(epoch_cycle);
+    if (e == 0 && !reset_low && hist[0].known) begin
+      if (tally_open) close_tally();
+      open_tally();
+      epoch_index++;
+      new_profile();
+      if (closed_epochs > 0 && closed_epochs % 200 == 0)
+        $display("progress: %0d epochs, %0d beats, %0d resets, %0d errors", closed_epochs,
+                 beats_seen, resets, errors);
+    end
+
+    for (int c = 0; c < NCORE; c++) tlm_data_bus[c] = $urandom();
+    if (test == "gating") gating_stimulus(e);
+    else random_stimulus(e);
+
+    // Record the tick and what it forms
+    if (reset_low) begin
+      resets += (hist[0].known && hist[0].rst_n) ? 1 : 0;
+      if (tally_open) reset_ticks.push_back(tick);
+    end
+    if (tally_open && !reset_low && in_window(e)) begin
+      int s;
+      int c;
+      s = e - SLOT_FIRST;
+      c = s / BEATS;
+      due_tick[s] = tick;
+      due_absent[s] = core_pg[c];
+      due_data[s] = (!core_pg[c] && tlm_valid[c]) ? tlm_data_bus[c] : '0;
+      if (core_pg[c] && tlm_valid[c]) ignored_valid++;
+    end
+    r.known = 1'b1;
+    r.rst_n = rst_n;
+    r.epoch_cycle = epoch_cycle;
+    r.valid = tlm_valid;
+    r.data = tlm_data_bus;
+    r.pg = core_pg;
+    for (int k = HIST - 1; k > 0; k--) hist[k] = hist[k-1];
+    if (hist[1].known || reset_low) hist[0] = r;
+    else hist[0].known = 1'b0;
+    tick++;
+  endtask
+
+  // Run ticks until the next tick starts an epoch
+  task automatic run_to_epoch_end();
+    do step(1'b0); while (next_epoch_cycle() != 0);
+  endtask
+
+  // Run ticks until the next tick has this epoch cycle
+  task automatic run_to_cycle(int target);
+    while (int'(next_epoch_cycle()) != target) step(1'b0);
+  endtask
+
+  task automatic reset_for(int length);
+    repeat (length) step(1'b1);
+  endtask
+
+  // Cases
+  task automatic run_epochs(int count, int reset_permille);
+    for (int n = 0; n < count; n++) begin
+      if ($urandom_range(0, 999) < reset_permille) begin
+        run_to_cycle($urandom_range(1, EPOCH - 1));
+        reset_for($urandom_range(1, 12));
+      end else begin
+        run_to_epoch_end();
+      end
+      if (n % 500 == 499) $display("progress: epoch %0d of %0d", n + 1, count);
+    end
+  endtask
+
+  // Reset in every tick from two before a slot cycle to two after its arrival at the root
+  task automatic boundary_sweep();
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int s = 0; s < SLOTS; s += (pass == 0 ? 1 : 5)) begin
+        for (int d = -2; d <= LATENCY + 2; d++) begin
+          run_to_cycle(SLOT_FIRST + s + d);
+          reset_for(pass + 1);
+          trials++;
+          if (trials % 32 == 0) run_to_epoch_end();
+        end
+      end
+      $display("progress: boundary pass %0d done, %0d trials, %0d lost beats", pass, trials,
+               lost_beats);
+    end
+  endtask
+
+  // Resets of random length in the middle of the collection
+  task automatic reset_mid(int count);
+    int length;
+    for (int n = 0; n < count; n++) begin
+      if ($urandom_range(0, 99) < 70) begin
+        run_to_cycle($urandom_range(4, 300));
+        length = $urandom_range(0, 3) == 0 ? $urandom_range(2, 13) : 1;
+        reset_for(length);
+        if ($urandom_range(0, 3) == 0) begin
+          repeat ($urandom_range(1, 8)) step(1'b0);
+          reset_for($urandom_range(1, 3));
+        end
+      end else begin
+        run_to_epoch_end();
+      end
+      if (n % 100 == 99) $display("progress: reset round %0d of %0d", n + 1, count);
+    end
+  endtask
+
+  initial begin
+    bit exercised;
+    string summary;
+
+    errors = 0;
+    closed_epochs = 0;
+    full_epochs = 0;
+    beats_seen = 0;
+    absent_seen = 0;
+    ignored_valid = 0;
+    missing_seen = 0;
+    oos_seen = 0;
+    oos_gated = 0;
+    oos_outside = 0;
+    multi_oos = 0;
+    lost_beats = 0;
+    resets = 0;
+    trials = 0;
+    tick = 0;
+    tally_open = 1'b0;
+    epoch_index = -1;
+    for (int k = 0; k < HIST; k++) begin
+      hist[k].known = 1'b0;
+      hist[k].rst_n = 1'b1;
+      hist[k].epoch_cycle = '0;
+      hist[k].valid = '0;
+      hist[k].data = '0;
+      hist[k].pg = '0;
+    end
+
+    if (!$value$plusargs("TEST=%s", test)) test = "slots";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("EPOCHS=%d", epochs)) epochs = 40;
+    void'($urandom(seed * 7919 + 17));
+    $display("tb_tlm_tree: test %s, seed %0d, build %s", test, seed,
+             lat_cfg_pkg::BUILD_VARIANT == lat_cfg_pkg::VARIANT_IVR ? "ivr" : "rail");
+
+    // Start from random inputs and a random epoch cycle, then reset
+    rst_n = 1'b0;
+    epoch_cycle = epoch_cycle_t'($urandom());
+    tlm_valid = NCORE'({$urandom(), $urandom()});
+    core_pg = NCORE'({$urandom(), $urandom()});
+    for (int c = 0; c < NCORE; c++) tlm_data_bus[c] = $urandom();
+    new_profile();
+    reset_for(3);
+
+    case (test)
+      "slots":    run_epochs(epochs, 0);
+      "gating":   run_epochs(11, 0);
+      "boundary": boundary_sweep();
+      "reset":    reset_mid(epochs);
+      "random":   run_epochs(epochs, 10);
+      default:    error($sformatf("unknown +TEST=%s", test));
+    endcase
+
+    // Close the last epoch
+    if (next_epoch_cycle() != 0) run_to_epoch_end();
+    step(1'b0);
+
+    $display("summary: %0d epochs closed, %0d complete, %0d beats, %0d absent, %0d lost to reset",
+             closed_epochs, full_epochs, beats_seen, absent_seen, lost_beats);
+    $display("summary: %0d missing, %0d out-of-slot (%0d gated, %0d outside the window), %0d cycles with several",
+             missing_seen, oos_seen, oos_gated, oos_outside, multi_oos);
+    $display("summary: %0d gated valids ignored in their slots, %0d resets, %0d boundary trials",
+             ignored_valid, resets, trials);
+
+    // Require evidence that the case reached what it was written for
+    exercised = beats_seen > 0 && closed_epochs > 0;
+    case (test)
+      "slots":
+      exercised &= full_epochs == epochs && absent_seen > 0 && missing_seen > 0 && oos_seen > 0;
+      "gating":
+      exercised &= full_epochs == 11 && ignored_valid > 0 && oos_gated > 0 && oos_outside > 0
+          && multi_oos > 0 && missing_seen > 0;
+      "boundary": exercised &= trials == 11 * (SLOTS + 52) && lost_beats > 0 && full_epochs > 0;
+      "reset": exercised &= resets >= epochs / 2 && lost_beats > 0 && full_epochs > 0;
+      "random": exercised &= full_epochs >= epochs * 9 / 10 && resets > 1 && missing_seen > 0;
+      default: ;
+    endcase
+    summary = $sformatf("%0d epochs, %0d beats checked", closed_epochs, beats_seen);
+    lat_unit_pkg::finish_test(errors, summary, exercised);
+  end
+
+endmodule
