@@ -349,16 +349,16 @@ module tb_tlm_tree;
     end
   endtask
 
-  // Run one tick: check, then drive the inputs of this tick
+  // Run one tick, checking the outputs before the beats are driven
   task automatic step(bit reset_low);
     record_t r;
     int e;
 
     @(negedge clk);
-    check_outputs();
-
     epoch_cycle = next_epoch_cycle();
     rst_n = !reset_low;
+    check_outputs();
+
     e = int'(epoch_cycle);
     if (e == 0 && !reset_low && hist[0].known) begin
       if (tally_open) close_tally();
