@@ -120,7 +120,7 @@ and no power figure is measured.
 | The release ramp never skips a level or leaves a level before its dwell | Proved, unbounded (abc pdr), dwell 0 to 4 | `make formal`, `droop_ramp` |
 | Frequency never exceeds the VF-table entry for the acknowledged voltage | Proved on `lat_dvfs_core`, k-induction depth 1 (bitwuzla), one regulator with two PLLs (rail) and two regulators with one PLL each (ivr), with VF-table writes under the register rule | `make formal`, `dvfs_freq` |
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles | `make formal`, `dvfs_vreq` |
-| Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4 | `make formal`, `tlm_slot` |
+| Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents, 148 s wall-clock time | `make equiv` |
 | One 400 MHz clock on ASAP7 | rail: 250,270 cells, 31,224 um2, worst setup slack +497.3 ps (the estimator's leakage scale into its partial products). ivr: 397,278 cells, 48,582 um2, worst setup slack +367.2 ps (the promotion walk's row select into its stage sums). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 28 min 18 s and 1.0 GB (rail) on a shared machine. For ivr the flow was run to the yosys netlist and cell report only (39 min 6 s, 1.7 GB), because the flow's own step after it reads the whole netlist into OpenROAD, and the report step of `make synth` was run alone on them. The allocator's modules together: rail 83,438 cells (alloc 19,670, alloc_level 21,892, alloc_ptab 4,899, alloc_rail_price 36,977), ivr 75,100 (alloc 34,167, alloc_level 26,001, alloc_ptab 3,232, alloc_publish 11,700), each in the synthesis of its own layout partition | `make synth`, `make pnr PNR_STEP=synth` |
 | Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 15 of 27 partitions routed clean on the present RTL (the eleven units shared with ivr counted here). ivr: 5 of 16 routed clean. regs_tables misses its hit flags' settle time by 27.2 ps in its own synthesis, and the other partitions did not reach a routed layout on the present RTL (see Layout) | `make pnr` |

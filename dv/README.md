@@ -464,6 +464,25 @@ also resets every cycle from 130 to 229 after the grant, and once after
 run must not publish, and the next run, granted in the first cycle after the
 reset, must give the model's targets from the reset pointer.
 
+The `tlm_tree` bench drives `lat_tlm_tree` from its own timebase model,
+which restarts at epoch cycle 0 after every reset, and puts new random data
+on every core in every cycle, so a beat taken from the wrong core or cycle
+shows in its data. It reads no signal inside the tree. In every cycle it
+compares `o_beat`, `o_missing` and `o_oos` with the slot rules of the
+specification. At every epoch start it checks that each slot reached in the
+epoch left the root exactly once, in slot order, with the absent flag and
+data formed in its slot cycle, unless reset was low in one of the six cycles
+from its slot cycle. The tree has the same parameters in both builds, and
+the tests run in both.
+
+| Test | Stimulus |
+|---|---|
+| `slots` | 40 epochs without reset, with gating and valids drawn per core and epoch (awake, gated or toggling, valid in 0 to 100 percent of the own slots and up to 3 percent of the other cycles). Every epoch must deliver all 256 slots |
+| `gating` | All 256 gating and valid patterns of a core's four beats, every core valid in every cycle, valids only outside the own slots, every core gated, and gating that rises or falls in each cycle from one before a core's first slot to two after its last |
+| `boundary` | A one-cycle reset in each cycle from two before to eight after the slot cycle of every slot, so that the next epoch starts in every cycle around the slot's arrival at the root, then a two-cycle reset at every fifth slot (3,388 resets). Every 32nd reset is followed by a complete epoch |
+| `reset` | 400 rounds, 70 percent of them with a reset of 1 to 13 cycles between epoch cycles 4 and 300, a quarter of those followed by a second reset 1 to 8 cycles after the release |
+| `random` | 3,000 epochs (about 3.1 million cycles) with a reset of 1 to 12 cycles in about 1 percent of them |
+
 The `timebase` bench checks `lat_timebase` against the window rules of the
 specification in every cycle, with window lengths drawn at random after each
 boundary. To reach the carry into the upper half it forces the counter and
