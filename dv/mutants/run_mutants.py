@@ -22,6 +22,11 @@ PROOFS = DV / "mutants" / "proofs"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "variant", "waiver"]
 RESULT_LINE = re.compile(r"^(PASS|FAIL|KNOWN)\s+(\S+)\s+(rail|ivr)\s+seed=\S+\s+\S+s(.*)$")
 
+# Verdicts of the closing line, the first five always and the rest when they occur
+CLOSING = ["KILLED", "EQUIVALENT", "WAIVED", "SURVIVED", "ERROR",
+           "NOT-EQUIVALENT", "UNDECIDED", "NO-BUILD", "TIMEOUT", "NO-APPLY", "LEFT-OUT"]
+CLEAN = ("KILLED", "EQUIVALENT", "WAIVED")
+
 
 def run_measured(command, cwd, log, limit, env=None):
     """Run a command with its output in log, and return (exit code or None on time-out, CPU seconds)."""
@@ -47,6 +52,14 @@ def run_measured(command, cwd, log, limit, env=None):
             proc.returncode = -signal.SIGKILL
             return None, usage.ru_utime + usage.ru_stime
         time.sleep(0.2)
+
+
+def closing_line(counts):
+    """Count of every verdict, for the last line of the report."""
+    shown = CLOSING[:5] + [verdict for verdict in CLOSING[5:] if counts.get(verdict)]
+    shown += sorted(set(counts) - set(CLOSING))
+    words = [f"{counts.get(verdict, 0)} {verdict.lower().replace('-', ' ')}" for verdict in shown]
+    return "mutants: " + ", ".join(words)
 
 
 def read_table(path):
@@ -310,7 +323,7 @@ def main():
         rows = read_table(table)
     except (OSError, ValueError) as err:
         print(f"mutants: cannot read the table: {err}")
-        print("0 passed, 1 failed")
+        print(closing_line({"ERROR": 1}))
         return 1
 
     # Select the rows
@@ -318,7 +331,7 @@ def main():
     unknown = sorted(set(units) - {row["unit"] for row in rows})
     if unknown:
         print(f"mutants: no row belongs to unit(s) {' '.join(unknown)}")
-        print("0 passed, 1 failed")
+        print(closing_line({"ERROR": 1}))
         return 1
     if units:
         rows = [row for row in rows if row["unit"] in units]
@@ -333,13 +346,13 @@ def main():
     missing = sorted(set(skip) - {row["id"] for row in rows})
     if missing:
         print(f"mutants: --skip names no selected row: {' '.join(missing)}")
-        print("0 passed, 1 failed")
+        print(closing_line({"ERROR": 1}))
         return 1
     skipped = [row for row in rows if row["id"] in skip]
     rows = [row for row in rows if row["id"] not in skip]
     if not rows:
         print("mutants: no row selected")
-        print("0 passed, 1 failed")
+        print(closing_line({"ERROR": 1}))
         return 1
     where = table.relative_to(ROOT) if table.is_relative_to(ROOT) else table
     print(f"mutants: {len(rows)} row(s) from {where}, {args.jobs} at a time", flush=True)
@@ -372,7 +385,7 @@ def main():
                 print(f"  done {key} {state} {seconds:.0f}s cpu {cpu:.0f}s", flush=True)
 
     # Report one line per mutant
-    passed = failed = waived = proved = 0
+    counts = {}
     unit_cpu = {}
     unit_bad = {}
     for row in rows:
@@ -392,14 +405,8 @@ def main():
             verdict = "SURVIVED"
         else:
             verdict, note = state, reason
-        if verdict == "KILLED":
-            passed += 1
-        elif verdict == "EQUIVALENT":
-            proved += 1
-        elif verdict == "WAIVED":
-            waived += 1
-        else:
-            failed += 1
+        counts[verdict] = counts.get(verdict, 0) + 1
+        if verdict not in CLEAN:
             unit_bad.setdefault(row["unit"], []).append(f"{row['id']} {verdict}")
         unit_cpu[row["unit"]] = unit_cpu.get(row["unit"], 0.0) + cpu
         print(
@@ -432,9 +439,11 @@ def main():
         print(f"unit {unit:10} cpu {unit_cpu[unit]:.0f}s {state}", flush=True)
     clean = [unit for unit in sorted(unit_cpu) if unit not in unit_bad and unit not in left_out]
     print(f"units whose rows all pass: {' '.join(clean) if clean else 'none'}")
-    print(f"{proved} survivor(s) proved equivalent, {waived} waived, {len(skipped)} left out")
     print(f"cpu time {sum(unit_cpu.values()):.0f}s, wall time {time.time() - begin:.0f}s")
-    print(f"{passed} passed, {failed} failed")
+    if skipped:
+        counts["LEFT-OUT"] = len(skipped)
+    print(closing_line(counts))
+    failed = sum(count for verdict, count in counts.items() if verdict not in CLEAN + ("LEFT-OUT",))
     return 1 if failed else 0
 
 

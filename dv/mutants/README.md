@@ -98,7 +98,7 @@ a failing test can never pass for a kill.
 | `--jobs` | Mutants run at once (default 4) |
 | `--build-jobs` | Verilator build threads and eqy jobs per mutant (default 1) |
 | `--filter` | Regular expression on the mutant id |
-| `--skip` | Mutant ids to leave out. Each is listed as `LEFT-OUT`, counts neither as passed nor as failed, and keeps its unit off the list of units whose rows all pass |
+| `--skip` | Mutant ids to leave out. Each is listed as `LEFT-OUT` and counted as left out in the last line. It does not fail the run, but it keeps its unit off the list of units whose rows all pass |
 | `--timeout` | Wall-clock limit of one mutant, build included (default 2400 s) |
 | `--keep` | Keep the Verilator object folders, which are otherwise removed |
 | `--table` | Another table in the same format, for a trial run |
@@ -109,24 +109,29 @@ row started (slang, the test runner with its Verilator build and simulation,
 or eqy), so it stays correct when rows run side by side. It then prints one
 line per unit with the CPU time of its rows and baselines and `PASS` when
 every row of the unit was killed, proved equivalent or waived, the list of
-those units, the number of survivors proved equivalent, waived and left out,
-and the total CPU and wall-clock time. The last line is exactly `N passed, M failed`,
-where N counts the killed mutants. The exit status is non-zero when M is above
-zero, so a run restricted with `--units` passes when the selected units are
-clean even while another unit still has a survivor.
+those units and the total CPU and wall-clock time. The last line counts the
+rows of each verdict, for example
+`mutants: 1 killed, 1 equivalent, 0 waived, 0 survived, 0 error`. The first
+five counts are always printed, and any other verdict and the rows left out
+are added when they occur. The exit status is non-zero when a row ends with a
+verdict that fails the run (see the table below), so a run restricted with
+`--units` passes when the selected units are clean even while another unit
+still has a survivor. A run that stops before any row is run, because the
+table cannot be read, `--units` or `--skip` names something unknown or no row
+is selected, ends with `1 error` and a non-zero exit status.
 
-| Verdict | Meaning | Counted as |
+| Verdict | Meaning | Fails the run |
 |---|---|---|
-| `KILLED` | The test failed (a check, an assertion or the bench's cycle watchdog) | passed |
-| `EQUIVALENT` | eqy finished and proved every partition equivalent | neither |
-| `SURVIVED` | The test passed with the mutant | failed |
-| `WAIVED` | The test passed, and the row gives a waiver reason | neither |
-| `NOT-EQUIVALENT` | A row marked `equivalent` in which eqy finds a partition that differs | failed |
-| `UNDECIDED` | eqy ended without proving every partition, for example an unknown induction result | failed |
-| `NO-BUILD` | slang rejects the copy, or the bench did not build with the mutant | failed |
-| `TIMEOUT` | The test, the build or the proof hit its wall-clock limit | failed |
-| `NO-APPLY` | The line no longer holds the old text | failed |
-| `ERROR` | No verdict could be read, or the test also fails without the mutant | failed |
+| `KILLED` | The test failed (a check, an assertion or the bench's cycle watchdog) | no |
+| `EQUIVALENT` | eqy finished and proved every partition equivalent | no |
+| `SURVIVED` | The test passed with the mutant | yes |
+| `WAIVED` | The test passed, and the row gives a waiver reason | no |
+| `NOT-EQUIVALENT` | A row marked `equivalent` in which eqy finds a partition that differs | yes |
+| `UNDECIDED` | eqy ended without proving every partition, for example an unknown induction result | yes |
+| `NO-BUILD` | slang rejects the copy, or the bench did not build with the mutant | yes |
+| `TIMEOUT` | The test, the build or the proof hit its wall-clock limit | yes |
+| `NO-APPLY` | The line no longer holds the old text | yes |
+| `ERROR` | No verdict could be read, or the test also fails without the mutant | yes |
 
 A build error and a wall-clock time-out are never kills. A `NO-BUILD` or
 `NO-APPLY` row must leave the table. A survivor needs a new test that kills
