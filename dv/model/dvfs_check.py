@@ -39,7 +39,7 @@ SHOW = 25
 
 
 class DvfsChecker:
-    def __init__(self, log, chain, hdr, variant, case):
+    def __init__(self, log, chain, hdr, variant, case, lines=None):
         self.log = log
         self.chain = chain
         self.hdr = hdr
@@ -57,7 +57,11 @@ class DvfsChecker:
         self.target_runs = None
         self.switch = {}
         self.narrowed = False
-        self.read_extra(case / "bench.log")
+        if lines is None:
+            with open(case / "bench.log", errors="replace") as handle:
+                self.read_extra(handle)
+        else:
+            self.read_extra(lines)
 
     def fail(self, text):
         self.problems.append(text)
@@ -67,26 +71,25 @@ class DvfsChecker:
     def count(self, key, amount=1):
         self.counts[key] = self.counts.get(key, 0) + amount
 
-    def read_extra(self, path):
+    def read_extra(self, lines):
         """DVFS register reads and table-write attempts that the test logs itself."""
         status = self.hdr.addr("DVFS_STATUS")
         release = None
-        with open(path, errors="replace") as handle:
-            for raw in handle:
-                fields = raw.split()
-                if not fields:
-                    continue
-                if fields[0] == "RST" and fields[2] == "1":
-                    release = int(fields[1])
-                elif fields[0] == "RD" and int(fields[2], 16) == status and fields[5] == "0":
-                    # the setup phase is the cycle before the access phase
-                    self.reads.append((int(fields[1]) - release - 1, "DVFS_STATUS", 0,
-                                       int(fields[3], 16)))
-                elif fields[0] == "DV_RD":
-                    self.reads.append((int(fields[1]), fields[2], int(fields[3]),
-                                       int(fields[4], 16)))
-                elif fields[0] == "DV_VF":
-                    self.vf_notes.append((int(fields[1]), fields[2], int(fields[3])))
+        for raw in lines:
+            fields = raw.split()
+            if not fields:
+                continue
+            if fields[0] == "RST" and fields[2] == "1":
+                release = int(fields[1])
+            elif fields[0] == "RD" and int(fields[2], 16) == status and fields[5] == "0":
+                # the setup phase is the cycle before the access phase
+                self.reads.append((int(fields[1]) - release - 1, "DVFS_STATUS", 0,
+                                   int(fields[3], 16)))
+            elif fields[0] == "DV_RD":
+                self.reads.append((int(fields[1]), fields[2], int(fields[3]),
+                                   int(fields[4], 16)))
+            elif fields[0] == "DV_VF":
+                self.vf_notes.append((int(fields[1]), fields[2], int(fields[3])))
 
     # Register values in force
 

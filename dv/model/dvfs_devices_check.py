@@ -27,6 +27,10 @@ class StretchChecker(dvfs_check.DvfsChecker):
     """Sequencer checks of one stretch from reset, which the next reset may cut short."""
 
     cut = False
+    label = ""
+
+    def fail(self, text):
+        super().fail(self.label + text)
 
     def idle_stretches(self, engine):
         # A start decided in the last cycle before a reset would rise inside the reset, so
@@ -36,31 +40,6 @@ class StretchChecker(dvfs_check.DvfsChecker):
             first, last, _ = out[-1]
             out[-1] = (first, last - 1, False)
         return out
-
-
-def split_log(path, out_dir):
-    """Write each stretch of the bench log from one reset to the next into its own folder."""
-    stretches = [[]]
-    release = None
-    with open(path, errors="replace") as handle:
-        for raw in handle:
-            fields = raw.split()
-            if len(fields) > 2 and fields[0] == "RST":
-                if fields[2] == "0" and release is not None:
-                    # the last cycle sampled before the reset ends the stretch
-                    stretches[-1].append(f"EPEND {int(fields[1]) - 1 - release}\n")
-                    stretches.append([])
-                    release = None
-                elif fields[2] == "1":
-                    release = int(fields[1])
-            stretches[-1].append(raw)
-    folders = []
-    for number, lines in enumerate(stretches):
-        folder = out_dir / f"stretch{number}"
-        folder.mkdir(exist_ok=True)
-        (folder / "bench.log").write_text("".join(lines))
-        folders.append(folder)
-    return folders
 
 
 def device_times(req, ack):
@@ -185,12 +164,12 @@ def before_first_request(engine):
     return timeouts, errors
 
 
-def check_stretch(number, folder, plan, meta, hdr, variant, last):
+def check_stretch(number, lines, log, case, plan, meta, hdr, variant, last):
     """Epoch chain and sequencer checks of one stretch, and what its stimulus reached."""
     print(f"dvfs_devices_check: stretch {number}, {plan['timing']} device timing, boot "
-          f"P{plan['boot']}", flush=True)
-    log = ep_log.BenchLog(folder / "bench.log", variant)
-    chain = ep_check.Checker(log, hdr, plan, variant)
+          f"P{plan['boot']}, reset released at tick {log.release_tick}", flush=True)
+    label = f"stretch {number}: "
+    chain = ep_check.Checker(log, hdr, plan, variant, label)
 
     # Direct settings written after the last epoch read still count up to the reset
     horizon = (max(log.results) + 1) * dvfs_check.EPOCH if log.results else 0
@@ -198,8 +177,9 @@ def check_stretch(number, folder, plan, meta, hdr, variant, last):
         chain.regs = ep_log.RegisterModel(hdr)
         chain.regs.replay(log.writes, log.end_cycle)
     dvfs_check.check_chain(chain, log)
-    checker = StretchChecker(log, chain, hdr, variant, folder)
+    checker = StretchChecker(log, chain, hdr, variant, case, lines)
     checker.cut = not last
+    checker.label = label
     seen, _ = dvfs_check.check_sequencer(checker, plan, settled=last)
     end = checker.end
     check_gap_write(checker, log, plan, hdr)
@@ -297,18 +277,18 @@ def check_stretch(number, folder, plan, meta, hdr, variant, last):
 
 def main():
     args, case, meta, hdr = ep_check.post_args("dvfs_devices_check", __doc__)
-    folders = split_log(case / "bench.log", case)
+    segments = ep_log.read_segments(case / "bench.log", args.variant)
     plans = meta["segments"]
     failures = 0
     landings = 0
     checked = 0
-    if len(folders) != len(plans):
-        print(f"  MISMATCH {len(folders)} stretches between resets in the log, the program "
+    if len(segments) != len(plans):
+        print(f"  MISMATCH {len(segments)} stretches between resets in the log, the program "
               f"has {len(plans)}")
         failures += 1
-    for number, (folder, plan) in enumerate(zip(folders, plans)):
-        chain, checker = check_stretch(number, folder, plan, meta, hdr, args.variant,
-                                       number == len(plans) - 1)
+    for number, ((lines, log), plan) in enumerate(zip(segments, plans)):
+        chain, checker = check_stretch(number, lines, log, case, plan, meta, hdr,
+                                       args.variant, number == len(plans) - 1)
         failures += len(chain.failures) + len(checker.problems)
         landings += checker.counts.get("landings", 0)
         checked += chain.checked

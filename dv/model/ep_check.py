@@ -801,17 +801,11 @@ def check_segments(path, hdr, meta, variant, quiet=False):
 
     With quiet set, a segment prints only its failures and its summary line.
     """
-    parts = ep_log.split_resets(path)
-    several = len(parts) > 1
+    segments = ep_log.read_segments(path, variant)
+    several = len(segments) > 1
     checkers = []
     shown = 0
-    for number, lines in enumerate(parts):
-        log = ep_log.BenchLog(lines, variant)
-        last = number == len(parts) - 1
-
-        # End a segment cut by a reset in the cycle before it
-        if not last and log.end_cycle is None and log.reset_cycle is not None:
-            log.end_cycle = log.reset_cycle - 1
+    for number, (_, log) in enumerate(segments):
         checker = Checker(log, hdr, meta, variant, f"segment {number}: " if several else "")
         if several and not quiet:
             print(f"ep_check: segment {number}, reset released at tick {log.release_tick}",

@@ -54,6 +54,22 @@ def split_resets(path):
     return parts
 
 
+def read_segments(path, variant):
+    """(lines, BenchLog) of every reset segment of a bench log.
+
+    A segment that the next reset cuts short ends in the cycle before that
+    reset, unless the log gives its end.
+    """
+    parts = split_resets(path)
+    segments = []
+    for number, lines in enumerate(parts):
+        log = BenchLog(lines, variant)
+        if number < len(parts) - 1 and log.end_cycle is None and log.reset_cycle is not None:
+            log.end_cycle = log.reset_cycle - 1
+        segments.append((lines, log))
+    return segments
+
+
 class BenchLog:
     """Everything the epoch-loop checks read from bench.log.
 

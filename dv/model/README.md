@@ -15,13 +15,13 @@ results with it on every epoch.
 | `plant.py` | Floating-point plant of the bench's cores, regulators and PLLs, and the table calibration that matches it |
 | `regs_header.py` | Register addresses and reset values, read from the software header through the runner's parser |
 | `ep_program.py` | Pre script of the epoch-loop tests, writes the stimulus program |
-| `ep_log.py` | Reads the bench log, whole or one reset segment, into timelines and replays the register writes with their commits |
+| `ep_log.py` | Cuts the bench log at every reset release, reads it whole or one segment at a time into timelines and replays the register writes with their commits |
 | `ep_check.py` | Post script of the epoch-loop tests, checks the log against the model, each reset segment on its own from the model's reset state |
 | `pi_check.py` | SciPy check of the shipped PI gains against the plant |
 | `droop_model.py` | Droop path model, kept with the bench |
 | `dvfs_ref.py` | Sequencer rules of the DVFS tests: the handshake engine, the safe bounds and the domain modes, with every code resolved to its P-state |
 | `dvfs_program.py`, `dvfs_check.py` | Pre and post scripts of `dvfs_traffic`, and the pre script of `dvfs_devices` |
-| `dvfs_devices_check.py` | Post script of `dvfs_devices`, which splits the log at each reset and runs the checks of `dvfs_traffic` on every stretch |
+| `dvfs_devices_check.py` | Post script of `dvfs_devices`, which cuts the log into stretches as `ep_check.py` does and runs the checks of `dvfs_traffic` on every stretch |
 | `dvfs_yield_program.py`, `dvfs_yield_check.py` | Pre and post scripts of `dvfs_pll_yield`, which reuse those of `dvfs_traffic` |
 | `build_id.py` | Pre script of `build_id`, packs the `BUILD_ID` fields from the model's domain counts |
 
@@ -64,8 +64,11 @@ regulator's voltage low bound. Each unit is fed the design's own results of the 
 before it, so a mismatch points at one unit.
 
 A log with several resets is cut at every reset release, and each segment
-is checked as a run of its own from the model's reset state. Its failures
-name the segment.
+is checked as a run of its own from the model's reset state. A segment that
+the next reset cuts short ends in the cycle before that reset, and the lines
+logged while the reset is asserted stay with it. Its failures name the
+segment. The `dvfs_devices` checks cut their log in the same way, and their
+failures name the stretch.
 
 ### Program
 
