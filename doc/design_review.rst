@@ -7,7 +7,7 @@ plan added five cases, and rows 18 to 20 are faults found later in the
 design itself. Each row below is a case that held for the plan,
 its severity, the change that fixed it, and the test or run that covers it
 now. Test names are those of ``make test`` (top-level tests without a
-prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
+prefix, unit tests as ``<bench>:<test>``) and proofs are those of
 ``make formal``.
 
 .. list-table::
@@ -32,8 +32,8 @@ prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
        clear before any raise. The VF table is writable only while DVFS is
        disabled and idle.
      - ``dvfs_reg_ack_after_withdraw``, ``dvfs_reg_held_through_reset``,
-       ``dvfs_vf_write_busy``, ``unit/dvfs/rail_faults``,
-       ``unit/dvfs/ivr_faults``, proof ``dvfs_freq``
+       ``dvfs_vf_write_busy``, ``dvfs:rail_faults``,
+       ``dvfs:ivr_faults``, proof ``dvfs_freq``
    * - 2
      - An acknowledge still high after reset, or a spurious one, completes
        the next request at once. An acknowledge that never falls hangs the
@@ -62,7 +62,7 @@ prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
      - Critical
      - Remainder promotion by one P-state from a pointer that rotates every
        epoch, by parallel prefix sum.
-     - ``ep_alloc``, ``unit/alloc/equal``, ``ep_closed_loop``
+     - ``ep_alloc``, ``alloc:equal``, ``ep_closed_loop``
    * - 5
      - A package-wide droop trips 16 clusters in one cycle and ringing
        re-trips them a few cycles later. A log that takes one write a cycle
@@ -71,14 +71,14 @@ prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
      - A flop log that takes every trip of a cycle in cluster order, with the
        excess dropped and counted in the same cycle.
      - ``evt_log_burst_ringing``, ``evt_log_pop_push_full``,
-       ``evt_log_overflow``, ``long_run``, ``unit/regs/evtlog``
+       ``evt_log_overflow``, ``long_run``, ``regs:evtlog``
    * - 6
      - Severity was taken only at the crossing, which on a real slope is
        shallow, so the upper throttle levels were never used.
      - High
      - Severity is computed every cycle while a cluster is tripped. A rise
        escalates the level on the same 6-cycle path and restarts the dwell.
-     - ``droop_directed``, ``droop_rand_*``, ``unit/droop/latency``
+     - ``droop_directed``, ``droop_rand_*``, ``droop:latency``
    * - 7
      - The floor-limit flag held the integrator in both directions and
        arrived an epoch late, so after a load drop the loop stayed at the
@@ -86,21 +86,21 @@ prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
      - High
      - The floor sum is the lower clamp of the grant and the integrator, and
        integration away from a saturated side always proceeds.
-     - ``ep_cap``, ``unit/cap_ctrl/floor_then_drop``
+     - ``ep_cap``, ``cap_ctrl:floor_then_drop``
    * - 8
      - Releasing a current-limit throttle dropped 16 cores from level 6 to 0
        in one cycle.
      - High
      - Current-limit trips feed the group's sequencer channel and release
        through its dwell ramp.
-     - ``cur_limit``, ``unit/droop/current``, proof ``droop_ramp``
+     - ``cur_limit``, ``droop:current``, proof ``droop_ramp``
    * - 9
      - A re-arm code at or below the trip code (as in the write of 0x2A to
        ``DRP_THRESH[5]``) makes the cluster trip every other cycle.
      - High
      - The effective re-arm code is the larger of the programmed one and the
        trip code plus one.
-     - ``droop_directed``, ``unit/droop/rearm``
+     - ``droop_directed``, ``droop:rearm``
    * - 10
      - A threshold write applied one cycle early to a code already in the
        pipeline, giving a 5-cycle latency or a missed crossing.
@@ -108,7 +108,7 @@ prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
      - The settings in force at cycle t apply to the code sampled at t and
        travel with it.
      - ``droop_rand_*`` (threshold writes around crossings),
-       ``unit/droop/latency``
+       ``droop:latency``
    * - 11
      - The estimator weighted a whole epoch with the boundary snapshot, so
        the epoch of a DVFS change was misread by 15 to 58 percent, and rail
@@ -116,13 +116,13 @@ prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
      - High
      - The weight row follows the acknowledged voltage index and is blended
        across a change by its cycle.
-     - ``ep_estimator``, ``ep_rail_mixed``, ``unit/estimator/vchange``
+     - ``ep_estimator``, ``ep_rail_mixed``, ``estimator:vchange``
    * - 12
      - With a small Ki the integrator wrapped after about 21,000 epochs and
        the grant jumped to the minimum.
      - Medium
      - The integrator is clamped to the grant range every epoch.
-     - ``ep_cap``, ``unit/cap_ctrl/windup_ki0``, ``unit/cap_ctrl/windup_ki1``
+     - ``ep_cap``, ``cap_ctrl:windup_ki0``, ``cap_ctrl:windup_ki1``
    * - 13
      - A late acknowledge of an abandoned PLL or regulator request (after a
        reset or a timeout) completes the next request, so a PLL lock at P12
@@ -133,7 +133,7 @@ prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
        259) after every withdrawal and after reset before the acknowledge is
        checked low.
      - ``dvfs_late_ack_after_reset``, ``dvfs_reg_ack_after_withdraw``,
-       ``unit/dvfs/rail_faults``
+       ``dvfs:rail_faults``
    * - 14
      - The rail allocator priced each cluster at its own voltage, so one
        P12 cluster and three P4 clusters per rail draw about 239 W against a
@@ -143,14 +143,14 @@ prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
      - In the rail build every cluster is priced at its rail's voltage, the
        highest that any present cluster of the rail needs, and the highest
        P-states are lowered in bounded rounds until the total fits.
-     - ``ep_rail_mixed``, ``unit/alloc/mixed_rail``
+     - ``ep_rail_mixed``, ``alloc:mixed_rail``
    * - 15
      - A committed window length of zero sets the next boundary to the
        boundary just passed, so the window never has another boundary and its
        limit is frozen until reset.
      - High
      - A zero window length is refused with ``PSLVERR`` and no state change.
-     - ``reg_access``, ``commit_window``, ``unit/regs/errors``
+     - ``reg_access``, ``commit_window``, ``regs:errors``
    * - 16
      - A raise acknowledged early in an epoch and a return later in the same
        epoch are reported as no change, so the estimator reads the epoch
@@ -159,7 +159,7 @@ prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
      - After an acknowledged voltage change a regulator starts no request
        until the next epoch boundary, so each epoch has at most one change.
        Frequency reductions still proceed.
-     - ``ep_vrep_return``, ``unit/dvfs/rail_random``
+     - ``ep_vrep_return``, ``dvfs:rail_random``
    * - 17
      - A shadow write made after ``LIM_COMMIT`` and before the boundary could
        be loaded without being committed, or apply half of a new set.
@@ -167,7 +167,7 @@ prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
      - While a commit group is pending, a write to any of its shadow
        registers is refused with ``PSLVERR``, so exactly the committed set is
        loaded at the boundary.
-     - ``commit_window``, ``unit/regs/commit``
+     - ``commit_window``, ``regs:commit``
    * - 18
      - A domain in error is not busy, so the VF table can be rewritten while
        that domain still holds bounds taken from the old table. After the
@@ -177,7 +177,7 @@ prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
      - ``DVFS_VF`` writes are refused with ``PSLVERR`` while any regulator
        or PLL domain error flag is set.
      - ``vf_write_domain_error``, ``lock_vf_domain_error``,
-       ``unit/regs/errors``, proof ``dvfs_freq`` and its cover
+       ``regs:errors``, proof ``dvfs_freq`` and its cover
    * - 19
      - In the rail build a promotion that raises a rail's voltage was checked
        only against the promoted cluster's ceiling, so a sibling on the same
@@ -185,7 +185,7 @@ prefix, unit tests as ``unit/<bench>/<test>``) and proofs are those of
      - Medium
      - A trial that raises its rail is accepted only if every present
        cluster of that rail stays within its ceiling at the new voltage.
-     - ``ep_rail_sibling_ceiling``, ``unit/alloc/rail_ceiling``
+     - ``ep_rail_sibling_ceiling``, ``alloc:rail_ceiling``
    * - 20
      - With Kp 0x0800 and Ki 0x0400 a step of the long limit itself took 44
        to 45 epochs to settle, with 14 to 27 percent overshoot, although
@@ -223,7 +223,7 @@ the cases found.
        latest.
      - Assertions ``a_start_in_schedule``, ``a_valid_latency`` and
        ``a_valid_in_schedule`` of ``lat_alloc_publish``, in every top-level
-       test of both builds and in ``unit/alloc``
+       test of both builds and in every ``alloc`` unit test
    * - A2
      - A walk of aligned rows from the row that holds p = 37 (16 lanes)
        visits domains 32 to 36 first. With 32 and 37 both candidates at
@@ -233,8 +233,8 @@ the cases found.
        lanes below ``p mod LANES`` in the first beat and from it up in the
        last, carries the running sum and writes the promoted flags with
        per-lane enables.
-     - ``unit/alloc/rotation`` (every pointer position, both builds),
-       ``unit/promote/pointers_n16``, ``unit/promote/pointers_n64``
+     - ``alloc:rotation`` (every pointer position, both builds),
+       ``promote:pointers_n16``, ``promote:pointers_n64``
    * - A3
      - In the rail build a lane that prices one cluster alone charges
        cluster 1 for the rail rise that cluster 0 already paid (increments
@@ -244,8 +244,8 @@ the cases found.
      - The rail candidates and increments come from four per-rail walks of
        four dependent trials on the rail pricing, all rails together. Only
        the prefix and the quantization are laned.
-     - ``unit/alloc/rail_raise`` (every pointer position),
-       ``unit/alloc/rail_ceiling``, ``ep_rail_sibling_ceiling``
+     - ``alloc:rail_raise`` (every pointer position),
+       ``alloc:rail_ceiling``, ``ep_rail_sibling_ceiling``
    * - A4
      - An allocation array written on every level pass holds the allocation
        of the last rejected trial (up to 1 mW above the final level's), so a
@@ -253,7 +253,7 @@ the cases found.
      - Minor
      - One more pass at the final level writes the allocations that feed
        the quantizers.
-     - ``unit/alloc/final_bit``
+     - ``alloc:final_bit``
    * - A5
      - Targets written beat by beat change ``o_target`` several cycles
        before ``o_valid``.
@@ -261,7 +261,7 @@ the cases found.
      - The targets are loaded into the output register in the ``o_valid``
        cycle.
      - Assertion ``a_outputs_held`` of ``lat_alloc_publish`` and the output
-       hold check of every ``unit/alloc`` test
+       hold check of every ``alloc`` unit test
    * - A6
      - In the rail build the cell bound, not the level search, sets the lane
        count, and the lowering rounds and walks need cycles of their own.

@@ -9,7 +9,8 @@ that build, runs their tests in parallel and prints one line per test.
 ```
 python3 dv/run_tests.py --variant rail|ivr [--jobs N] [--filter REGEX]
                         [--build-dir DIR] [--build-jobs N] [--list] [--no-build]
-                        [--coverage] [--gls] [--timeout-scale N] [--build-only]
+                        [--rtl-filelist FILE] [--coverage] [--gls]
+                        [--timeout-scale N] [--build-only]
 ```
 
 | Option | Meaning |
@@ -583,7 +584,7 @@ inside the RTL:
 | Left out | How |
 |---|---|
 | The cover modules of `dv/cover/lat_cover_bind.sv`, bound to `lat_droop_seq`, `lat_cur_therm`, `lat_thr_tree`, `lat_tlm_tree`, `lat_cap_ctrl`, `lat_alloc_level`, `lat_alloc_promote`, `lat_dvfs_hs`, `lat_dvfs_vdom`, `lat_dvfs_fdom`, `lat_regs`, `lat_evt_log`, `lat_regs_evt`, `lat_alloc_rail` and `lat_alloc_ivr` | The runner refuses `--coverage` with `--gls`, so the bind file is never compiled |
-| The 158 assertions and their checker flops under `` `ifndef SYNTHESIS `` in 26 RTL files | Synthesis drops them, so the netlist has none |
+| The assertions and their checker flops under `` `ifndef SYNTHESIS `` in the RTL files | Synthesis drops them, so the netlist has none |
 
 The top bench itself names no signal inside the design. Every check it makes
 works on the ports: the APB agent, the port monitor, the regulator and PLL

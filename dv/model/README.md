@@ -41,7 +41,7 @@ unless the line says otherwise.
 | `ep_avg_window` | Short and long shifts and lengths committed at their boundaries, a refused shadow write while pending, boundary registers |
 | `ep_cap` | Integrator held at its top clamp with Ki 0, 1 and 0xFFFF, grant at the floor sum with the limit exceeded, recovery after a load drop |
 | `ep_alloc` | Equal weights with rotating promotion, floors above the budget, gated domains, manual mode, random weights and ceilings |
-| `ep_alloc_reset` | 78 segments, each with its own weights, ceilings, floors, gating and fast limit, checked for two epochs and then reset in epoch 3, at 77 epoch cycles from 20 to the grant plus 400: every cycle from one before the grant to three after it, from 229 to 268 after it (the walks, promotion and pricing of both builds) and from 316 to 323 after it (around the publish). Each segment after a reset is checked against the model, `ALLOC_TARGET` reads 0 in cycle 0 and before the first result, The program plans the resets from the model's schedule (grant at epoch cycle 325, publish at 645). The bench measures the publish from the floor-limit interrupt of the first segment and moves the 70 resets placed from the grant by the difference, while the seven before the grant keep their epoch cycles, so a change of the schedule shifts the sweep. The publish must come by epoch cycle 700 |
+| `ep_alloc_reset` | 78 segments, each with its own weights, ceilings, floors, gating and fast limit, checked for two epochs and then reset in epoch 3, at 77 epoch cycles from 20 to the grant plus 400: every cycle from one before the grant to three after it, from 229 to 268 after it (the walks, promotion and pricing of both builds) and from 316 to 323 after it (around the publish). Each segment after a reset is checked against the model, `ALLOC_TARGET` reads 0 in cycle 0 and before the first result. The program plans the resets from the model's schedule (grant at epoch cycle 325, publish at 645). The bench measures the publish from the floor-limit interrupt of the first segment and moves the 70 resets placed from the grant by the difference, while the seven before the grant keep their epoch cycles, so a change of the schedule shifts the sweep. The publish must come by epoch cycle 700 |
 | `ep_rail_mixed` | Rail build only: one cluster per rail at P12 and three at P4 with the table total at the fast limit, then a step from 50 to 100 percent activity. The fast window must stay within the fast limit plus 5 percent |
 | `ep_vrep_return` | A raise acknowledged early in an epoch with a return targeted in the same epoch: at most one voltage change per regulator and epoch at the ports, and an estimate that differs from a no-change report |
 | `ep_closed_loop` | Step from 50 to 100 percent activity with the loop closed. Prints the long-window settling and the fast-window overshoot beside the targets, then runs `pi_check.py` |
@@ -162,5 +162,6 @@ list. They settle the activity step in 20 epochs in both builds, and each
 limit step of 40,000 mW within 2% of the limit in 20 epochs. A unit step of
 the limit in the linear loop settles in at most 36 epochs. With the fast
 window binding and a plant gain of 1 the linear loop rings (pole radius
-0.903, 27% overshoot of a step of the fast limit). The grant is clamped to
+0.927, 31% overshoot of a step of the fast limit, with the allocator's
+targets 320 cycles after the grant). The grant is clamped to
 the fast limit, so that ringing cannot take the grant above it.
