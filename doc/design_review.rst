@@ -1,8 +1,8 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, by reviewers who had no
-part in it and who worked concrete cases through it. A second review of the
+The plan was reviewed independently before any RTL was written, and
+concrete cases were worked through it. A second review of the
 plan added five cases, and rows 18 to 20 are faults found later in the
 design itself. Each row below is a case that held for the plan,
 its severity, the change that fixed it, and the test or run that covers it
@@ -199,9 +199,9 @@ Time-shared allocator
 ---------------------
 
 The allocator was changed from one datapath per domain to lanes that stream
-the domains one aligned row a beat. The change was reviewed before its RTL
-was written, by a reviewer who had no part in it, working from the
-requirements, the plan and the allocator's specification. The rows below are
+the domains one aligned row a beat. The change was reviewed independently
+before its RTL was written, working from the requirements, the plan and the
+allocator's specification. The rows below are
 the cases found.
 
 .. list-table::

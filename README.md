@@ -79,7 +79,7 @@ Only the allocator and the DVFS sequencer differ. Both build lists name
 |---|---|
 | `make test VARIANT=rail` | Builds and runs every unit and top-level test of the rail build under Verilator |
 | `make test VARIANT=ivr` | The same for the ivr build |
-| `make test VARIANT=rail COVERAGE=1` | Runs the same test list with line, branch and cover-point coverage and fails below 90 percent of any of them (`make coverage` is the same) |
+| `make test VARIANT=rail COVERAGE=1` | Runs the same test list with line, branch and cover-point coverage and fails when lines or branches fall below 90 percent or a cover point is never hit (`make coverage` is the same) |
 | `make lint VARIANT=rail` | Verilator `-Wall` and slang `-Weverything` on the whole build |
 | `make elab VARIANT=rail` | Yosys reads the whole build and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal VARIANT=ivr` | Runs the SymbiYosys proofs |
@@ -112,7 +112,7 @@ and no power figure is measured.
 |---|---|---|
 | Droop latency exactly 6 cycles from the crossing to the throttle at every affected port, all ports on the same cycle, over 10,000 droops with traffic | 10,000 droops over 10^7 cycles gave 27,821 crossings and 33,947 throttle changes, every one at its expected cycle at every port, with DVFS, telemetry, settings writes and event-log reads running | `make test VARIANT=rail`, `long_run` |
 | Every window boundary on its computed cycle over 10^7 cycles | 7,465 boundaries, all on their cycles, with window lengths recommitted during the run | `make test VARIANT=rail`, `long_run` |
-| Estimator bit-exact against the reference model on every epoch | 466 epochs (rail) and 424 epochs (ivr) compared in the `ep_*` tests, and 85 more in each build in `dvfs_traffic` and `dvfs_pll_yield`, no mismatch | `make test`, `ep_*` tests |
+| Estimator bit-exact against the reference model on every epoch | 466 epochs (rail) and 424 epochs (ivr) compared in the `ep_*` tests before `ep_alloc_reset` was added, and 85 more in each build in `dvfs_traffic` and `dvfs_pll_yield`, no mismatch. The epochs of `ep_alloc_reset` are compared as well but not counted here | `make test`, `ep_*` tests, `dvfs_traffic`, `dvfs_pll_yield` |
 | Long-window average within 2% of the limit inside 40 epochs after a 50 to 100% activity step | 22 epochs in both builds | `make test`, `ep_closed_loop` |
 | Fast-window overshoot of at most 5% after the same step | Peak 191,933 mW (rail) and 191,963 mW (ivr) against a 200,000 mW fast limit (-4.0%) | `make test`, `ep_closed_loop` |
 | Closed-loop stability of the shipped gains Kp 0x1400, Ki 0x0600 (SciPy, floating-point plant with two epochs of dead time, regulator and PLL times and P-state quantization) | Stable, pole radius at most 0.927 (fast window at plant gain 1, with the targets now 320 cycles after the grant), activity step settling in 20 epochs in both builds | `make test`, `ep_closed_loop` (runs `dv/model/pi_check.py`) |
@@ -161,7 +161,7 @@ the fast corner (BC), unrouted nets and router DRC count. It fails on a
 missing report, an unparsed line or any violation. `make pnr` runs outside
 CI.
 
-Neither build fits the flow whole (rail 249,947 and ivr 396,228 cells in
+Neither build fits the flow whole (rail 250,270 and ivr 397,278 cells in
 `make synth`, against 40,000), so the flow takes the block unit by unit from
 one `syn/config.mk` and one `syn/lat_pmc.sdc`. A partition is the module at
 one instance of the build, with the build's parameters, and with its child
@@ -191,8 +191,8 @@ cannot take it below zero.
 The table lists every partition with the figures of `make pnr` as far as it
 ran. Cells are those of the partition's own synthesis. Area, utilization and
 slacks (ps) are those of the routed layout, setup at WC and hold at BC. A
-partition marked not finished was not run to a routed layout, and the known-
-issues list says why.
+partition marked not finished was not run to a routed layout, and the
+known-issues list says why.
 
 | Partition | Build | Modules | Parameters | Cells | Area (um2) | Utilization (%) | Setup WC | TNS WC | Hold BC | Unrouted | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -218,7 +218,7 @@ issues list says why.
 | `regs_direct` | rail | lat_regs_direct |  | 5,839 | 857 | 66.2 | 18.2 | 0.0 | 16.1 | 0 | 0 | clean (run with the write value settling at 45%, re-timed at the committed 50%) |
 | `regs_limits` | both | lat_regs_limits |  | 6,767 | 990 | 61.0 | 42.6 | 0.0 | 17.5 | 0 | 0 | clean, laid out in each build with identical figures before it became a unit the same in both (write strobe and value settling at 75%, later than the present 45% and 50%) |
 | `regs_evt` | rail | lat_regs_evt |  | 445 | 81 | 26.8 | 18.1 | 0.0 | 20.5 | 0 | 0 | clean (laid out with the write strobe settling at 75%, later than the present 45%) |
-| `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish, lat_alloc_promote; level, ptab and rail_price cut |  | 19,670 | | | | | | | | not finished |
+| `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 19,670 | | | | | | | | not finished |
 | `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 21,892 | | | | | | | | not finished |
 | `alloc_ptab` | rail | lat_alloc_ptab | NMAX 4 | 4,899 | 736 | 47.1 | 123.4 | 0.0 | 16.0 | 0 | 0 | clean |
 | `alloc_rail_price` | rail | lat_alloc_rail_price |  | 36,977 | | | | | | | | not finished |
@@ -234,7 +234,7 @@ issues list says why.
 | `regs_alloc_price` | ivr | lat_regs_alloc_price |  | 7,320 | 1,026 | 61.3 | 214.7 | 0.0 | 15.3 | 0 | 0 | clean |
 | `regs_direct` | ivr | lat_regs_direct |  | 7,146 |  |  |  |  |  |  |  | not finished, stopped in detailed routing |
 | `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.8 | 18.1 | 0.0 | 20.5 | 0 | 0 | clean (laid out with the write strobe settling at 75%, later than the present 45%) |
-| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes; level, ptab and publish cut |  | 34,167 | | | | | | | | not finished |
+| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 34,167 | | | | | | | | not finished |
 | `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,001 | | | | | | | | not finished |
 | `alloc_ptab` | ivr | lat_alloc_ptab | NMAX 1 | 3,232 | 489 | 65.3 | 145.6 | 0.0 | 18.4 | 0 | 0 | clean |
 | `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,700 | | | | | | | | not finished |

@@ -381,6 +381,9 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `reg_reset` | Every register element against its reset value in the header |
 | `reg_access` | Random writes with byte strobes, every refused transfer with no state change, shadow writes while pending, zero window lengths, VF-table writes while enabled or busy |
 | `commit_window` | `LIM_LONG_MW = 250000` with `LIM_COMMIT` switching exactly at the long boundary, short and epoch groups, a commit completing on the boundary cycle, a committed length moving the next boundary |
+| `commit_long_boundary` | `LIM_LONG_MW` committed with the access phase one cycle before the first long boundary applies on it, and one committed one cycle after the second long boundary applies at the third, with `LIM_PENDING` following the short and long groups |
+| `tlm_status_clear` | Missing beats of cores 3, 12, 40 and 47 and out-of-slot valids of cores 9, 20, 33 and 57 in one epoch set exactly those bits of `TLM_MISSING_LO`/`_HI` and `TLM_OOS_LO`/`_HI` and both `IRQ_STATUS` bits. Single-bit clears, writes of zeros and of ones in unstrobed lanes leave the other bits, and all ones clears the rest |
+| `build_id` | `BUILD_ID` against the pre script's word and the header entry, served with any protection, refused writes of every privilege, strobe and data with zero read data, reads set up in cycles 0 to 6 after resets placed in the access phase of a `BUILD_ID` read under DVFS and droop traffic (the droop model checks the ports) |
 | `reset_traffic` | Reset in the access phase of a write, with handshakes in flight and mid-epoch, a refused transfer whose setup phase is in reset, a transfer in cycle 0, telemetry and the request gap after reset |
 | `pstate_cmd_reset` | Reset in every cycle from 2 to NF+8 cycles after the boot PLL lock, so in each P-state command's grant cycle, the three cycles after it and its landing, and again 2 to 12 cycles after the first lock towards a target. Every lock lands once at its own cores, every domain returns to P0 and its boot state, and the targets land afterwards |
 | `dvfs_boot_low` | Reset, `DVFS_BOOT_PSTATE = 8` written in the request gap with every regulator at the P0 voltage, then DVFS enabled. No PLL runs above the frequency of its regulator's voltage, and every domain ends at its boot state |
@@ -388,7 +391,7 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `droop_directed` | Latency 6 on every cluster in both scopes, the `DRP_THRESH[5] = 0x2A` and `DRP_RELEASE_DWELL = 96` case, re-arm at the trip code plus one, escalation, trips during the release ramp, the filter, threshold writes on a crossing |
 | `droop_rand_*` | Seeded droop waveforms with threshold writes around crossings, current trips and DVFS traffic, filter and scope fixed or changing |
 | `cur_limit` | Throttle 4 cycles after the Nth over-limit sample, release through the ramp, a droop on a held rail |
-| `dvfs_*` | Normal operation with a droop during a voltage ramp, both timeouts then error, interrupt, clear and recovery, acknowledges after each withdrawal, held through reset, stuck high, PLL lock timeout, a late acknowledge after reset, a VF-table write while busy |
+| `dvfs_normal`, `dvfs_reg_timeout_twice`, `dvfs_reg_ack_after_withdraw`, `dvfs_reg_held_through_reset`, `dvfs_reg_stuck_high`, `dvfs_pll_lock_timeout`, `dvfs_pll_stuck_high`, `dvfs_late_ack_after_reset`, `dvfs_vf_write_busy` | Normal operation with a droop during a voltage ramp, both timeouts then error, interrupt, clear and recovery, acknowledges after each withdrawal, held through reset, stuck high, PLL lock timeout, a late acknowledge after reset, a VF-table write while busy |
 | `long_run` | 10,000 seeded droops in 10^7 cycles with traffic, every window boundary on its computed cycle, the event log drained at random boundaries and the PLL ports logged (rail only, about 25 minutes) |
 | `evt_log_single` | One crossing at a time on every cluster, a pop in the third cycle after the crossing and an empty read in the second |
 | `evt_log_burst_ringing` | All 16 clusters crossing in one cycle and re-tripping two and four cycles later, with no pop, a pop in the third cycle and a drain as the burst arrives |
@@ -483,6 +486,33 @@ the tests run in both.
 | `boundary` | A one-cycle reset in each cycle from two before to eight after the slot cycle of every slot, so that the next epoch starts in every cycle around the slot's arrival at the root, then a two-cycle reset at every fifth slot (3,388 resets). Every 32nd reset is followed by a complete epoch |
 | `reset` | 400 rounds, 70 percent of them with a reset of 1 to 13 cycles between epoch cycles 4 and 300, a quarter of those followed by a second reset 1 to 8 cycles after the release |
 | `random` | 3,000 epochs (about 3.1 million cycles) with a reset of 1 to 12 cycles in about 1 percent of them |
+
+The tests of the other unit benches are these.
+
+| Test | Stimulus |
+|---|---|
+| `alloc:random`, `random_seed2` | 12 runs of random weights, floors, ceilings, gating, price entries and budgets, every fourth at the full budget |
+| `alloc:equal` | Equal weights and one budget, so only the rotating pointer moves the promoted set |
+| `alloc:floors`, `gated`, `manual`, `limits` | Budgets below the floor sum (with a saturated floor sum), random and complete gating, manual targets with a gated domain, weight 0, ceilings below floors and the floor limit |
+| `alloc:reset` | A run cut by reset at a later cycle in each trial, and a clean run after it |
+| `alloc:edge`, `ties`, `final_bit` | Ceilings, remainders and the final level bit placed exactly on their limits |
+| `alloc:rotation`, `rail_raise` (rail) | Promotion walks with candidates around every row boundary and pointer, over every pointer position |
+| `alloc:mixed_rail`, `rail_ceiling` (rail) | One cluster per rail at P12 and three at P4, and promotions that raise a rail against its siblings' ceilings |
+| `alloc:reset_phases` | A reset in every cycle of a run, described above |
+| `cap_ctrl:random`, `random_seed2`, `reset` | 400 runs of random settings and measurements with ties, `reset` with a reset halfway |
+| `cap_ctrl:floor_then_drop`, `windup_ki0`, `windup_ki1`, `none_enabled` | The fast limit exceeded at the floors then a load drop, a large headroom held with Ki 0 and 1, and no limit enabled |
+| `droop:latency`, `filter`, `rearm`, `ramp`, `current` | Directed crossings in both scopes, a trip code written in the crossing cycle, the two-of-three filter and its history after reset, re-arm at or below the trip code and at 63, the release ramp with trips and dwell rewrites, current trips and releases |
+| `droop:random_1`, `random_2`, `all` | 30,000 cycles of random droops, settings writes, current and thermal samples and resets against the bench model, and `all` runs every directed test then 10,000 random cycles |
+| `dvfs:rail_random`, `rail_random_s41`, `ivr_random` | 40 or 30 epochs of random targets with faults, heals and clears, disabled stretches, spurious acknowledges and a reset with acknowledges held through it |
+| `dvfs:rail_random_boot2`, `ivr_random_boot2` | Boot P-state 2 with the devices anywhere at or above it and no reset during the run |
+| `dvfs:rail_faults`, `ivr_faults` | Directed faults on regulator 0 and its first PLL: two timeouts, acknowledges after withdrawals, stuck high, a PLL lock timeout, a spurious acknowledge, one voltage change per epoch and a reset mid-handshake |
+| `dvfs_fdom:command_and_retry`, `boot_low`, `boot_fits` | A P-state command with its retry, and boot P-state 8 with the ceiling at the P0 and at the P8 frequency |
+| `estimator:random`, `random_seed2`, `vchange`, `max`, `reset` | Random tables, counts and voltage reports, a voltage change in every domain, every input at its maximum, and a reset in epoch 2 |
+| `promote:random_n16`, `random_n64` | 3,000 random walks at the rail (N 16, 4 lanes) and ivr (N 64, 16 lanes) size |
+| `promote:pointers_n16`, `pointers_n64` | 48 walks at every pointer, with stops in the first and the last beat |
+| `regs:reset` to `regs:telemetry` | Reset values, `BUILD_ID`, byte strobes, every refused transfer, the commit rules, interrupts and clears, random writes against the map, the lock groups, the event log, `ALLOC_MANUAL` and the telemetry bitmaps |
+| `thr_tree:modes_*`, `random_*`, `fair_*`, `reset_*` | Every addressing mode for NREQ 16 and 64, 20,000 random cycles, all requesters requesting, and random resets |
+| `timebase:carry`, `carry_long_windows` | The carry into the upper half with window lengths up to 6 and up to 40 epochs |
 
 The `timebase` bench checks `lat_timebase` against the window rules of the
 specification in every cycle, with window lengths drawn at random after each

@@ -23,6 +23,7 @@ results with it on every epoch.
 | `dvfs_program.py`, `dvfs_check.py` | Pre and post scripts of `dvfs_traffic`, and the pre script of `dvfs_devices` |
 | `dvfs_devices_check.py` | Post script of `dvfs_devices`, which cuts the log into stretches as `ep_check.py` does and runs the checks of `dvfs_traffic` on every stretch |
 | `dvfs_yield_program.py`, `dvfs_yield_check.py` | Pre and post scripts of `dvfs_pll_yield`, which reuse those of `dvfs_traffic` |
+| `ep_reset_program.py`, `ep_reset_check.py` | Pre and post scripts of `ep_alloc_reset`, which plan the resets from the model's schedule and check each segment and the publish cycle |
 | `build_id.py` | Pre script of `build_id`, packs the `BUILD_ID` fields from the model's domain counts |
 
 Run the self-tests with `python3 dv/model/test_lat_ref.py`. The pre script
@@ -37,6 +38,8 @@ unless the line says otherwise.
 | Test | What it checks beyond the common chain |
 |---|---|
 | `ep_estimator` | Voltage changes inside counted epochs, and in the rail build clusters held at a sibling's higher rail voltage |
+| `ep_random_a` | 20 epochs with random epoch-group settings (fast limit, enables, gains, Kp, Ki, clamps, allocator and estimator tables, manual mode), current and thermal limits, gating, activity and skipped beats written every epoch |
+| `ep_random_b` | The same with regulator and PLL acknowledges made late at random around the timeout, and domain errors cleared later |
 | `ep_tlm_gating` | Cores gated mid-epoch and inside their own slot, missing and out-of-slot beats, the per-core status words, `IRQ_STATUS` and the first rise of `o_irq` |
 | `ep_avg_window` | Short and long shifts and lengths committed at their boundaries, a refused shadow write while pending, boundary registers |
 | `ep_cap` | Integrator held at its top clamp with Ki 0, 1 and 0xFFFF, grant at the floor sum with the limit exceeded, recovery after a load drop |
@@ -88,8 +91,11 @@ earlier than its cycle.
 | `RESULTS <epoch>` | Read every epoch result from epoch cycle 700 |
 | `PROBE` | Read every result and status word before the first result |
 | `STATUS`, `WINDOWS` | Read the telemetry status words, or the window registers |
-| `PLANT <ack> <drop> <lock> <drop>` | Global regulator acknowledge and drop latencies and PLL lock and drop latencies, in cycles |
-| `RESET <limit> <offset> <cycles> <vcode>` | Wait up to `limit` cycles for a request, then `offset` more, and hold reset for `cycles`. Every regulator below `vcode` is raised to it during the reset. Cycles of the lines that follow count from the release |
+| `PLANT <ack> <drop> <lock> <drop> <slew>` | Global regulator acknowledge and drop latencies, PLL lock and drop latencies, in cycles, and the regulator slew in cycles a code (`dvfs_devices`) |
+| `RESET <limit> <offset> <cycles> <vcode>` | Wait up to `limit` cycles for a request, then `offset` more, and hold reset for `cycles`, with the bench regulators booting at `vcode` (`dvfs_devices`). Cycles of the lines that follow count from the release |
+| `RESET <cycles> <FIXED or GRANT>` | Reset at the line's cycle for `cycles` cycles, moved by the measured publish when placed from the grant (`ep_alloc_reset`) |
+| `SCHEDULE <grant> <publish>` | Planned grant and publish cycles (`ep_alloc_reset`) |
+| `TARGETS` | Read every `ALLOC_TARGET` entry (`ep_alloc_reset`) |
 
 ### Log lines
 
@@ -158,8 +164,9 @@ lists the gain pairs that meet the targets and settle both steps in both
 builds, best first.
 
 The shipped gains are Kp 0x1400 and Ki 0x0600. They were chosen from that
-list. They settle the activity step in 20 epochs in both builds, and each
-limit step of 40,000 mW within 2% of the limit in 20 epochs. A unit step of
+list. In `pi_check.py` they settle the activity step in 20 epochs in both
+builds, and each limit step of 40,000 mW within 2% of the limit in 20
+epochs. A unit step of
 the limit in the linear loop settles in at most 36 epochs. With the fast
 window binding and a plant gain of 1 the linear loop rings (pole radius
 0.927, 31% overshoot of a step of the fast limit, with the allocator's
