@@ -14,6 +14,48 @@ package lat_unit_pkg;
     $finish;
   endfunction
 
+  // Keyed stimulus streams
+  // Every run draws from its own stream, keyed by the seed, a name and the run index, so that a
+  // change to the draws of one run or test leaves the others alone. The generator is written out
+  // rather than taken from $urandom, so a seed gives the same stimulus in every simulator.
+  function automatic longint unsigned mix64(longint unsigned value);
+    longint unsigned x;
+    x = value;
+    x = (x ^ (x >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    x = (x ^ (x >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return x ^ (x >> 31);
+  endfunction
+
+  function automatic longint unsigned name_key(string name);
+    longint unsigned key;
+    key = 64'hCBF2_9CE4_8422_2325;
+    for (int i = 0; i < name.len(); i++) begin
+      key = (key ^ longint'(name.getc(i))) * 64'h0000_0100_0000_01B3;
+    end
+    return key;
+  endfunction
+
+  class keyed_stream;
+    local longint unsigned state;
+
+    // Start the stream of one run
+    function void start(int seed, string name, int index);
+      state = mix64(mix64(mix64(longint'(seed)) ^ name_key(name)) ^ longint'(index));
+    endfunction
+
+    function int unsigned draw();
+      longint unsigned value;
+      state = state + 64'h9E37_79B9_7F4A_7C15;
+      value = mix64(state);
+      return value[63:32];
+    endfunction
+
+    // Draw from low to high, both included
+    function int unsigned draw_range(int unsigned low, int unsigned high);
+      return low + (draw() % (high - low + 1));
+    endfunction
+  endclass
+
 endpackage
 
 // Free-running bench clock

@@ -146,43 +146,8 @@ module tb_alloc;
   int pointer_sensitive;
   int pointer_zero_runs;
 
-  // Stimulus generator
-  // Each run draws from its own generator, keyed by the seed, the mode and the run index, so that
-  // a change to the draws of one run or mode leaves the others alone. The generator is written
-  // out rather than taken from $urandom, so a seed gives the same stimulus in every simulator.
-  longint unsigned draw_state;
-
-  function automatic longint unsigned mix64(longint unsigned value);
-    longint unsigned x;
-    x = value;
-    x = (x ^ (x >> 30)) * 64'hBF58_476D_1CE4_E5B9;
-    x = (x ^ (x >> 27)) * 64'h94D0_49BB_1331_11EB;
-    return x ^ (x >> 31);
-  endfunction
-
-  function automatic longint unsigned mode_key(string name);
-    longint unsigned key;
-    key = 64'hCBF2_9CE4_8422_2325;
-    for (int i = 0; i < name.len(); i++) begin
-      key = (key ^ longint'(name.getc(i))) * 64'h0000_0100_0000_01B3;
-    end
-    return key;
-  endfunction
-
-  function automatic void draw_start(int index);
-    draw_state = mix64(mix64(mix64(longint'(seed)) ^ mode_key(mode)) ^ longint'(index));
-  endfunction
-
-  function automatic int unsigned draw();
-    longint unsigned value;
-    draw_state = draw_state + 64'h9E37_79B9_7F4A_7C15;
-    value = mix64(draw_state);
-    return value[63:32];
-  endfunction
-
-  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
-    return low + (draw() % (high - low + 1));
-  endfunction
+  // Stimulus stream, keyed by the seed, the mode and the run index
+  lat_unit_pkg::keyed_stream stream = new();
 
   // Look up the phase cycles of the interface specification, the level search starting at the grant
   function automatic int phase_cycles(int p);
@@ -546,13 +511,13 @@ module tb_alloc;
       real volt;
       volt = 0.60 + 0.033 * q;
       cfg.vsq[q] = 16'(int'(volt * volt / 1.21 * 65535.0));
-      cfg.pcoef[q] = 16'(300 + 250 * q + rand_range(0, 40));
+      cfg.pcoef[q] = 16'(300 + 250 * q + stream.draw_range(0, 40));
     end
     for (int k = 0; k < NA; k++) begin
       cfg.weight[k] = 8'd128;
       cfg.floor_mw[k] = 16'd0;
       cfg.ceil_mw[k] = 16'hFFFF;
-      cfg.manual_target[k] = pstate_t'(draw());
+      cfg.manual_target[k] = pstate_t'(stream.draw());
     end
     cfg.manual = 1'b0;
   endtask
@@ -589,16 +554,16 @@ module tb_alloc;
     int take;
 
     // Floors at the price of a chosen P-state, weight 0 so the budget leaves them alone
-    for (int c = 0; c < NCORE; c++) core_pg[c] = (rand_range(0, 7) == 0);
+    for (int c = 0; c < NCORE; c++) core_pg[c] = (stream.draw_range(0, 7) == 0);
     for (int k = 0; k < NA; k++) n[k] = core_count(k);
     for (int g = 0; g < NA / PER_RAIL; g++) begin
       int top;
-      top = rand_range(1, NPSTATE - 3);
+      top = stream.draw_range(1, NPSTATE - 3);
       for (int i = 0; i < PER_RAIL; i++) begin
         int k;
         k = g * PER_RAIL + i;
-        if (RAIL) q[k] = (rand_range(0, 3) == 0) ? top - 1 : top;
-        else q[k] = rand_range(0, NPSTATE - 3);
+        if (RAIL) q[k] = (stream.draw_range(0, 3) == 0) ? top - 1 : top;
+        else q[k] = stream.draw_range(0, NPSTATE - 3);
       end
     end
     for (int k = 0; k < NA; k++) begin
@@ -614,7 +579,7 @@ module tb_alloc;
       longint ceiling;
       top = RAIL ? rail_top(k / PER_RAIL, q, n) : q[k];
       r = (q[k] + 1 > top) ? q[k] + 1 : top;
-      choice = (mode == "siblings") ? rand_range(0, 3) : rand_range(0, 2);
+      choice = (mode == "siblings") ? stream.draw_range(0, 3) : stream.draw_range(0, 2);
       case (choice)
         1: ceiling = n[k] * price(q[k] + 1, r);
         2:
@@ -630,7 +595,7 @@ module tb_alloc;
     model_run(64'hFFFFF, ptr);
     count = 0;
     for (int k = 0; k < NA; k++) count += exp_cand[k];
-    take   = (index % 2 == 1) ? count : rand_range(1, (count > 0) ? count : 1);
+    take   = (index % 2 == 1) ? count : stream.draw_range(1, (count > 0) ? count : 1);
     budget = prefix_budget(ptr, take);
   endtask
 
@@ -664,7 +629,7 @@ module tb_alloc;
     count = 0;
     for (int j = first; j <= last; j++) count += exp_cand[(ptr+j)%NA];
     if (count == 0) return -1;
-    choice = rand_range(1, count);
+    choice = stream.draw_range(1, count);
     for (int j = first; j <= last; j++) begin
       if (exp_cand[(ptr+j)%NA]) begin
         choice--;
@@ -682,7 +647,7 @@ module tb_alloc;
     for (int j = 0; j < NA && (stop < 0 || j < stop); j++) begin
       if (exp_cand[(ptr+j)%NA]) budget += exp_inc[(ptr+j)%NA];
     end
-    if (stop < 0) return budget + rand_range(0, 2);
+    if (stop < 0) return budget + stream.draw_range(0, 2);
 
     // Leave the remainder short of the stopping increment by all of it, by one, or by a random part
     step = exp_inc[(ptr+stop)%NA];
@@ -690,7 +655,7 @@ module tb_alloc;
     case (index % 3)
       0: return budget;
       1: return budget + step - 1;
-      default: return budget + rand_range(0, int'(step) - 1);
+      default: return budget + stream.draw_range(0, int'(step) - 1);
     endcase
   endfunction
 
@@ -724,28 +689,28 @@ module tb_alloc;
     end
 
     // Gate some cores, keep at least one core of every forced domain
-    for (int c = 0; c < NCORE; c++) core_pg[c] = (rand_range(0, 5) == 0);
+    for (int c = 0; c < NCORE; c++) core_pg[c] = (stream.draw_range(0, 5) == 0);
     for (int k = 0; k < NA; k++) begin
       if (forced[k]) core_pg[k*CORES] = 1'b0;
     end
 
     // Block some other domains from promotion
-    for (int k = 0; k < NA; k++) blocked[k] = !forced[k] && (rand_range(0, 3) == 0);
+    for (int k = 0; k < NA; k++) blocked[k] = !forced[k] && (stream.draw_range(0, 3) == 0);
     if (RAIL) begin
       // A blocked cluster sits at P15, which also keeps its rail from being raised
       for (int g = 0; g < NRAIL; g++) begin
         int top;
-        top = rand_range(1, NPSTATE - 3);
+        top = stream.draw_range(1, NPSTATE - 3);
         for (int i = 0; i < PER_RAIL; i++) begin
           int k;
           k = g * PER_RAIL + i;
-          q[k] = (rand_range(0, 3) == 0) ? top - 1 : top;
+          q[k] = (stream.draw_range(0, 3) == 0) ? top - 1 : top;
           if (mode == "raise" && k == ptr) q[k] = top;
           if (blocked[k]) q[k] = NPSTATE - 1;
         end
       end
     end else begin
-      for (int k = 0; k < NA; k++) q[k] = rand_range(0, NPSTATE - 3);
+      for (int k = 0; k < NA; k++) q[k] = stream.draw_range(0, NPSTATE - 3);
     end
     for (int k = 0; k < NA; k++) begin
       cfg.weight[k]   = 8'd0;
@@ -784,12 +749,12 @@ module tb_alloc;
     longint others;
 
     // Hold the other domains on their floors and out of the promotion
-    target = rand_range(0, NA - 1);
-    for (int c = 0; c < NCORE; c++) core_pg[c] = (rand_range(0, 7) == 0);
+    target = stream.draw_range(0, NA - 1);
+    for (int c = 0; c < NCORE; c++) core_pg[c] = (stream.draw_range(0, 7) == 0);
     for (int g = 0; g < NA / PER_RAIL; g++) begin
       int top;
-      top = rand_range(0, NPSTATE - 1);
-      for (int i = 0; i < PER_RAIL; i++) q[g*PER_RAIL+i] = RAIL ? top : rand_range(0, NPSTATE - 1);
+      top = stream.draw_range(0, NPSTATE - 1);
+      for (int i = 0; i < PER_RAIL; i++) q[g*PER_RAIL+i] = RAIL ? top : stream.draw_range(0, NPSTATE - 1);
     end
     for (int k = 0; k < NA; k++) begin
       cfg.weight[k]   = 8'd0;
@@ -812,9 +777,9 @@ module tb_alloc;
     end
 
     // Find a weight whose last level at the allocation below the price is even
-    q[target] = rand_range(0, NPSTATE - 2);
+    q[target] = stream.draw_range(0, NPSTATE - 2);
     want = core_count(target) * price(q[target] + 1, q[target] + 1) - 1;
-    weight = rand_range(64, 255);
+    weight = stream.draw_range(64, 255);
     level = 0;
     for (step = 0; step < 256; step++) begin
       level = (((want + 1) << 8) + weight - 1) / weight - 1;
@@ -822,7 +787,7 @@ module tb_alloc;
       weight = (weight == 255) ? 64 : weight + 1;
     end
     cfg.weight[target] = 8'(weight);
-    cfg.floor_mw[target] = 16'(rand_range(0, int'(want / 2)));
+    cfg.floor_mw[target] = 16'(stream.draw_range(0, int'(want / 2)));
     cfg.ceil_mw[target] = 16'hFFFF;
     budget = others + want;
   endtask
@@ -841,35 +806,35 @@ module tb_alloc;
   task automatic limits_setup(int index, output longint budget);
     longint floors;
     longint top;
-    for (int c = 0; c < NCORE; c++) core_pg[c] = (rand_range(0, 7) == 0);
+    for (int c = 0; c < NCORE; c++) core_pg[c] = (stream.draw_range(0, 7) == 0);
     for (int k = 0; k < NA; k++) begin
       case (k % 3)
         0: begin
           cfg.weight[k]   = 8'd0;
-          cfg.floor_mw[k] = 16'(rand_range(200, 2000) * CORES);
-          cfg.ceil_mw[k]  = 16'(rand_range(0, 65535));
+          cfg.floor_mw[k] = 16'(stream.draw_range(200, 2000) * CORES);
+          cfg.ceil_mw[k]  = 16'(stream.draw_range(0, 65535));
         end
         1: begin
-          cfg.weight[k]   = 8'(rand_range(64, 255));
-          cfg.floor_mw[k] = 16'(rand_range(1000, 3000) * CORES);
-          cfg.ceil_mw[k]  = 16'(rand_range(0, int'(cfg.floor_mw[k]) - 1));
+          cfg.weight[k]   = 8'(stream.draw_range(64, 255));
+          cfg.floor_mw[k] = 16'(stream.draw_range(1000, 3000) * CORES);
+          cfg.ceil_mw[k]  = 16'(stream.draw_range(0, int'(cfg.floor_mw[k]) - 1));
         end
         default: begin
-          cfg.weight[k]   = 8'(rand_range(16, 255));
-          cfg.floor_mw[k] = 16'(rand_range(0, 500) * CORES);
-          cfg.ceil_mw[k]  = 16'(rand_range(8000 * CORES, 65535));
+          cfg.weight[k]   = 8'(stream.draw_range(16, 255));
+          cfg.floor_mw[k] = 16'(stream.draw_range(0, 500) * CORES);
+          cfg.ceil_mw[k]  = 16'(stream.draw_range(8000 * CORES, 65535));
         end
       endcase
     end
     floors = level_sum(0);
     top = level_sum(64'hFFFFFF);
     case (index % 3)
-      0: budget = floors + (top - floors) * rand_range(20, 90) / 100;
-      1: budget = floors - rand_range(1, int'(floors / 4));
+      0: budget = floors + (top - floors) * stream.draw_range(20, 90) / 100;
+      1: budget = floors - stream.draw_range(1, int'(floors / 4));
       default: begin
         core_pg = '1;
         cfg.manual = ((index / 3) % 2 == 1);
-        budget = rand_range(0, 200000);
+        budget = stream.draw_range(0, 200000);
       end
     endcase
   endtask
@@ -880,14 +845,14 @@ module tb_alloc;
   // at the rail voltage keeps the total above the floor sum until every cluster is at P0.
   task automatic lowering_setup(int index, output longint budget);
     int top_rail;
-    top_rail = rand_range(0, NRAIL - 1);
-    for (int q = 0; q < NPSTATE; q++) cfg.pcoef[q] = 16'(rand_range(2000, 2100));
+    top_rail = stream.draw_range(0, NRAIL - 1);
+    for (int q = 0; q < NPSTATE; q++) cfg.pcoef[q] = 16'(stream.draw_range(2000, 2100));
     budget = 0;
     for (int g = 0; g < NRAIL; g++) begin
       int lead;
       int top;
-      lead = g * PER_RAIL + rand_range(0, PER_RAIL - 1);
-      top  = (g == top_rail) ? NPSTATE - 1 : rand_range(1, NPSTATE - 1);
+      lead = g * PER_RAIL + stream.draw_range(0, PER_RAIL - 1);
+      top  = (g == top_rail) ? NPSTATE - 1 : stream.draw_range(1, NPSTATE - 1);
       for (int c = 1; c < CORES; c++) core_pg[lead*CORES+c] = 1'b1;
       for (int i = 0; i < PER_RAIL; i++) begin
         int k;
@@ -900,7 +865,7 @@ module tb_alloc;
     end
 
     // Set the floor limit in every other trial
-    if ((index / 2) % 2 == 1) budget -= rand_range(1, 100);
+    if ((index / 2) % 2 == 1) budget -= stream.draw_range(1, 100);
   endtask
 
   // Set up one run of the selected mode
@@ -913,14 +878,14 @@ module tb_alloc;
       "equal": begin
         // Every run draws the same table and budget, so only the pointer moves the promoted set
         top = table_total();
-        budget = rand_range(int'(top / 3), int'(top));
+        budget = stream.draw_range(int'(top / 3), int'(top));
       end
       "floors": begin
         for (int k = 0; k < NA; k++) begin
-          cfg.floor_mw[k] = 16'(rand_range(500, 2500) * CORES);
-          cfg.weight[k]   = 8'(rand_range(0, 255));
+          cfg.floor_mw[k] = 16'(stream.draw_range(500, 2500) * CORES);
+          cfg.weight[k]   = 8'(stream.draw_range(0, 255));
         end
-        for (int c = 0; c < NCORE; c++) core_pg[c] = (rand_range(0, 7) == 0);
+        for (int c = 0; c < NCORE; c++) core_pg[c] = (stream.draw_range(0, 7) == 0);
         // Saturate the floor sum output once in a while
         if (index % 3 == 2) begin
           for (int k = 0; k < NA; k++) cfg.floor_mw[k] = 16'hFFFF;
@@ -929,27 +894,27 @@ module tb_alloc;
         for (int k = 0; k < NA; k++) begin
           if (core_count(k) > 0) budget += cfg.floor_mw[k];
         end
-        budget = budget - rand_range(1, int'(budget / 4));
+        budget = budget - stream.draw_range(1, int'(budget / 4));
       end
       "gated": begin
-        for (int c = 0; c < NCORE; c++) core_pg[c] = (rand_range(0, 2) == 0);
+        for (int c = 0; c < NCORE; c++) core_pg[c] = (stream.draw_range(0, 2) == 0);
         if (index % 3 == 0) core_pg = '1;
-        for (int k = 0; k < NA; k++) cfg.weight[k] = 8'(rand_range(16, 255));
+        for (int k = 0; k < NA; k++) cfg.weight[k] = 8'(stream.draw_range(16, 255));
         top = table_total();
-        budget = rand_range(0, int'(top) + 1);
+        budget = stream.draw_range(0, int'(top) + 1);
       end
       "manual": begin
         cfg.manual = 1'b1;
-        for (int c = 0; c < NCORE; c++) core_pg[c] = (rand_range(0, 4) == 0);
+        for (int c = 0; c < NCORE; c++) core_pg[c] = (stream.draw_range(0, 4) == 0);
 
         // Gate one whole domain, so a gated domain with a manual target exists in both builds
         for (int c = 0; c < CORES; c++) core_pg[(index%NA)*CORES+c] = 1'b1;
-        cfg.manual_target[index%NA] = pstate_t'(rand_range(1, NPSTATE - 1));
-        for (int k = 0; k < NA; k++) cfg.floor_mw[k] = 16'(rand_range(0, 3000));
-        budget = rand_range(0, 200000);
+        cfg.manual_target[index%NA] = pstate_t'(stream.draw_range(1, NPSTATE - 1));
+        for (int k = 0; k < NA; k++) cfg.floor_mw[k] = 16'(stream.draw_range(0, 3000));
+        budget = stream.draw_range(0, 200000);
 
         // Put every other budget below the floor sum
-        if (index % 2 == 1) budget = level_sum(0) - rand_range(1, 1000);
+        if (index % 2 == 1) budget = level_sum(0) - stream.draw_range(1, 1000);
       end
       "mixed": begin
         // One cluster per rail capped at the P12 price and three at the P4 price
@@ -982,17 +947,17 @@ module tb_alloc;
         limits_setup(index, budget);
       end
       default: begin
-        for (int c = 0; c < NCORE; c++) core_pg[c] = (rand_range(0, 5) == 0);
+        for (int c = 0; c < NCORE; c++) core_pg[c] = (stream.draw_range(0, 5) == 0);
         for (int k = 0; k < NA; k++) begin
-          cfg.weight[k]   = 8'(rand_range(0, 255));
-          cfg.floor_mw[k] = 16'(rand_range(0, 2000 * CORES));
-          cfg.ceil_mw[k]  = 16'(rand_range(0, 16000 * CORES > 65535 ? 65535 : 16000 * CORES));
+          cfg.weight[k]   = 8'(stream.draw_range(0, 255));
+          cfg.floor_mw[k] = 16'(stream.draw_range(0, 2000 * CORES));
+          cfg.ceil_mw[k]  = 16'(stream.draw_range(0, 16000 * CORES > 65535 ? 65535 : 16000 * CORES));
         end
         for (int q = 0; q < NPSTATE; q++) begin
-          if (rand_range(0, 7) == 0) cfg.pcoef[q] = 16'(draw());
+          if (stream.draw_range(0, 7) == 0) cfg.pcoef[q] = 16'(stream.draw());
         end
         top = table_total();
-        budget = rand_range(0, int'(top) + 20000);
+        budget = stream.draw_range(0, int'(top) + 20000);
         if (index % 4 == 3) budget = 64'hFFFFF;
       end
     endcase
@@ -1137,7 +1102,7 @@ module tb_alloc;
     bit completes;
 
     // Draw every run of mode equal from the key of run 0, so that only the pointer changes
-    draw_start((mode == "equal") ? 0 : index);
+    stream.start(seed, mode, (mode == "equal") ? 0 : index);
     setup_run(index, ptr, budget);
     model_run(budget, ptr);
     // A reset in the o_valid cycle acts only after that edge, so the run has already published
@@ -1155,8 +1120,8 @@ module tb_alloc;
     last = (cut < 0) ? LATENCY + 10 : cut + hold - 1;
     if (last > 0) begin
       grant_valid <= 1'b0;
-      grant_mw    <= mw_t'(draw());
-      core_pg     <= NCORE'({draw(), draw()});
+      grant_mw    <= mw_t'(stream.draw());
+      core_pg     <= NCORE'({stream.draw(), stream.draw()});
     end
 
     // Wait for o_valid, or to the last reset cycle
@@ -1328,7 +1293,7 @@ module tb_alloc;
 
     // Draw the power-up tables from a key outside the run indexes
     cfg = '0;
-    draw_start(-1);
+    stream.start(seed, mode, -1);
     default_tables();
     grant_valid = 1'b0;
     grant_mw = '0;

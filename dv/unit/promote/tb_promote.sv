@@ -140,6 +140,9 @@ module promote_env
   int     seed;
   int     count;
 
+  // Stimulus stream, started again for every walk
+  lat_unit_pkg::keyed_stream stream = new();
+
   // Compute the expected flags from the prefix rule in pointer order
   function automatic void model();
     longint sum;
@@ -201,20 +204,18 @@ module promote_env
 
   // Draw one increment, with zeros and the full scale often
   function automatic longint draw_inc();
-    case ($urandom_range(
-        0, 9
-    ))
+    case (stream.draw_range(0, 9))
       0: return 0;
       1: return INC_MAX;
-      2, 3: return longint'($urandom_range(1, 16));
-      default: return longint'($urandom) & INC_MAX;
+      2, 3: return longint'(stream.draw_range(1, 16));
+      default: return longint'(stream.draw()) & INC_MAX;
     endcase
   endfunction
 
   // Fill the candidates and increments at a given candidate density in percent
   function automatic void draw_domains(int density);
     for (int k = 0; k < N; k++) begin
-      walk_cand[k] = ($urandom_range(0, 99) < density);
+      walk_cand[k] = (stream.draw_range(0, 99) < density);
       walk_inc[k]  = draw_inc();
     end
   endfunction
@@ -229,21 +230,19 @@ module promote_env
   // Draw a random walk
   function automatic void draw_random();
     int density_pick;
-    density_pick = $urandom_range(0, 4);
+    density_pick = stream.draw_range(0, 4);
     draw_domains(
         density_pick == 0 ? 0 : density_pick == 1 ? 25 :
                  density_pick == 2 ? 50 : density_pick == 3 ? 90 : 100);
-    walk_ptr    = $urandom_range(0, N - 1);
-    walk_enable = ($urandom_range(0, 9) != 0);
-    case ($urandom_range(
-        0, 7
-    ))
-      0: walk_remain = -longint'($urandom_range(1, 1000));
+    walk_ptr    = stream.draw_range(0, N - 1);
+    walk_enable = (stream.draw_range(0, 9) != 0);
+    case (stream.draw_range(0, 7))
+      0: walk_remain = -longint'(stream.draw_range(1, 1000));
       1: walk_remain = 0;
       2: walk_remain = REMAIN_MAX;
       3: walk_remain = REMAIN_MIN;
-      4: walk_remain = longint'($urandom) & REMAIN_MAX;
-      default: aim_remainder($urandom_range(0, N - 1), int'($urandom_range(0, 2)) - 1);
+      4: walk_remain = longint'(stream.draw()) & REMAIN_MAX;
+      default: aim_remainder(stream.draw_range(0, N - 1), int'(stream.draw_range(0, 2)) - 1);
     endcase
   endfunction
 
@@ -270,18 +269,18 @@ module promote_env
     walk_enable = 1'b1;
     case (variant % 8)
       0, 1: begin
-        pos = $urandom_range(0, first_span - 1);
+        pos = stream.draw_range(0, first_span - 1);
         draw_dense(pos);
         aim_remainder(pos, variant == 0 ? -1 : 0);
       end
       2, 3: begin
-        pos = (lane0 == 0) ? N - 1 - int'($urandom_range(0, LANES - 1)) :
-            N - lane0 + int'($urandom_range(0, lane0 - 1));
+        pos = (lane0 == 0) ? N - 1 - int'(stream.draw_range(0, LANES - 1)) :
+            N - lane0 + int'(stream.draw_range(0, lane0 - 1));
         draw_dense(pos);
         aim_remainder(pos, variant == 2 ? -1 : 0);
       end
       4: begin
-        pos = $urandom_range(first_span, N - 1);
+        pos = stream.draw_range(first_span, N - 1);
         draw_dense(pos);
         aim_remainder(pos, -1);
       end
@@ -295,8 +294,8 @@ module promote_env
       end
       default: begin
         draw_dense(0);
-        aim_remainder($urandom_range(0, N - 1), 0);
-        walk_enable = ($urandom_range(0, 3) != 0);
+        aim_remainder(stream.draw_range(0, N - 1), 0);
+        walk_enable = (stream.draw_range(0, 3) != 0);
       end
     endcase
   endfunction
@@ -316,9 +315,9 @@ module promote_env
     end
     @(negedge i_clk);
     start  = 1'b0;
-    enable = 1'($urandom);
-    ptr    = PTR_W'($urandom);
-    remain = (ALLOC_SUM_W + 1)'($urandom);
+    enable = 1'(stream.draw());
+    ptr    = PTR_W'(stream.draw());
+    remain = (ALLOC_SUM_W + 1)'(stream.draw());
     waited = 1;
     while (!done && waited <= MAX_LATENCY + 4) begin
       @(negedge i_clk);
@@ -349,11 +348,9 @@ module promote_env
     collect();
 
     // Change the rows after the walk and check the flags hold
-    cand = N'({$urandom, $urandom});
-    for (int k = 0; k < N; k++) inc[k] = INC_W'($urandom);
-    repeat ($urandom_range(
-        0, 3
-    )) begin
+    cand = N'({stream.draw(), stream.draw()});
+    for (int k = 0; k < N; k++) inc[k] = INC_W'(stream.draw());
+    repeat (stream.draw_range(0, 3)) begin
       @(negedge i_clk);
       if (done) begin
         errors++;
@@ -406,7 +403,6 @@ module promote_env
     if (!$value$plusargs("TEST=%s", test)) test = "random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("COUNT=%d", count)) count = 2000;
-    void'($urandom(seed * 7919 + N));
     $display("promote_env: test %s, N %0d, LANES %0d, seed %0d", test, N, LANES, seed);
 
     // Hold reset for two cycles
@@ -416,6 +412,7 @@ module promote_env
     case (test)
       "random": begin
         for (int n = 0; n < count; n++) begin
+          stream.start(seed, $sformatf("random n%0d", N), n);
           draw_random();
           run_walk();
           if ((n + 1) % 500 == 0) begin
@@ -426,6 +423,7 @@ module promote_env
       "pointers": begin
         for (int p = 0; p < N; p++) begin
           for (int n = 0; n < count; n++) begin
+            stream.start(seed, $sformatf("pointers n%0d p%0d", N, p), n);
             draw_pointer(p, n);
             run_walk();
           end
