@@ -67,6 +67,7 @@ module tb_regs;
 
   localparam int IRQ_TLM_MISSING = 0;
   localparam int IRQ_TLM_OOS = 1;
+  localparam int IRQ_FLOOR_LIMIT = 4;
   localparam int IRQ_DVFS_ERR = 5;
   localparam int IRQ_DRP_CROSS = 9;
   localparam int IRQ_EVT_OVERFLOW = 10;
@@ -131,6 +132,8 @@ module tb_regs;
   logic         [        NF-1:0] pll_err;
   logic                          alloc_valid;
   pstate_t      [        NA-1:0] alloc_target;
+  mw_t                           alloc_floor_sum;
+  logic                          alloc_floor_limit;
 
   // Event log between the bench and the register block
   drp_code_t    [  NCLUSTER-1:0] evt_code;
@@ -216,8 +219,8 @@ module tb_regs;
       .i_cap_sat_lo    (1'b0),
       .i_alloc_valid   (alloc_valid),
       .i_alloc_target  (alloc_target),
-      .i_floor_sum     ('0),
-      .i_floor_limit   (1'b0),
+      .i_floor_sum     (alloc_floor_sum),
+      .i_floor_limit   (alloc_floor_limit),
       .i_dvfs_busy     (dvfs_busy),
       .i_dvfs_vidx     ('0),
       .i_dvfs_fidx     ('0),
@@ -264,9 +267,10 @@ module tb_regs;
   end
 
   // Stop a hung test
+  longint watchdog_limit = MAX_CYCLES;
   lat_unit_watchdog u_watchdog (
       .i_clk  (clk),
-      .i_limit(MAX_CYCLES),
+      .i_limit(watchdog_limit),
       .o_cycle()
   );
 
@@ -1326,47 +1330,91 @@ module tb_regs;
     check("manual cleared at the allocator", 32'(alloc_cfg.manual), 0);
   endtask
 
-  // Allocator target read-back
+  // Allocator results
   localparam logic [11:0] RESULT_STATUS = 12'h060;
+  localparam logic [11:0] ALLOC_FLOOR_SUM_MW = 12'h0AC;
+  localparam logic [11:0] ALLOC_STATUS = 12'h0B0;
   localparam logic [11:0] ALLOC_TARGET = 12'hA00;
   localparam int ALLOC_REGION_WORDS = 64;
 
-  int                     publish_cycle;
-  pstate_t       [NA-1:0] publish_target;
-  pstate_t       [NA-1:0] published;
+  // The full design grants at epoch cycle 325 (estimate at 292, one cycle in the averager and
+  // 32 in the capping controller), so the allocator publishes at epoch cycle 645.
+  localparam int ALLOC_GRANT_CYCLE = 325;
+  localparam int ALLOC_LATENCY = 320;
+
+  // Give the allocator tests one epoch for every result they publish
+  localparam int ALLOC_MAX_CYCLES = MAX_CYCLES + (NA + 40) * EPOCH_CYCLES;
+
+  typedef struct packed {
+    pstate_t [NA-1:0] target;
+    mw_t              floor_sum;
+    logic             floor_limit;
+  } alloc_result_t;
+
+  alloc_result_t result_last;
+  alloc_result_t result_queued;
+  alloc_result_t result_running;
+  alloc_result_t published;
+  int            grant_cycle;
+  int            publish_cycle;
+  int            run_end;
 
   initial begin
-    alloc_valid   = 1'b0;
-    alloc_target  = '0;
-    publish_cycle = -1;
-    published     = '0;
+    alloc_valid       = 1'b0;
+    alloc_target      = '0;
+    alloc_floor_sum   = '0;
+    alloc_floor_limit = 1'b0;
+    result_last       = '0;
+    published         = '0;
+    grant_cycle       = -1;
+    publish_cycle     = -1;
+    run_end           = -1;
   end
 
-  // Drive the allocator outputs
-  // The targets change only in the one-cycle o_valid pulse and hold until the next one,
-  // and a reset returns them to P0 and drops a scheduled pulse, as the allocator does.
+  // Run the allocator once an epoch
+  // A run takes the result queued for its grant, or else repeats the last result as a run on
+  // unchanged inputs does, and publishes it in a one-cycle o_valid 320 cycles after the grant.
+  // A reset abandons the run and the queued result and returns the outputs to 0.
   always @(negedge clk) begin
     alloc_valid = 1'b0;
     if (!rst_n) begin
-      alloc_target  = '0;
-      publish_cycle = -1;
-    end else if (cycle == publish_cycle) begin
-      alloc_valid  = 1'b1;
-      alloc_target = publish_target;
+      alloc_target      = '0;
+      alloc_floor_sum   = '0;
+      alloc_floor_limit = 1'b0;
+      result_last       = '0;
+      grant_cycle       = -1;
+      publish_cycle     = -1;
+      run_end           = -1;
+    end else begin
+      if (cycle == run_end) begin
+        alloc_valid       = 1'b1;
+        alloc_target      = result_running.target;
+        alloc_floor_sum   = result_running.floor_sum;
+        alloc_floor_limit = result_running.floor_limit;
+        result_last       = result_running;
+        run_end           = -1;
+      end
+      if (cycle % EPOCH_CYCLES == ALLOC_GRANT_CYCLE) begin
+        result_running = (cycle == grant_cycle) ? result_queued : result_last;
+        run_end        = cycle + ALLOC_LATENCY;
+      end
     end
   end
 
-  // Schedule an o_valid pulse with new targets in the next cycle
-  task automatic publish_next(input pstate_t [NA-1:0] targets);
+  // Queue a result for the next grant still ahead
+  // The grant is always a later cycle, so the run process never meets a half-written queue.
+  task automatic publish_next(input alloc_result_t result);
     while (publish_cycle >= cycle) @(negedge clk);
-    publish_target = targets;
-    publish_cycle  = cycle + 1;
-    published      = targets;
+    grant_cycle = (cycle / EPOCH_CYCLES) * EPOCH_CYCLES + ALLOC_GRANT_CYCLE;
+    if (grant_cycle <= cycle) grant_cycle += EPOCH_CYCLES;
+    result_queued = result;
+    publish_cycle = grant_cycle + ALLOC_LATENCY;
+    published     = result;
   endtask
 
   // Publish and wait for the o_valid cycle
-  task automatic publish(input pstate_t [NA-1:0] targets);
-    publish_next(targets);
+  task automatic publish(input alloc_result_t result);
+    publish_next(result);
     wait_cycle(publish_cycle);
   endtask
 
@@ -1382,12 +1430,30 @@ module tb_regs;
     return targets;
   endfunction
 
-  // Read every domain in ascending order
-  task automatic expect_targets(input string stimulus, input pstate_t [NA-1:0] targets);
+  // Add a random floor sum and flag to a set of targets
+  function automatic alloc_result_t with_floors(input pstate_t [NA-1:0] targets);
+    alloc_result_t result;
+    result.target      = targets;
+    result.floor_sum   = mw_t'($urandom);
+    result.floor_limit = 1'($urandom);
+    return result;
+  endfunction
+
+  // Read the floor sum and flag
+  task automatic expect_floors(input string stimulus, input alloc_result_t result);
+    expect_reg($sformatf("ALLOC_FLOOR_SUM_MW after %s, setup in cycle %0d", stimulus, cycle),
+               ALLOC_FLOOR_SUM_MW, 32'(result.floor_sum));
+    expect_reg($sformatf("ALLOC_STATUS after %s, setup in cycle %0d", stimulus, cycle),
+               ALLOC_STATUS, 32'(result.floor_limit));
+  endtask
+
+  // Read every domain in ascending order, then the floor sum and flag
+  task automatic expect_result(input string stimulus, input alloc_result_t result);
     for (int k = 0; k < NA; k++) begin
       expect_reg($sformatf("ALLOC_TARGET(%0d) after %s, setup in cycle %0d", k, stimulus, cycle),
-                 ALLOC_TARGET + 12'(4 * k), 32'(targets[k]));
+                 ALLOC_TARGET + 12'(4 * k), 32'(result.target[k]));
     end
+    expect_floors(stimulus, result);
   endtask
 
   // Read one domain with its setup phase a given number of cycles after the o_valid cycle
@@ -1395,9 +1461,9 @@ module tb_regs;
     pstate_t [NA-1:0] old_targets;
     pstate_t [NA-1:0] new_targets;
     int               valid_cycle;
-    old_targets = published;
+    old_targets = published.target;
     new_targets  = changed_targets(old_targets);
-    publish_next(new_targets);
+    publish_next(with_floors(new_targets));
     valid_cycle = publish_cycle;
     wait_cycle(valid_cycle + offset);
     expect_reg($sformatf("ALLOC_TARGET(%0d) 0x%0h to 0x%0h, setup in cycle %0d, o_valid in %0d",
@@ -1409,6 +1475,7 @@ module tb_regs;
     int unsigned      seed;
     logic      [31:0] data;
     pstate_t   [NA-1:0] targets;
+    alloc_result_t    kept;
     alloc_cfg_t       alloc_before;
     int               domains[$];
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -1416,44 +1483,43 @@ module tb_regs;
 
     // Check the reset values
     $display("[%0d] ALLOC_TARGET of %0d domains after reset, seed %0d", cycle, NA, seed);
-    expect_targets("reset", '0);
+    expect_result("reset", '0);
     expect_reg("RESULT_STATUS before any o_valid", RESULT_STATUS, 0);
 
     // Publish corner patterns
     $display("[%0d] corner patterns", cycle);
-    publish('1);
-    expect_targets("all P15", '1);
+    publish(with_floors('1));
+    expect_result("all P15", published);
     expect_reg("RESULT_STATUS after the first o_valid", RESULT_STATUS, 32'h8);
     for (int k = 0; k < NA; k++) targets[k] = pstate_t'(k % 16);
-    publish(targets);
-    expect_targets("domain mod 16", targets);
+    publish(with_floors(targets));
+    expect_result("domain mod 16", published);
     for (int k = 0; k < NA; k++) targets[k] = pstate_t'(15 - k / 16);
-    publish(targets);
-    expect_targets("15 minus domain / 16", targets);
+    publish(with_floors(targets));
+    expect_result("15 minus domain / 16", published);
     for (int k = 0; k < NA; k++) targets[k] = k % 2 == 0 ? pstate_t'(4'h5) : pstate_t'(4'hA);
-    publish(targets);
-    expect_targets("alternating 5 and A", targets);
-    publish('0);
-    expect_targets("all P0", '0);
+    publish(with_floors(targets));
+    expect_result("alternating 5 and A", published);
+    publish(with_floors('0));
+    expect_result("all P0", published);
 
     // Walk one P15 domain over P0
     $display("[%0d] one domain at P15 in turn", cycle);
     for (int j = 0; j < NA; j++) begin
       targets = '0;
       targets[j] = 4'hF;
-      publish(targets);
-      expect_targets($sformatf("domain %0d alone at P15", j), targets);
+      publish(with_floors(targets));
+      expect_result($sformatf("domain %0d alone at P15", j), published);
     end
 
-    // Publish random targets and hold them past an epoch
+    // Publish random targets and hold them past the next run, which repeats them
     $display("[%0d] random targets", cycle);
     for (int n = 0; n < 12; n++) begin
-      targets = random_targets();
-      publish(targets);
-      expect_targets($sformatf("random set %0d", n), targets);
+      publish(with_floors(random_targets()));
+      expect_result($sformatf("random set %0d", n), published);
     end
     wait_cycle(cycle + 1100);
-    expect_targets("1100 cycles without o_valid", targets);
+    expect_result("1100 cycles without a new result", published);
 
     // Read next to the o_valid cycle
     // A setup phase one cycle before o_valid must return the old target, although the
@@ -1467,18 +1533,20 @@ module tb_regs;
     // Check that writes are refused and change nothing
     $display("[%0d] writes to ALLOC_TARGET", cycle);
     alloc_before = alloc_cfg;
-    targets = published;
+    kept = published;
     write_reg(ALLOC_TARGET, 32'hFFFF_FFFF, 1'b1);
     write_reg(ALLOC_TARGET + 12'(4 * (NA - 1)), 32'h0, 1'b1);
     write_reg(ALLOC_TARGET + 12'(4 * (NA / 2)), 32'h0000_0003, 1'b1, 4'b0001);
-    expect_targets("refused writes", targets);
+    write_reg(ALLOC_FLOOR_SUM_MW, 32'h000F_FFFF, 1'b1);
+    write_reg(ALLOC_STATUS, 32'h1, 1'b1);
+    expect_result("refused writes", kept);
     expect_reg("LIM_PENDING after refused writes", LIM_PENDING, 0);
     if (alloc_cfg !== alloc_before) fail("alloc_cfg changed by an ALLOC_TARGET write");
 
     // Check that the low address bits are ignored
     for (int low = 1; low < 4; low++) begin
       expect_reg($sformatf("ALLOC_TARGET(%0d) at byte offset %0d", NA - 1, low),
-                 ALLOC_TARGET + 12'(4 * (NA - 1) + low), 32'(targets[NA-1]));
+                 ALLOC_TARGET + 12'(4 * (NA - 1) + low), 32'(kept.target[NA-1]));
     end
 
     // Check the unmapped rest of the region
@@ -1488,30 +1556,200 @@ module tb_regs;
         read_reg(ALLOC_TARGET + 12'(4 * k), data, 1'b1);
         write_reg(ALLOC_TARGET + 12'(4 * k), 32'hF, 1'b1);
       end
-      expect_targets("unmapped accesses", targets);
+      expect_result("unmapped accesses", kept);
     end
 
     // Read under LOCK.ALLOC
     $display("[%0d] reads with the allocator settings locked", cycle);
     write_reg(LOCK, 32'h20);
-    expect_targets("LOCK.ALLOC", targets);
-    targets = random_targets();
-    publish(targets);
-    expect_targets("o_valid under LOCK.ALLOC", targets);
+    expect_result("LOCK.ALLOC", kept);
+    publish(with_floors(random_targets()));
+    expect_result("o_valid under LOCK.ALLOC", published);
     write_reg(ALLOC_TARGET, 32'h1, 1'b1);
 
     // Reset with targets published
     $display("[%0d] reset with targets published", cycle);
-    publish('1);
+    publish(with_floors('1));
     do_reset();
     published = '0;
-    expect_targets("reset with all P15 published", '0);
+    expect_result("reset with all P15 published", '0);
     expect_reg("RESULT_STATUS after the reset", RESULT_STATUS, 0);
     expect_reg("LOCK after the reset", LOCK, 0);
-    targets = random_targets();
-    publish(targets);
-    expect_targets("first o_valid after the reset", targets);
+    publish(with_floors(random_targets()));
+    expect_result("first o_valid after the reset", published);
     $display("[%0d] ALLOC_TARGET checked", cycle);
+  endtask
+
+  // Record the cycles in which o_irq rises and falls
+  int   irq_rise_cycle = -1;
+  int   irq_fall_cycle = -1;
+  logic irq_seen = 1'b0;
+  always @(negedge clk) begin
+    if (irq === 1'b1 && irq_seen !== 1'b1) irq_rise_cycle = cycle;
+    if (irq === 1'b0 && irq_seen === 1'b1) irq_fall_cycle = cycle;
+    irq_seen = irq;
+  end
+
+  // Read the floor sum or the flag with its setup phase next to the o_valid cycle
+  task automatic floor_near_valid(input bit flag, input int offset);
+    alloc_result_t old_result;
+    alloc_result_t new_result;
+    int            valid_cycle;
+    old_result = published;
+    new_result = old_result;
+    if (flag) new_result.floor_limit = !old_result.floor_limit;
+    else new_result.floor_sum = old_result.floor_sum ^ mw_t'($urandom_range(32'hFFFFF, 1));
+    publish_next(new_result);
+    valid_cycle = publish_cycle;
+    wait_cycle(valid_cycle + offset);
+    if (flag) begin
+      expect_reg($sformatf("ALLOC_STATUS %0b to %0b, setup in cycle %0d, o_valid in %0d",
+                           old_result.floor_limit, new_result.floor_limit, cycle, valid_cycle),
+                 ALLOC_STATUS, 32'(offset < 0 ? old_result.floor_limit : new_result.floor_limit));
+    end else begin
+      expect_reg($sformatf("ALLOC_FLOOR_SUM_MW 0x%0h to 0x%0h, setup in cycle %0d, o_valid in %0d",
+                           old_result.floor_sum, new_result.floor_sum, cycle, valid_cycle),
+                 ALLOC_FLOOR_SUM_MW, 32'(offset < 0 ? old_result.floor_sum : new_result.floor_sum));
+    end
+  endtask
+
+  // Check the interrupt line against what the status and enable allow
+  task automatic expect_irq(input string what, input logic expected);
+    if (irq !== expected) fail($sformatf("o_irq %b %s, expected %b", irq, what, expected));
+  endtask
+
+  // Floor sum, floor-limit flag and the FLOOR_LIMIT interrupt
+  task automatic test_alloc_floor();
+    int unsigned   seed;
+    alloc_result_t result;
+    int            valid_cycle;
+    int            write_cycle;
+    mw_t           sums[$];
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    // Check the reset values
+    $display("[%0d] floor sum and flag after reset, seed %0d", cycle, seed);
+    expect_floors("reset", '0);
+    expect_reg("IRQ_STATUS after reset", IRQ_STATUS, 0);
+
+    // Publish corner and random floor sums with the flag low
+    $display("[%0d] floor sums with the flag low", cycle);
+    write_reg(IRQ_ENABLE, 1 << IRQ_FLOOR_LIMIT);
+    sums = '{20'h00001, 20'h80000, 20'hFFFFF, 20'h00000, 20'h7FFFF};
+    for (int n = 0; n < 4; n++) sums.push_back(mw_t'($urandom));
+    foreach (sums[n]) begin
+      result = '0;
+      result.target = random_targets();
+      result.floor_sum = sums[n];
+      publish(result);
+      expect_floors($sformatf("floor sum 0x%05h", sums[n]), published);
+    end
+    expect_reg("IRQ_STATUS with the flag low", IRQ_STATUS, 0);
+    expect_irq("with the flag low", 1'b0);
+
+    // Read next to the o_valid cycle
+    // A read whose setup phase is the o_valid cycle returns the new value, and one whose setup
+    // phase is the cycle before returns the old value.
+    $display("[%0d] reads next to the o_valid cycle", cycle);
+    for (int offset = -1; offset <= 1; offset++) floor_near_valid(1'b0, offset);
+    for (int offset = -1; offset <= 1; offset++) floor_near_valid(1'b1, offset);
+    write_reg(IRQ_STATUS, 1 << IRQ_FLOOR_LIMIT);
+    result = published;
+    result.floor_limit = 1'b0;
+    publish(result);
+    write_reg(IRQ_STATUS, 1 << IRQ_FLOOR_LIMIT);
+    expect_reg("IRQ_STATUS cleared", IRQ_STATUS, 0);
+
+    // Set the interrupt with the o_valid pulse
+    // The bit is set at the edge that ends the o_valid cycle, so a read with its setup phase in
+    // that cycle still returns it clear, and o_irq rises in the next cycle.
+    $display("[%0d] floor limit with the interrupt enabled", cycle);
+    result = published;
+    result.floor_sum = mw_t'($urandom);
+    result.floor_limit = 1'b1;
+    publish_next(result);
+    valid_cycle = publish_cycle;
+    wait_cycle(valid_cycle);
+    expect_irq("in the o_valid cycle", 1'b0);
+    expect_reg("IRQ_STATUS, setup in the o_valid cycle", IRQ_STATUS, 0);
+    expect_reg("IRQ_STATUS after the o_valid cycle", IRQ_STATUS, 1 << IRQ_FLOOR_LIMIT);
+    expect_floors("floor limit", published);
+    if (irq_rise_cycle != valid_cycle + 1) begin
+      fail($sformatf("o_irq rose in cycle %0d, o_valid in %0d", irq_rise_cycle, valid_cycle));
+    end
+
+    // Clear the bit while the flag is held, with no o_valid until the next run
+    $display("[%0d] clear with the flag held", cycle);
+    write_cycle = cycle;
+    write_reg(IRQ_STATUS, 1 << IRQ_FLOOR_LIMIT);
+    expect_reg("IRQ_STATUS cleared with the flag held", IRQ_STATUS, 0);
+    if (irq_fall_cycle != write_cycle + 2) begin
+      fail($sformatf("o_irq fell in cycle %0d, clear with setup in %0d", irq_fall_cycle,
+                     write_cycle));
+    end
+    wait_cycle(valid_cycle + EPOCH_CYCLES - 2);
+    expect_reg("IRQ_STATUS just before the next o_valid", IRQ_STATUS, 0);
+    expect_irq("with the flag held and the bit clear", 1'b0);
+    expect_floors("the flag held", published);
+
+    // The next run repeats the result and sets the bit again
+    expect_reg("IRQ_STATUS after the repeated o_valid", IRQ_STATUS, 1 << IRQ_FLOOR_LIMIT);
+    if (irq_rise_cycle != valid_cycle + EPOCH_CYCLES + 1) begin
+      fail($sformatf("o_irq rose in cycle %0d, repeated o_valid in %0d", irq_rise_cycle,
+                     valid_cycle + EPOCH_CYCLES));
+    end
+
+    // Clear in the o_valid cycle, where the set wins
+    $display("[%0d] clear in the o_valid cycle", cycle);
+    wait_cycle(valid_cycle + 2 * EPOCH_CYCLES - 1);
+    write_reg(IRQ_STATUS, 1 << IRQ_FLOOR_LIMIT);
+    expect_reg("IRQ_STATUS after a clear in the o_valid cycle", IRQ_STATUS, 1 << IRQ_FLOOR_LIMIT);
+    expect_irq("after a clear in the o_valid cycle", 1'b1);
+
+    // Publish the flag low, which leaves the sticky bit set
+    $display("[%0d] flag low after a floor limit", cycle);
+    result = published;
+    result.floor_limit = 1'b0;
+    publish(result);
+    expect_floors("the flag low again", published);
+    expect_reg("IRQ_STATUS after the flag went low", IRQ_STATUS, 1 << IRQ_FLOOR_LIMIT);
+    write_reg(IRQ_STATUS, 1 << IRQ_FLOOR_LIMIT);
+    expect_reg("IRQ_STATUS cleared with the flag low", IRQ_STATUS, 0);
+    expect_irq("with the bit clear", 1'b0);
+
+    // Set the bit with its enable off, then enable it
+    $display("[%0d] floor limit with the interrupt disabled", cycle);
+    write_reg(IRQ_ENABLE, 0);
+    result.floor_limit = 1'b1;
+    publish(result);
+    expect_floors("floor limit with the enable off", published);
+    expect_reg("IRQ_STATUS with the enable off", IRQ_STATUS, 1 << IRQ_FLOOR_LIMIT);
+    expect_irq("with the enable off", 1'b0);
+    write_cycle = cycle;
+    write_reg(IRQ_ENABLE, 1 << IRQ_FLOOR_LIMIT);
+    expect_irq("after the enabling write", 1'b1);
+    expect_reg("IRQ_ENABLE", IRQ_ENABLE, 1 << IRQ_FLOOR_LIMIT);
+    if (irq_rise_cycle != write_cycle + 2) begin
+      fail($sformatf("o_irq rose in cycle %0d, enable with setup in %0d", irq_rise_cycle,
+                     write_cycle));
+    end
+
+    // Reset with the flag published
+    $display("[%0d] reset with the floor limit published", cycle);
+    do_reset();
+    published = '0;
+    expect_floors("reset with the floor limit published", '0);
+    expect_reg("IRQ_STATUS after the reset", IRQ_STATUS, 0);
+    expect_reg("RESULT_STATUS after the reset", RESULT_STATUS, 0);
+    expect_irq("after the reset", 1'b0);
+    result.floor_sum = mw_t'($urandom);
+    publish(result);
+    expect_floors("first o_valid after the reset", published);
+    expect_reg("IRQ_STATUS after the first o_valid", IRQ_STATUS, 1 << IRQ_FLOOR_LIMIT);
+    expect_reg("RESULT_STATUS after the first o_valid", RESULT_STATUS, 32'h8);
+    expect_irq("with the enable reset", 1'b0);
+    $display("[%0d] floor sum and floor limit checked", cycle);
   endtask
 
   // Run the selected test
@@ -1544,6 +1782,7 @@ module tb_regs;
     vreg_err     = '0;
     pll_err      = '0;
     if (!$value$plusargs("TEST=%s", name)) name = "reset";
+    if (name == "alloc_target" || name == "alloc_floor") watchdog_limit = ALLOC_MAX_CYCLES;
     $display("[0] test %s", name);
     build_map();
     repeat (3) @(negedge clk);
@@ -1565,6 +1804,7 @@ module tb_regs;
       "manual": test_manual();
       "telemetry": test_telemetry();
       "alloc_target": test_alloc_target();
+      "alloc_floor": test_alloc_floor();
       default: fail($sformatf("unknown test %s", name));
     endcase
     lat_unit_pkg::finish_test(errors);
