@@ -453,16 +453,19 @@ refused.
 
 Every unit bench includes `dv/unit/lat_unit_tb.svh` for its clock, its cycle
 watchdog (`+MAX_CYCLES=<n>` overrides the bench's limit), the verdict line and
-the zeroing of the coverage counts at the first edge out of reset.
+the zeroing of the coverage counts at the first edge out of reset. The same
+file holds the keyed stimulus stream (`lat_unit_pkg::keyed_stream`). A bench
+starts a stream for every run from the test's seed, a name and the run index,
+so a change to one test or run leaves the stimulus of the others alone, and a
+seed gives the same stimulus in every simulator.
 
-The `alloc` bench draws each run from its own generator, keyed by the test's
-seed, the mode and the run index, so a change to one test leaves the
-stimulus of the others alone. Its `reset_phases` test cuts a run by reset in
-every cycle from the grant to the cycle after `o_valid`. In the rail build it
-also resets every cycle from 130 to 229 after the grant, and once after
-`o_valid`, in a run that lowers in all 15 rounds. After each reset the cut
-run must not publish, and the next run, granted in the first cycle after the
-reset, must give the model's targets from the reset pointer.
+The `alloc` bench keys each run's stream by the mode and the run index, and
+draws the power-up tables from index -1. Its `reset_phases` test cuts a run by
+reset in every cycle from the grant to the cycle after `o_valid`. In the rail
+build it also resets every cycle from 130 to 229 after the grant, and once
+after `o_valid`, in a run that lowers in all 15 rounds. After each reset the
+cut run must not publish, and the next run, granted in the first cycle after
+the reset, must give the model's targets from the reset pointer.
 
 The `timebase` bench checks `lat_timebase` against the window rules of the
 specification in every cycle, with window lengths drawn at random after each
@@ -471,13 +474,29 @@ both window states forward by a multiple of 16 epochs, with the design's own
 assertions off for the few cycles around the move, because the forced flops
 hold the timebase still for two cycles.
 
-The `regs` bench drives the allocator's targets as the allocator does,
-changing them only in a one-cycle `o_valid` pulse and returning them to P0 in
-reset. Its `alloc_target` test reads every `ALLOC_TARGET` entry of the build
-after corner, walking and random targets. A read whose setup phase is the
-`o_valid` cycle must return the new target, and a read whose setup phase is
-the cycle before must return the old one, although the target changes during
-its access phase.
+The `promote` bench keys each walk's stream by the test, the walk size and
+the walk index, and in its `pointers` tests by the pointer as well, so the
+count of walks per pointer can change without moving the walks of another
+pointer.
+
+The `regs` bench drives the allocator's outputs on the allocator's schedule.
+It grants at epoch cycle 325, as the capping controller does in the full
+design, and 320 cycles later publishes in a one-cycle `o_valid` pulse the
+targets, floor sum and floor-limit flag that the test queued for that grant,
+or else the last result again, as a run on unchanged inputs would. A reset
+abandons the run in progress and the queued result and returns every target to
+P0, the floor sum to 0 and the flag low. The `alloc_target` test reads every
+`ALLOC_TARGET` entry of the build, `ALLOC_FLOOR_SUM_MW` and `ALLOC_STATUS`
+after corner, walking and random targets, each published with a random floor
+sum and flag. A read whose setup phase is the `o_valid` cycle must return the
+new target, and a read whose setup phase is the cycle before must return the
+old one, although the target changes during its access phase. The
+`alloc_floor` test reads the floor sum and flag in the same way and checks the
+`FLOOR_LIMIT` interrupt, which only an `o_valid` pulse with the flag high may
+set. A clear must hold while the flag stays high between pulses, the next run
+must set the bit again, a clear whose access phase is the `o_valid` cycle must
+lose to the set, and `o_irq` must follow the status and enable in the next
+cycle.
 
 The `dvfs_fdom` bench drives one frequency domain with a PLL model and
 grants of its own timing, which the sequencer bench and the top level do
