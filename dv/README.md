@@ -513,7 +513,7 @@ The tests of the other unit benches are these.
 | `estimator:random`, `random_seed2`, `vchange`, `max`, `reset` | Random tables, counts and voltage reports, a voltage change in every domain, every input at its maximum, and a reset in epoch 2 |
 | `promote:random_n16`, `random_n64` | 3,000 random walks at the rail (N 16, 4 lanes) and ivr (N 64, 16 lanes) size |
 | `promote:pointers_n16`, `pointers_n64` | 48 walks at every pointer, with stops in the first and the last beat |
-| `regs:reset` to `regs:telemetry` | Reset values, `BUILD_ID`, byte strobes, every refused transfer, the commit rules, interrupts and clears, random writes against the map, the lock groups, the event log, `ALLOC_MANUAL` and the telemetry bitmaps |
+| `regs:reset` to `regs:telemetry`, `alloc_target`, `alloc_floor` | Reset values, `BUILD_ID`, byte strobes, every refused transfer, the commit rules, interrupts and clears, random writes against the map, the lock groups, the event log, `ALLOC_MANUAL` and the telemetry bitmaps, and the allocator's targets, floor sum and floor-limit flag, described below |
 | `thr_tree:modes_*`, `random_*`, `fair_*`, `reset_*` | Every addressing mode for NREQ 16 and 64, 20,000 random cycles, all requesters requesting, and random resets |
 | `timebase:carry`, `carry_long_windows` | The carry into the upper half with window lengths up to 6 and up to 40 epochs |
 
