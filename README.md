@@ -124,7 +124,7 @@ and no power figure is measured.
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents, 148 s wall-clock time | `make equiv` |
 | One 400 MHz clock on ASAP7 | rail: 250,270 cells, 31,224 um2, worst setup slack +497.3 ps (the estimator's leakage scale into its partial products). ivr: 397,278 cells, 48,582 um2, worst setup slack +367.2 ps (the promotion walk's row select into its stage sums). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 28 min 18 s and 1.0 GB (rail) on a shared machine. For ivr the flow was run to the yosys netlist and cell report only (39 min 6 s, 1.7 GB), because the flow's own step after it reads the whole netlist into OpenROAD, and the report step of `make synth` was run alone on them. The allocator's modules together: rail 83,438 cells (alloc 19,670, alloc_level 21,892, alloc_ptab 4,899, alloc_rail_price 36,977), ivr 75,100 (alloc 34,167, alloc_level 26,001, alloc_ptab 3,232, alloc_publish 11,700), each in the synthesis of its own layout partition | `make synth`, `make pnr PNR_STEP=synth` |
 | Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 15 of 27 partitions routed clean on the present RTL (the eleven units shared with ivr counted here). ivr: 5 of 16 routed clean. regs_tables misses its hit flags' settle time by 27.2 ps in its own synthesis, and the other partitions did not reach a routed layout on the present RTL (see Layout) | `make pnr` |
-| The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model) and `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) pass on the netlist of each build. Both netlists were synthesized from the RTL before the register block's setup-phase write refusal and registered table reads and before the DVFS boot request came under the ceiling, so those two changes are not covered. `make gls` took 16 min 49 s and 3.3 GB (rail) and 22 min 47 s and 5.1 GB (ivr) on a shared machine | `make gls` |
+| The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model) and `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) pass on the netlist of each build, synthesized from the present RTL (rail 25,141 and ivr 40,950 flops). `make gls` took 24 min 30 s and 3.2 GB (rail) and 26 min 15 s and 5.0 GB (ivr) on a shared machine, most of it the Verilator build of the netlist bench (1,116 s and 1,084 s) | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, and an APB read set up in cycle 0 returns known data with PSLVERR low (same netlists) | `make gls` |
 | 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 2,042 of 2,042, branches 742 of 742, cover points 127 of 127. ivr: lines 1,988 of 1,988, branches 734 of 734, cover points 127 of 127. 79 (rail) and 76 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
 
@@ -208,7 +208,7 @@ known-issues list says why.
 | `regs_est_leak` | both | lat_regs_est_leak |  | 26,773 | | | | | | | | not finished |
 | `sync_vreg` | rail | lat_sync | WIDTH 4 | 16 | 7 | 10.1 | 235.7 | 0.0 | 20.3 | 0 | 0 | clean |
 | `sync_pll` | rail | lat_sync | WIDTH 16 | 67 | 23 | 7.9 | 231.4 | 0.0 | 19.4 | 0 | 0 | clean |
-| `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,344 | | | | | | | | not finished |
+| `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,318 | 400 | 63.0 | 110.6 | 0.0 | 19.1 | 0 | 0 | clean |
 | `estimator` | rail | lat_estimator |  | 31,463 | | | | | | | | not finished, stopped in detailed routing (after global routing +233.8 setup WC, +20.0 hold) |
 | `regs` | rail | lat_regs, sub-blocks cut |  | 2,942 | 538 | 20.5 | 12.9 | 0.0 | 15.2 | 0 | 0 | clean, after the write refusal moved to the setup phase |
 | `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 |  |  |  |  |  |  |  | not finished: routed clean (+4.8 setup, +1.4 hold) before its sub-blocks' reads were registered, and its partition synthesis since misses the hit flags' 70% by 27.2 ps |

@@ -672,24 +672,22 @@ net in `build/gls/<variant>/reset/x_flops_<run>.txt`.
 
 ### Figures
 
-These figures were measured with `make gls VARIANT=rail BUILD_JOBS=2` and
-`make gls VARIANT=ivr BUILD_JOBS=2` on a machine shared with layout runs and
-a CI run. The netlists are those of `make synth` on the RTL before the
-register block's setup-phase write refusal and registered table reads and
-before the DVFS boot request came under the ceiling, so the two checks do
-not cover those changes. Every flop of both netlists is a `DFFHQx4`.
+These figures were measured with `make gls VARIANT=rail` and `make gls
+VARIANT=ivr` (four build jobs) on a machine shared with layout runs and
+test runs. The netlists are those of `make synth` on the present RTL. Every
+flop of both netlists is a `DFFHQx4`.
 
 | Step | rail | ivr |
 |---|---|---|
-| Netlist | 249,947 cells of 53 types, 25,016 flops | 396,228 cells of 45 types, 40,825 flops |
-| yosys cell flattening | 614,006 gates and flops, 118 s, 2.59 GB | 947,927 gates and flops, 154 s, 4.14 GB |
-| Verilator build of the flattened netlist bench | 687 s, 3.15 GB | 887 s, 4.85 GB |
-| `droop_during_vramp` | Passed, 3.6 s | Passed, 6.0 s |
-| `ep_random_a` | Passed, 5.6 s | Passed, 9.0 s |
-| Icarus compile of the reset bench | 26 s, 2.62 GB | 42 s, 4.13 GB |
-| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 6,803 still X after the reset edge, 2,368 at the end (`u_evt_log.entry_r` only), 140 s | Passed. 7,248 X after the reset edge, 7,126 at the end (`u_evt_log.entry_r`, allocator data flops that are loaded before they are read, and the PLL domains' `target_r`, which is not used until the first target is loaded), 222 s |
-| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 24 s | Passed, the same read, 44 s |
-| Whole `make gls` | 16 min 49 s, 3.3 GB peak | 22 min 47 s, 5.1 GB peak |
+| Netlist | 250,270 cells of 57 types, 25,141 flops | 397,278 cells of 49 types, 40,950 flops |
+| yosys cell flattening | 596,941 gates and flops, 126 s, 2.58 GB | 924,717 gates and flops, 212 s, 4.16 GB |
+| Verilator build of the flattened netlist bench | 1,116 s, 3.07 GB | 1,084 s, 4.75 GB |
+| `droop_during_vramp` | Passed, 5.7 s | Passed, 6.1 s |
+| `ep_random_a` | Passed, 8.0 s | Passed, 9.4 s |
+| Icarus compile of the reset bench | 28 s, 2.60 GB | 36 s, 4.13 GB |
+| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 6,803 still X after the reset edge, 2,368 at the end (`u_evt_log.entry_r` only), 146 s | Passed. 7,248 X after the reset edge, 2,368 at the end (`u_evt_log.entry_r` only), 190 s |
+| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 36 s | Passed, the same read, 34 s |
+| Whole `make gls` | 24 min 30 s, 3.2 GB peak | 26 min 15 s, 5.0 GB peak |
 
 The netlists could not be built with the cell models. That build of the
 older rail netlist was stopped after 32 minutes with `verilator_bin` at
