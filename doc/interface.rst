@@ -2285,7 +2285,9 @@ Two SymbiYosys proofs run on small configurations.
      - Kind
    * - Frequency ceiling
      - One regulator with two PLLs (rail) or two regulators with one PLL
-       each (ivr), any table whose frequency codes do not decrease, rewritten
+       each (ivr), and in each build also two regulators with two PLLs
+       each, which tells the PLL-to-regulator index ``f / F_PER_V`` from
+       ``f % NV``, any table whose frequency codes do not decrease, rewritten
        only when ``DVFS_VF`` takes the write and the new table keeps every
        bound safe, a boot P-state that resets to 0 and takes any value
        written after reset, timeouts 3 and 2, gap 2. Every other input and

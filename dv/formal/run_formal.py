@@ -18,13 +18,17 @@ DEFAULT_DEPTH = 20
 
 def parse_sby(path):
     """Return the variants, tasks, mode, depth and engine stated in a .sby file."""
-    info = {"variants": None, "tasks": [], "mode": {}, "depth": {}, "engine": None}
+    info = {"variants": None, "run": {}, "tasks": [], "mode": {}, "depth": {}, "engine": None}
     section = None
     for raw in path.read_text().splitlines():
         line = raw.strip()
         match = re.match(r"#\s*variants\s*:\s*(.*)$", line)
         if match:
             info["variants"] = match.group(1).split()
+            continue
+        match = re.match(rf"#\s*({'|'.join(VARIANTS)})\s+tasks\s*:\s*(.*)$", line)
+        if match:
+            info["run"][match.group(1)] = match.group(2).split()
             continue
         if not line or line.startswith("#"):
             continue
@@ -135,8 +139,14 @@ def main():
         if args.variant not in info["variants"]:
             print(f"formal: {name} does not apply to {args.variant}")
             continue
+        missing = [t for names in info["run"].values() for t in names if t not in info["tasks"]]
+        if missing:
+            results.append(("ERROR", name, "-", f"unknown task {' '.join(missing)}", 0.0))
+            continue
         if not info["tasks"]:
             tasks = [None]
+        elif args.variant in info["run"]:
+            tasks = list(info["run"][args.variant])
         elif args.variant in info["tasks"]:
             tasks = [args.variant]
         else:
