@@ -10,17 +10,27 @@ history registers that watch the core's ports.
 
 ## Shapes
 
-Each build runs the shape of its own sequencer at small size.
+Each build runs the shape of its own sequencer at small size, and a second
+shape with two regulators of two PLLs each.
 
 | Task | Build | `NVD` | `FPV` | `PS_MODE` |
 |---|---|---|---|---|
 | `rail` | rail | 1 | 2 | `PS_MODE_CLUSTER` |
+| `rail_nvd2` | rail | 2 | 2 | `PS_MODE_CLUSTER` |
 | `ivr` | ivr | 2 | 1 | `PS_MODE_CORE` |
+| `ivr_fpv2` | ivr | 2 | 2 | `PS_MODE_CORE` |
 
-`make formal VARIANT=rail` runs the `rail` task of `dvfs_freq.sby` and
-`dvfs_freq_cover.sby`, and `VARIANT=ivr` runs the `ivr` tasks. Note that
-neither shape tells a PLL-to-regulator index of `f/FPV` from one of
-`f%NVD`, because the two agree whenever one of the counts is 1.
+`make formal VARIANT=rail` runs the `rail` and `rail_nvd2` tasks of
+`dvfs_freq.sby` and `dvfs_freq_cover.sby`, and `VARIANT=ivr` runs the `ivr`
+and `ivr_fpv2` tasks. The `# rail tasks:` and `# ivr tasks:` lines at the top
+of each file name them for the runner.
+
+The wrapper places PLL `f` on regulator `f/FPV`, as the specification does.
+In the `rail` and `ivr` shapes one of the counts is 1, so `f/FPV` and `f%NVD`
+name the same regulator and a core wired by the wrong rule would still pass.
+The two shapes with `NVD` and `FPV` both 2 put PLLs 1 and 2 on different
+regulators under the two rules, so they catch such a core (see the mapping
+check below).
 
 ## Properties
 
@@ -87,12 +97,18 @@ was between 10 and 20, so expect shorter runs on an idle one.
 | `dvfs_freq.sby ivr` | smtbmc bitwuzla | k-induction, 1 | pass | 32 s | 31 s |
 | `dvfs_freq_cover.sby rail` | smtbmc yices | cover, 60 | all 9 reached | 4 s | 4 s |
 | `dvfs_freq_cover.sby ivr` | smtbmc yices | cover, 60 | all 9 reached | 5 s | 5 s |
+| `dvfs_freq.sby rail_nvd2` | smtbmc bitwuzla | k-induction, 1 | pass | 41 s | 33 s |
+| `dvfs_freq.sby ivr_fpv2` | smtbmc bitwuzla | k-induction, 1 | pass | 39 s | 35 s |
+| `dvfs_freq_cover.sby rail_nvd2` | smtbmc yices | cover, 60 | all 17 reached | 29 s | 24 s |
+| `dvfs_freq_cover.sby ivr_fpv2` | smtbmc yices | cover, 60 | all 17 reached | 26 s | 23 s |
 
-The boot covers are reached at step 6 in both shapes. Before the boot
-P-state was freed, yices also proved the properties with k-induction of
-depth 1, in 313 s of process time (rail) and 538 s (ivr), ten to thirty
-times the bitwuzla time, so bitwuzla is the engine of the proof. Yices has
-not been run on the present wrapper.
+The rows of the two-by-two shapes were measured in `make formal` with a
+machine load between 12 and 21. The boot covers are reached at step 6 in
+every shape. Before the boot P-state was freed, yices also proved the
+properties with k-induction of depth 1, in 313 s of process time (rail) and
+538 s (ivr), ten to thirty times the bitwuzla time, so bitwuzla is the
+engine of the proof. On the present wrapper yices has been run only on the
+tasks without the error refusal (see below).
 
 With the earlier boot rule, under which a PLL in boot mode requested the
 boot P-state without regard to the ceiling, a bounded run of depth 12
@@ -116,8 +132,21 @@ with `sby -f dvfs_freq.sby rail_noref` in this folder.
 
 Before the boot P-state was freed, the same tasks also passed with smtbmc
 yices (k-induction, 1) in 479 s (rail) and 196 s (ivr) of process time, and
-with abc pdr in the rail shape in 1,618 s. Those engines have not been run
-on the present wrapper.
+with abc pdr in the rail shape in 1,618 s. On the present wrapper neither
+engine decided either shape in the time it was given.
+
+| Shape | Engine | Depth | Result | Wall time | Solver CPU time |
+|---|---|---|---|---|---|
+| rail | smtbmc yices | k-induction, 1 | base case passes, induction step undecided | stopped at 2,880 s | at least 838 s |
+| ivr | smtbmc yices | k-induction, 1 | base case passes, induction step undecided | stopped at 1,430 s | 1,349 s |
+| rail | abc pdr | unbounded | undecided, 136 of 152 properties proved | stopped at 2,880 s | not recorded |
+| ivr | abc pdr | unbounded | undecided, 144 of 158 properties proved | stopped at 2,880 s | not recorded |
+
+These runs changed only the engine line of `dvfs_freq.sby` and added a
+timeout of 2,880 s. The ivr yices run was stopped before that timeout, after
+about seven times the process time of its earlier pass. The runs shared the
+machine with synthesis runs at a load between 12 and 21, so each solver had
+well under one core.
 
 The cover tasks of the same names show that these runs are not vacuous. In
 both shapes a table that changes the frequency codes is taken while an error
@@ -126,13 +155,37 @@ locked PLL follow after the clear (steps 14 and 15 in the rail shape, both
 at step 14 in the ivr shape), all within the cover's depth of 60. All 12
 cover points of each task are reached.
 
-The abc pdr run used an earlier form of the wrapper on the same core and the
-same environment, with the checks written as clocked assertions and the
-table order stated for neighbouring entries only. On the ivr shape abc pdr
-was stopped undecided after its limit of 2,880 s, with 144 of its outputs
-proved, so it gives no result there.
+The earlier abc pdr runs used a form of the wrapper with the checks written
+as clocked assertions and the table order stated for neighbouring entries
+only. On the ivr shape that run was also stopped undecided after 2,880 s.
 
 In both shapes the property holds without the refusal. It rests on the rule
 that a taken table is safe for the bounds held, which already covers a
 domain that keeps bounds from the old table through its error. The proof
 does not show what the refusal adds for a table that breaks that rule.
+
+## Mapping check
+
+To show that the two-regulator, two-PLL shapes can fail where the others
+cannot, the proof was run on a copy of the sequencer sources in a build
+folder with a deliberate test bug. The three places in `lat_dvfs_core` that
+take the regulator of PLL `f` as `f/FPV` were changed to `f%NVD` (with
+`sed 's#\bf/FPV\b#f%NVD#g'`), and the regulator's own slices of its PLLs
+(`d*FPV`) were left as they were. The wrapper and environment were those of
+this folder. The bug was never applied to `rtl/`.
+
+| Task | Engine | Check | Result on the copy | Wall time | Process time |
+|---|---|---|---|---|---|
+| `rail` | smtbmc bitwuzla | k-induction, 1 | pass | 106 s | 30 s |
+| `ivr` | smtbmc bitwuzla | k-induction, 1 | pass | 91 s | 33 s |
+| `rail_nvd2` | smtbmc bitwuzla | k-induction, 1 | induction step fails, no proof | 5 s | 2 s |
+| `rail_nvd2` | smtbmc bitwuzla | bounded, 20 | `a_request_ceiling` and `a_request_voltage` of PLL 2 fail at step 9 | 143 s | 53 s |
+| `ivr_fpv2` | smtbmc bitwuzla | k-induction, 1 | induction step fails, no proof | 5 s | 2 s |
+| `ivr_fpv2` | smtbmc bitwuzla | bounded, 20 | `a_request_ceiling` and `a_request_voltage` of PLL 2 fail at step 9 | 95 s | 46 s |
+
+The `rail` and `ivr` shapes still prove the property on the copy, because
+`f%NVD` equals `f/FPV` there. In the bounded trace of `rail_nvd2`,
+regulator 0 acknowledges P-state 1 while regulator 1 stays at P-state 0, and
+two steps later PLL 2, which the specification places on regulator 1,
+requests `vf[1].fcode`. The induction failures alone would not show a
+reachable fault, so the bounded runs were added to find one.
