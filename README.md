@@ -118,7 +118,7 @@ and no power figure is measured.
 | Closed-loop stability of the shipped gains Kp 0x1400, Ki 0x0600 (SciPy, floating-point plant with two epochs of dead time, regulator and PLL times and P-state quantization) | Stable, pole radius at most 0.927 (fast window at plant gain 1, with the targets now 320 cycles after the grant), activity step settling in 20 epochs in both builds | `make test`, `ep_closed_loop` (runs `dv/model/pi_check.py`) |
 | A command that enters the throttle tree at t is at every addressed port at t+3 and at no other | Proved, k-induction depth 6, both builds | `make formal`, `thr_tree` |
 | The release ramp never skips a level or leaves a level before its dwell | Proved, unbounded (abc pdr), dwell 0 to 4 | `make formal`, `droop_ramp` |
-| Frequency never exceeds the VF-table entry for the acknowledged voltage | Proved on `lat_dvfs_core`, k-induction depth 1 (bitwuzla), one regulator with two PLLs (rail) and two regulators with one PLL each (ivr), with VF-table writes under the register rule | `make formal`, `dvfs_freq` |
+| Frequency never exceeds the VF-table entry for the acknowledged voltage | Proved on `lat_dvfs_core`, k-induction depth 1 (bitwuzla), in each build at its own shape (one regulator with two PLLs in rail, two regulators with one PLL each in ivr) and at two regulators with two PLLs each, with VF-table writes under the register rule | `make formal`, `dvfs_freq` |
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents, 148 s wall-clock time | `make equiv` |
