@@ -58,5 +58,11 @@ export PLACE_DENSITY = 0.60
 # take it below zero
 export HOLD_SLACK_MARGIN = 20
 
+# Repair setup beyond zero where a partition's worst path is decoded in the
+# cycle between two port budgets, so that the router's wire cannot take it
+# below zero (the ivr tree's P-state grant from 64 requests lost 12 ps after
+# global routing without it)
+export SETUP_SLACK_MARGIN = $(or $(PART_SETUP_MARGIN_$(PART)),0)
+
 # Write the per-corner figures that make pnr checks
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl

@@ -108,6 +108,9 @@ PART_UTIL_regs_evt = 20
 PART_UTIL_sync_vreg = 5
 PART_UTIL_sync_pll = 5
 
+# Setup repair margin (ps) of the partitions whose routed worst path missed
+PART_SETUP_MARGIN_thr_tree = $(if $(filter ivr,$(VARIANT)),40,)
+
 ifeq ($(VARIANT),ivr)
 PARTS = $(BUILD_PARTS) $(VARIANT_PARTS)
 else
