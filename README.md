@@ -211,8 +211,8 @@ known-issues list says why.
 | `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,318 | 400 | 63.0 | 110.6 | 0.0 | 19.1 | 0 | 0 | clean |
 | `estimator` | rail | lat_estimator |  | 31,463 | | | | | | | | not finished, stopped in detailed routing (after global routing +233.8 setup WC, +20.0 hold) |
 | `regs` | rail | lat_regs, sub-blocks cut |  | 2,942 | 538 | 20.5 | 12.9 | 0.0 | 15.2 | 0 | 0 | clean, after the write refusal moved to the setup phase |
-| `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 |  |  |  |  |  |  |  | not finished: routed clean (+4.8 setup, +1.4 hold) before its sub-blocks' reads were registered, and its partition synthesis since misses the hit flags' 70% by 27.2 ps |
-| `regs_alloc_domain` | rail | lat_regs_alloc_domain |  | 2,598 |  |  |  |  |  |  |  | not finished: routed clean (+4.4, +17.3) before its read was registered, stopped in detailed routing on the present RTL |
+| `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 43.6 | 0.0 | 17.7 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
+| `regs_alloc_domain` | rail | lat_regs_alloc_domain |  | 2,611 | 370 | 60.8 | 18.1 | 0.0 | 18.5 | 0 | 0 | clean |
 | `regs_alloc_bound` | rail | lat_regs_alloc_bound |  | 6,407 | | | | | | | | not finished |
 | `regs_alloc_price` | rail | lat_regs_alloc_price |  | 6,926 | 984 | 61.3 | 205.0 | 0.0 | 16.2 | 0 | 0 | clean, third run, after its read was registered |
 | `regs_direct` | rail | lat_regs_direct |  | 5,839 | 857 | 66.2 | 18.2 | 0.0 | 16.1 | 0 | 0 | clean (run with the write value settling at 45%, re-timed at the committed 50%) |
@@ -225,10 +225,10 @@ known-issues list says why.
 | `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 20,640 |  |  |  |  |  |  |  | not finished, not run since the boot request came under the ceiling |
 | `sync_vreg` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
-| `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,907 | | | | | | | | not finished |
+| `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 650 | 23.3 | -12.4 | -29.4 | 18.7 | 0 | 0 | failed setup in its first routed run (the P-state grant from 64 requests to o_ps_gnt, 50% budget), second run with the setup repaired to 40 ps beyond zero not finished |
 | `estimator` | ivr | lat_estimator |  | 34,528 | | | | | | | | not finished |
 | `regs` | ivr | lat_regs, sub-blocks cut |  | 24,485 | | | | | | | | not finished |
-| `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | | | | | | | | not finished |
+| `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 41.0 | 0.0 | 16.6 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | ivr | lat_regs_alloc_domain |  | 10,048 | | | | | | | | not finished |
 | `regs_alloc_bound` | ivr | lat_regs_alloc_bound |  | 26,240 | | | | | | | | not finished |
 | `regs_alloc_price` | ivr | lat_regs_alloc_price |  | 7,320 | 1,026 | 61.3 | 214.7 | 0.0 | 15.3 | 0 | 0 | clean |
