@@ -7,10 +7,12 @@ REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 export PLATFORM = asap7
 
 # Read a file list and every list that it names with -f, paths from the repository root
+# The flow expands every variable of this file without arguments when it lists
+# them for its logs, so both functions return nothing when called without one.
 lat_read_word = $(if $(filter -F,$(2)),$(error $(1) names a list with -F))$(if $(filter -f:%,$(2)),\
   $(call lat_read_list,$(REPO_DIR)/$(patsubst -f:%,%,$(2))),$(2))
-lat_read_list = $(if $(wildcard $(1)),,$(error file list $(1) is missing))$(foreach lat_word,\
-  $(shell sed -e 's|//.*||' -e 's|^[[:space:]]*-f[[:space:]][[:space:]]*|-f:|' $(1)),$(call lat_read_word,$(1),$(lat_word)))
+lat_read_list = $(if $(1),$(if $(wildcard $(1)),,$(error file list $(1) is missing))$(foreach lat_word,\
+  $(shell sed -e 's|//.*||' -e 's|^[[:space:]]*-f[[:space:]][[:space:]]*|-f:|' $(1)),$(call lat_read_word,$(1),$(lat_word))))
 
 # Read the build's file list, splitting off its define line
 FILELIST := $(REPO_DIR)/rtl/lat_pmc_$(VARIANT).f
