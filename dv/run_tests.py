@@ -46,7 +46,18 @@ VERILATOR_COMMON = [
 # The top-level bench is linked with link-time optimisation, with the model and the runtime library
 # at the same level, because GCC inlines the assertion-control lookup only when the two levels
 # match. The unit benches run for seconds, so they keep the cheaper build above.
-TOP_OPTIMISE = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
+# The two inlining limits are raised because at the -O2 defaults GCC leaves the 1,300 on and
+# kill-count queries of the assertions as calls, and inlining them cuts the run time by about 30%.
+TOP_OPTIMISE = [
+    "-MAKEFLAGS",
+    "OPT_FAST=-O2",
+    "-MAKEFLAGS",
+    "OPT_GLOBAL=-O2",
+    "-CFLAGS",
+    "--param=max-inline-insns-auto=30",
+    "-CFLAGS",
+    "--param=inline-unit-growth=200",
+]
 
 # Coverage builds count RTL lines and branches and the cover points bound in from dv/cover.
 # Splitting is turned off because it moves the line counter of a split always_comb block into
@@ -64,6 +75,26 @@ TIMEOUT_SCALE = 1
 
 DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
+
+# Verilator builds compile through ccache when it is installed, with the cache in build/ccache of
+# the checkout (LAT_CCACHE_DIR moves it, so that the mutant copies share one cache). Paths under the
+# tree being built are hashed relative to it, so a copy of the tree hits the objects of another.
+CCACHE_SIZE = "8G"
+
+
+def build_env():
+    """Environment of a Verilator build, or None to inherit it when ccache is not installed."""
+    if not shutil.which("ccache"):
+        return None
+    env = dict(os.environ)
+    env.update(
+        OBJCACHE="ccache",
+        CCACHE_DIR=os.environ.get("LAT_CCACHE_DIR") or str(ROOT / "build" / "ccache"),
+        CCACHE_BASEDIR=str(ROOT),
+        CCACHE_NOHASHDIR="1",
+        CCACHE_MAXSIZE=CCACHE_SIZE,
+    )
+    return env
 
 
 # Register header parsing
@@ -586,7 +617,7 @@ def verilator_command(threads, top=False):
     if top:
         at = command.index("OPT_GLOBAL=-O3")
         del command[at - 1 : at + 1]
-        command += TOP_OPTIMISE + ["-CFLAGS", f"-flto={max(1, threads)}", "-LDFLAGS", f"-flto={max(1, threads)}"]
+        command += TOP_OPTIMISE + ["-CFLAGS", "-flto", "-LDFLAGS", f"-flto={max(1, threads)}"]
     return command
 
 
@@ -629,7 +660,7 @@ def build_top(build_dir, variant, filelist=None, threads=2):
         "-f",
         str(filelist),
     ] + tb_files
-    code, _ = run_logged(command, log, GLS_BUILD_TIMEOUT if GLS else BUILD_TIMEOUT)
+    code, _ = run_logged(command, log, GLS_BUILD_TIMEOUT if GLS else BUILD_TIMEOUT, env=build_env())
     return code == 0 and (out / "lat_tb").exists(), log
 
 
@@ -658,7 +689,11 @@ def build_unit(build_dir, variant, unit, threads=2):
                 return False, log
             if name not in PACKAGES:
                 files.append(name)
+    # Compile every generated file on its own, because a group of them misses the object cache as a
+    # whole when one line of the design changes, as it does in every mutant copy
     command = verilator_command(threads) + [
+        "--output-groups",
+        "0",
         "--top-module",
         f"tb_{unit}",
         "-Mdir",
@@ -673,7 +708,7 @@ def build_unit(build_dir, variant, unit, threads=2):
     ] + (COVERAGE_FLAGS if COVERAGE else []) + defines + PACKAGES + files + [f"dv/unit/{unit}/tb_{unit}.sv"]
     if COVERAGE:
         command += [str(p.relative_to(ROOT)) for p in sorted((DV / "cover").glob("*.sv"))]
-    code, _ = run_logged(command, log, BUILD_TIMEOUT)
+    code, _ = run_logged(command, log, BUILD_TIMEOUT, env=build_env())
     return code == 0 and (out / f"tb_{unit}").exists(), log
 
 
@@ -832,7 +867,9 @@ def main():
     benches = sorted({t.bench for t in tests}, key=lambda b: (b != "top", -bench_weight(b, args.variant), b))
     built = {}
     shown_dir = build_dir.relative_to(ROOT) if build_dir.is_relative_to(ROOT) else build_dir
-    print(f"building {len(benches)} bench(es) for {args.variant} in {shown_dir}", flush=True)
+    env = build_env()
+    cache = f"ccache in {env['CCACHE_DIR']}" if env else "no object cache, ccache is not installed"
+    print(f"building {len(benches)} bench(es) for {args.variant} in {shown_dir}, {cache}", flush=True)
     if args.no_build:
         for bench in benches:
             binary = build_dir / "top" / "lat_tb" if bench == "top" else build_dir / "unit" / bench / f"tb_{bench}"

@@ -357,6 +357,13 @@ def main():
     where = table.relative_to(ROOT) if table.is_relative_to(ROOT) else table
     print(f"mutants: {len(rows)} row(s) from {where}, {args.jobs} at a time", flush=True)
 
+    # Share one object cache between the copies, because they differ from the base in one line
+    os.environ["LAT_CCACHE_DIR"] = os.environ.get("LAT_CCACHE_DIR") or str(ROOT / "build" / "ccache")
+    if shutil.which("ccache"):
+        print(f"mutants: Verilator objects cached by ccache in {os.environ['LAT_CCACHE_DIR']}", flush=True)
+    else:
+        print("mutants: ccache is not installed, every copy is compiled in full", flush=True)
+
     # Run every test once on an unchanged copy, then every mutant
     WORK.mkdir(parents=True, exist_ok=True)
     baselines = {}
