@@ -39,6 +39,13 @@ within its wall-clock limit (600 s unless the manifest sets `timeout=`),
 and its pre and post scripts exit 0. A build error, a missing file, an
 unparsed manifest line, a crash or a time-out is a failure.
 
+When ccache is installed, every Verilator build compiles through it, with
+the cache in `build/ccache` of the checkout (`LAT_CCACHE_DIR` moves it).
+Paths are hashed relative to the tree being built, so the mutant copies,
+which differ from the base in one line, reuse the objects of every
+unchanged module. The unit benches compile each generated file on its own
+for that reason. The first line of a run says whether the cache is used.
+
 Logs are kept in the build folder:
 
 | Path | Contents |
