@@ -231,7 +231,7 @@ known-issues list says why.
 | `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 41.0 | 0.0 | 16.6 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | ivr | lat_regs_alloc_domain |  | 10,048 | | | | | | | | not finished |
 | `regs_alloc_bound` | ivr | lat_regs_alloc_bound |  | 26,240 | | | | | | | | not finished |
-| `regs_alloc_price` | ivr | lat_regs_alloc_price |  | 7,320 | 1,026 | 61.3 | 214.7 | 0.0 | 15.3 | 0 | 0 | clean |
+| `regs_alloc_price` | ivr | lat_regs_alloc_price |  | 7,320 | 1,026 | 61.3 | 187.2 | 0.0 | 15.3 | 0 | 0 | clean, with its hit and read-only flags settling at 55% |
 | `regs_direct` | ivr | lat_regs_direct |  | 7,146 |  |  |  |  |  |  |  | not finished, stopped in detailed routing |
 | `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.8 | 18.1 | 0.0 | 20.5 | 0 | 0 | clean (laid out with the write strobe settling at 75%, later than the present 45%) |
 | `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 34,167 | | | | | | | | not finished |
