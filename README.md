@@ -213,7 +213,7 @@ known-issues list says why.
 | `regs` | rail | lat_regs, sub-blocks cut |  | 2,942 | 538 | 20.5 | 12.9 | 0.0 | 15.2 | 0 | 0 | clean, after the write refusal moved to the setup phase |
 | `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 43.6 | 0.0 | 17.7 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | rail | lat_regs_alloc_domain |  | 2,611 | 370 | 60.8 | 18.1 | 0.0 | 18.5 | 0 | 0 | clean |
-| `regs_alloc_bound` | rail | lat_regs_alloc_bound |  | 6,407 | | | | | | | | not finished |
+| `regs_alloc_bound` | rail | lat_regs_alloc_bound |  | 6,760 | 976 | 60.9 | 63.1 | 0.0 | 22.7 | 0 | 0 | clean |
 | `regs_alloc_price` | rail | lat_regs_alloc_price |  | 6,926 | 984 | 61.3 | 205.0 | 0.0 | 16.2 | 0 | 0 | clean, third run, after its read was registered |
 | `regs_direct` | rail | lat_regs_direct |  | 5,839 | 857 | 66.2 | 18.2 | 0.0 | 16.1 | 0 | 0 | clean (run with the write value settling at 45%, re-timed at the committed 50%) |
 | `regs_limits` | both | lat_regs_limits |  | 6,767 | 990 | 61.0 | 42.6 | 0.0 | 17.5 | 0 | 0 | clean, laid out in each build with identical figures before it became a unit the same in both (write strobe and value settling at 75%, later than the present 45% and 50%) |
