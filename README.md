@@ -225,7 +225,7 @@ known-issues list says why.
 | `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 20,640 |  |  |  |  |  |  |  | not finished, not run since the boot request came under the ceiling |
 | `sync_vreg` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
-| `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 650 | 23.3 | -12.4 | -29.4 | 18.7 | 0 | 0 | failed setup in its first routed run (the P-state grant from 64 requests to o_ps_gnt, 50% budget), second run with the setup repaired to 40 ps beyond zero not finished |
+| `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 651 | 23.4 | 26.4 | 0.0 | 18.4 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero (the first run missed by 12.4 ps on the P-state grant from 64 requests to o_ps_gnt) |
 | `estimator` | ivr | lat_estimator |  | 34,528 | | | | | | | | not finished |
 | `regs` | ivr | lat_regs, sub-blocks cut |  | 24,485 | | | | | | | | not finished |
 | `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 41.0 | 0.0 | 16.6 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
