@@ -133,20 +133,17 @@ it: from 160,000 to 120,000 mW the long window is within 2% of the limit in
 20 epochs (rail and ivr), and back up in 21 (rail) and 20 (ivr) epochs, with
 overshoots of 19.8% and 13.8% of the step in the rail build.
 
-`make test COVERAGE=1` in `.ci/run` ran 127 tests in the rail build and 119
+`make test COVERAGE=1` in `.ci/run` ran 133 tests in the rail build and 125
 in the ivr build, all passing. The mutant step ran 42 rail rows (35 killed,
 5 proved equivalent, 2 waived) and 4 ivr rows (all killed). On a fresh
-clone with an empty HOME, `.ci/run` took 45 minutes 30 seconds on eight
-cores (9,702 CPU seconds), measured with `/usr/bin/time`. For its first 20
-minutes it shared the machine with the end of an earlier CI run, and
-throughout with three or four layout runs of one and two threads, at a
-lower priority. On two cores (`taskset -c 0,1`, every other job of the
-machine kept to the other six), the run on a commit a few changes older,
-with the same test list less the allocator-target, boot and reset cases
-added since, took 1 hour 28 minutes 14 seconds (9,825 CPU seconds) and
-passed 232 tests. On fewer than four cores `.ci/run` starts the proofs and
-mutants after the tests, because beside them the bench builds overran
-their 30-minute limit.
+clone with an empty HOME, `.ci/run` took 29 minutes 59 seconds on six cores
+(7,312 CPU seconds), measured with `/usr/bin/time`, sharing those cores
+with five to seven layout runs at a lower priority. TWOCORE_SENTENCE On
+fewer than four cores `.ci/run` starts the proofs and mutants after the
+tests, because beside them the bench builds overran their 30-minute limit.
+The Verilator builds go through ccache when it is installed (`.ci/run`
+installs it), so the mutant copies reuse the objects of the modules they
+do not change.
 
 ## Layout
 
