@@ -138,7 +138,10 @@ in the ivr build, all passing. The mutant step ran 42 rail rows (35 killed,
 5 proved equivalent, 2 waived) and 4 ivr rows (all killed). On a fresh
 clone with an empty HOME, `.ci/run` took 29 minutes 59 seconds on six cores
 (7,312 CPU seconds), measured with `/usr/bin/time`, sharing those cores
-with five to seven layout runs at a lower priority. TWOCORE_SENTENCE On
+with five to seven layout runs at a lower priority. On two cores
+(`taskset -c 0,1`, two cores that no other job of the machine used) the
+same code took 1 hour 7 minutes 15 seconds (7,249 CPU seconds) and passed
+the same 258 tests, within the 120-minute limit. On
 fewer than four cores `.ci/run` starts the proofs and mutants after the
 tests, because beside them the bench builds overran their 30-minute limit.
 The Verilator builds go through ccache when it is installed (`.ci/run`
