@@ -6,17 +6,14 @@ REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
 export PLATFORM = asap7
 
-# Read a file list and every list that it names with -f, paths from the repository root
-# The flow expands every variable of this file without arguments when it lists
-# them for its logs, so both functions return nothing when called without one.
-lat_read_word = $(if $(filter -F,$(2)),$(error $(1) names a list with -F))$(if $(filter -f:%,$(2)),\
-  $(call lat_read_list,$(REPO_DIR)/$(patsubst -f:%,%,$(2))),$(2))
-lat_read_list = $(if $(1),$(if $(wildcard $(1)),,$(error file list $(1) is missing))$(foreach lat_word,\
-  $(shell sed -e 's|//.*||' -e 's|^[[:space:]]*-f[[:space:]][[:space:]]*|-f:|' $(1)),$(call lat_read_word,$(1),$(lat_word))))
-
-# Read the build's file list, splitting off its define line
+# Read the build's file list through the test runner's reader, which expands
+# its -f lines, and split off its define line
 FILELIST := $(REPO_DIR)/rtl/lat_pmc_$(VARIANT).f
-LAT_LIST := $(call lat_read_list,$(FILELIST))
+LAT_LIST := $(shell cd $(REPO_DIR) && python3 -c "import sys; sys.path.insert(0, 'dv'); \
+  from run_tests import expand_filelist; print(' '.join(expand_filelist('$(FILELIST)')))")
+ifeq ($(filter %.sv,$(LAT_LIST)),)
+$(error cannot read the file list $(FILELIST))
+endif
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(filter-out +define+%,$(LAT_LIST)))
 export VERILOG_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(LAT_LIST)))
 export SDC_FILE = $(SYN_DIR)/lat_pmc.sdc
