@@ -131,7 +131,7 @@ def test_of(stem, unit, variant, text):
             return "regs:errors"
         return "regs:regmap"
     if unit == "tlm_tree":
-        return "ep_tlm_gating"
+        return "tlm_tree:random"
     if unit == "limit_avg":
         return "ep_avg_window"
     if stem == "lat_sync":
