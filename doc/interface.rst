@@ -980,6 +980,38 @@ This meets the hop-plus-serialization budget of 3 hops of 2 cycles plus 256
 beats at one beat a cycle, 262 cycles from the first slot at a leaf (epoch
 cycle 16) to the last beat at the root (epoch cycle 277).
 
+Routing
+~~~~~~~
+
+Stage 1 has 16 nodes, one per cluster of four cores, stage 2 has 4 nodes,
+one per group of four clusters, and the root is the third stage. Every node
+has two registers, and a beat moves on by one register a cycle. The beat of
+slot ``s``, formed in slot cycle ``e``, is held in these registers:
+
+.. list-table:: Registers holding the beat of slot ``s``
+   :header-rows: 1
+
+   * - Stage
+     - Node
+     - First register
+     - Second register
+   * - 1
+     - Cluster ``s >> 4``
+     - Cycle ``e+1``
+     - Cycle ``e+2``
+   * - 2
+     - Group ``s >> 6``
+     - Cycle ``e+3``
+     - Cycle ``e+4``
+   * - Root
+     - Root
+     - Cycle ``e+5``
+     - Cycle ``e+6``
+
+A register that holds no beat holds zeros in its live flag, absent flag and
+data, so at most one node of each register level is non-zero in a cycle. The
+second root register drives ``o_beat``.
+
 Errors
 ~~~~~~
 

@@ -13,6 +13,7 @@ module tb_tlm_tree;
   localparam int LATENCY = 6;
   localparam int EPOCH = 1024;
   localparam int HIST = 8;
+  localparam int CLUSTERS = 16;
 
   // Inputs of one cycle as the model sees them
   typedef struct {
@@ -24,16 +25,39 @@ module tb_tlm_tree;
     logic [NCORE-1:0]       pg;
   } record_t;
 
-  logic                         clk;
-  logic                         rst_n;
-  epoch_cycle_t                 epoch_cycle;
-  logic         [    NCORE-1:0] tlm_valid;
+  // Beat held in a tree register, in the field order of the tree's nodes
+  typedef struct packed {
+    logic        live;
+    logic        absent;
+    logic [31:0] data;
+  } node_t;
+
+  typedef node_t [CLUSTERS-1:0] level_t;
+
+  // Orders of a test plan, run one tick at a time
+  typedef enum int {
+    HOLD_RESET,
+    RUN,
+    RUN_TO,
+    NOTE
+  } action_t;
+
+  typedef struct {
+    action_t action;
+    int      count;
+    string   note;
+  } order_t;
+
+  logic                           clk;
+  logic                           rst_n;
+  epoch_cycle_t                   epoch_cycle;
+  logic         [NCORE-1:0]       tlm_valid;
   logic         [NCORE-1:0][31:0] tlm_data_bus;
-  logic         [    NCORE-1:0] core_pg;
-  tlm_beat_t                    beat;
-  logic         [    NCORE-1:0] missing;
-  logic         [    NCORE-1:0] oos;
-  longint                       cycle;
+  logic         [NCORE-1:0]       core_pg;
+  tlm_beat_t                      beat;
+  logic         [NCORE-1:0]       missing;
+  logic         [NCORE-1:0]       oos;
+  longint                         cycle;
 
   lat_unit_clock #(.HALF_PERIOD_PS(5)) u_clock (.o_clk(clk));
 
@@ -60,6 +84,19 @@ module tb_tlm_tree;
       .i_rst_n(rst_n)
   );
 
+  // Tree registers, read by hierarchical name because no port shows them
+  level_t seen_level[LATENCY];
+
+  always_comb begin
+    for (int level = 0; level < LATENCY; level++) seen_level[level] = '0;
+    seen_level[0] = u_dut.s1a_r;
+    seen_level[1] = u_dut.s1b_r;
+    seen_level[2][NGROUP-1:0] = u_dut.s2a_r;
+    seen_level[3][NGROUP-1:0] = u_dut.s2b_r;
+    seen_level[4][0] = u_dut.root_a_r;
+    seen_level[5][0] = u_dut.root_b_r;
+  end
+
   // Model state
   record_t         hist          [HIST];
   longint          tick;
@@ -82,6 +119,11 @@ module tb_tlm_tree;
   int              own_pct       [NCORE];
   int              other_permille[NCORE];
   logic            pg_state      [NCORE];
+  order_t          plan          [$];
+
+  // Stimulus of each epoch and the plan of the test, each from its own keyed stream
+  lat_unit_pkg::keyed_stream stimulus = new();
+  lat_unit_pkg::keyed_stream planner = new();
 
   // Results
   int              errors;
@@ -98,6 +140,8 @@ module tb_tlm_tree;
   int              lost_beats;
   int              resets;
   int              trials;
+  int              level_checks;
+  int              level_beats   [LATENCY];
 
   task automatic error(string what);
     errors++;
@@ -118,57 +162,103 @@ module tb_tlm_tree;
     return hist[0].rst_n ? hist[0].epoch_cycle + 1'b1 : '0;
   endfunction
 
-  // Beat expected at the root in this tick, from the slot cycle six ticks back
-  function automatic void expected_beat(output tlm_beat_t want, output bit sure);
+  // Beat held in register level 0 to 5 in this tick, formed level + 1 ticks back
+  // A reset in any tick from the slot cycle on clears it on its way.
+  function automatic void expected_node(int level, output node_t node, output int slot,
+                                        output bit sure);
     record_t r;
-    int s;
     int c;
-    want = '0;
+    node = '0;
+    slot = -1;
     sure = 1'b1;
-    for (int k = 0; k < LATENCY; k++) begin
+    for (int k = 0; k <= level; k++) begin
       if (hist[k].known && !hist[k].rst_n) return;
     end
-    r = hist[LATENCY-1];
+    r = hist[level];
     if (!r.known) begin
       sure = 1'b0;
       return;
     end
     if (!in_window(int'(r.epoch_cycle))) return;
-    s = int'(r.epoch_cycle) - SLOT_FIRST;
-    c = s / BEATS;
-    want.valid = 1'b1;
-    want.slot = 8'(s);
-    want.absent = r.pg[c];
-    want.data = (!r.pg[c] && r.valid[c]) ? r.data[c] : '0;
+    slot = int'(r.epoch_cycle) - SLOT_FIRST;
+    c = slot / BEATS;
+    node.live = 1'b1;
+    node.absent = r.pg[c];
+    node.data = (!r.pg[c] && r.valid[c]) ? r.data[c] : '0;
   endfunction
 
-  // Error pulses expected in this tick, from the inputs of the tick before
-  function automatic void expected_errors(output logic [NCORE-1:0] want_missing,
-                                          output logic [NCORE-1:0] want_oos, output bit sure);
-    record_t r;
-    int owner;
-    r = hist[0];
-    want_missing = '0;
-    want_oos = '0;
-    sure = r.known;
-    if (!r.known || !r.rst_n) return;
-    owner = owner_of(int'(r.epoch_cycle));
-    for (int c = 0; c < NCORE; c++) begin
-      want_missing[c] = (c == owner) && !r.pg[c] && !r.valid[c];
-      want_oos[c] = r.valid[c] && (c != owner);
-    end
+  function automatic string level_name(int level);
+    case (level)
+      0: return "s1a_r";
+      1: return "s1b_r";
+      2: return "s2a_r";
+      3: return "s2b_r";
+      4: return "root_a_r";
+      default: return "root_b_r";
+    endcase
   endfunction
+
+  // Check every register level of the tree against the routing of the specification
+  // The slot's cluster (slot / 16) holds it in stage 1, its group (slot / 64) in stage 2, and
+  // every other node of a level holds zeros.
+  task automatic check_levels();
+    node_t  node;
+    level_t want;
+    int     slot;
+    int     nodes;
+    int     shift;
+    bit     sure;
+
+    for (int level = 0; level < LATENCY; level++) begin
+      expected_node(level, node, slot, sure);
+      if (!sure) continue;
+      nodes = level < 2 ? CLUSTERS : level < 4 ? NGROUP : 1;
+      shift = level < 2 ? 4 : level < 4 ? 6 : 8;
+      want = '0;
+      if (slot >= 0) begin
+        want[slot>>shift] = node;
+        level_beats[level]++;
+      end
+      level_checks++;
+      if (seen_level[level] === want) continue;
+      for (int k = 0; k < nodes; k++) begin
+        if (seen_level[level][k] !== want[k])
+          error($sformatf(
+                "%s[%0d] live %0b absent %0b data %08h, expected live %0b absent %0b data %08h",
+                level_name(level),
+                k,
+                seen_level[level][k].live,
+                seen_level[level][k].absent,
+                seen_level[level][k].data,
+                want[k].live,
+                want[k].absent,
+                want[k].data
+                ));
+      end
+    end
+  endtask
 
   // Compare every output of this tick with the model
   task automatic check_outputs();
-    tlm_beat_t want;
+    tlm_beat_t        want;
+    node_t            node;
+    int               slot;
+    bit               sure;
+    record_t          r;
+    int               owner;
     logic [NCORE-1:0] want_missing;
     logic [NCORE-1:0] want_oos;
-    bit sure_beat;
-    bit sure_errors;
 
-    expected_beat(want, sure_beat);
-    if (sure_beat && beat !== want)
+    // Root beat, from the slot cycle six ticks back
+    expected_node(LATENCY - 1, node, slot, sure);
+    want = '0;
+    if (node.live) begin
+      want.valid = 1'b1;
+      want.slot = 8'(slot);
+      want.absent = node.absent;
+      want.data = node.data;
+    end
+    if (sure && beat !== want)
       error($sformatf(
             "root valid %0b slot %0d absent %0b data %08h, expected valid %0b slot %0d absent %0b data %08h",
             beat.valid,
@@ -181,41 +271,39 @@ module tb_tlm_tree;
             want.data
             ));
 
-    expected_errors(want_missing, want_oos, sure_errors);
-    if (sure_errors) begin
-      for (int c = 0; c < NCORE; c++) begin
-        if (missing[c] !== want_missing[c])
-          error($sformatf("core %0d missing %0b, expected %0b", c, missing[c], want_missing[c]));
-        if (oos[c] !== want_oos[c])
-          error($sformatf("core %0d out-of-slot %0b, expected %0b", c, oos[c], want_oos[c]));
-      end
-    end
-
-    // Count what reached the ports
-    if (sure_errors) begin
-      int count;
-      count = 0;
-      for (int c = 0; c < NCORE; c++) begin
-        if (missing[c] === 1'b1) missing_seen++;
-        if (oos[c] === 1'b1) begin
-          oos_seen++;
-          count++;
-          if (hist[0].pg[c]) oos_gated++;
-          if (!in_window(int'(hist[0].epoch_cycle))) oos_outside++;
+    // Error pulses, from the inputs of the tick before
+    r = hist[0];
+    if (r.known) begin
+      want_missing = '0;
+      want_oos = '0;
+      if (r.rst_n) begin
+        owner = owner_of(int'(r.epoch_cycle));
+        want_oos = r.valid;
+        if (owner >= 0) begin
+          want_missing[owner] = !r.pg[owner] && !r.valid[owner];
+          want_oos[owner] = 1'b0;
         end
       end
-      if (count > 1) multi_oos++;
+      if (missing !== want_missing)
+        error($sformatf("missing %016h, expected %016h", missing, want_missing));
+      if (oos !== want_oos) error($sformatf("out-of-slot %016h, expected %016h", oos, want_oos));
+
+      // Count what reached the ports
+      missing_seen += $countones(missing);
+      oos_seen += $countones(oos);
+      oos_gated += $countones(oos & r.pg);
+      if (!in_window(int'(r.epoch_cycle))) oos_outside += $countones(oos);
+      if ($countones(oos) > 1) multi_oos++;
     end
     if (tally_open && beat.valid === 1'b1) begin
-      int s;
-      s = int'(beat.slot);
+      slot = int'(beat.slot);
       beats_seen++;
       if (beat.absent === 1'b1) absent_seen++;
-      if (s <= last_slot) error($sformatf("slot %0d after slot %0d in one epoch", s, last_slot));
-      last_slot = s;
-      got_count[s]++;
-      got_data[s] = beat.data;
-      got_absent[s] = beat.absent;
+      if (slot <= last_slot) error($sformatf("slot %0d after slot %0d in one epoch", slot, last_slot));
+      last_slot = slot;
+      got_count[slot]++;
+      got_data[slot] = beat.data;
+      got_absent[slot] = beat.absent;
     end
   endtask
 
@@ -234,9 +322,9 @@ module tb_tlm_tree;
   // A slot is lost when reset is low in any tick from its slot cycle to five ticks later.
   task automatic close_tally();
     int delivered;
+    bit due;
     delivered = 0;
     for (int s = 0; s < SLOTS; s++) begin
-      bit due;
       due = due_tick[s] >= 0;
       foreach (reset_ticks[i]) begin
         if (due && reset_ticks[i] >= due_tick[s] && reset_ticks[i] <= due_tick[s] + LATENCY - 1)
@@ -270,13 +358,13 @@ module tb_tlm_tree;
   task automatic new_profile();
     int pick;
     for (int c = 0; c < NCORE; c++) begin
-      pick = $urandom_range(0, 99);
+      pick = stimulus.draw_range(0, 99);
       pg_mode[c] = pick < 65 ? 0 : pick < 80 ? 1 : 2;
-      pick = $urandom_range(0, 5);
+      pick = stimulus.draw_range(0, 5);
       own_pct[c] = pick < 2 ? 100 : pick == 2 ? 95 : pick == 3 ? 75 : pick == 4 ? 50 : 0;
-      pick = $urandom_range(0, 5);
+      pick = stimulus.draw_range(0, 5);
       other_permille[c] = pick < 3 ? 0 : pick == 3 ? 1 : pick == 4 ? 5 : 30;
-      pg_state[c] = 1'($urandom_range(0, 1));
+      pg_state[c] = 1'(stimulus.draw_range(0, 1));
     end
   endtask
 
@@ -289,12 +377,12 @@ module tb_tlm_tree;
         0: core_pg[c] = 1'b0;
         1: core_pg[c] = 1'b1;
         default: begin
-          if ($urandom_range(0, 15) == 0) pg_state[c] = !pg_state[c];
+          if (stimulus.draw_range(0, 15) == 0) pg_state[c] = !pg_state[c];
           core_pg[c] = pg_state[c];
         end
       endcase
-      if (c == owner) tlm_valid[c] = $urandom_range(0, 99) < own_pct[c];
-      else tlm_valid[c] = $urandom_range(0, 999) < other_permille[c];
+      if (c == owner) tlm_valid[c] = stimulus.draw_range(0, 99) < own_pct[c];
+      else tlm_valid[c] = stimulus.draw_range(0, 999) < other_permille[c];
     end
   endtask
 
@@ -316,24 +404,24 @@ module tb_tlm_tree;
             core_pg[c] = combo[beat_index];
             tlm_valid[c] = combo[4+beat_index];
           end else begin
-            core_pg[c] = 1'($urandom_range(0, 1));
+            core_pg[c] = 1'(stimulus.draw_range(0, 1));
             tlm_valid[c] = 1'b0;
           end
         end
         4, 5: begin
           // Every core valid in every cycle
-          core_pg[c] = 1'($urandom_range(0, 1));
+          core_pg[c] = 1'(stimulus.draw_range(0, 1));
           tlm_valid[c] = 1'b1;
         end
         6, 7: begin
           // Valids only outside the own slots, half of the cores gated
-          core_pg[c] = epoch_index == 6 ? 1'(c % 2) : 1'($urandom_range(0, 1));
-          tlm_valid[c] = (c != owner) && ($urandom_range(0, 19) == 0);
+          core_pg[c] = epoch_index == 6 ? 1'(c % 2) : 1'(stimulus.draw_range(0, 1));
+          tlm_valid[c] = (c != owner) && (stimulus.draw_range(0, 19) == 0);
         end
         8: begin
           // Every core gated
           core_pg[c] = 1'b1;
-          tlm_valid[c] = 1'($urandom_range(0, 1));
+          tlm_valid[c] = 1'(stimulus.draw_range(0, 1));
         end
         9: begin
           // Gating rises in a cycle from one before the first slot to two after the last
@@ -353,24 +441,29 @@ module tb_tlm_tree;
   task automatic step(bit reset_low);
     record_t r;
     int e;
+    int s;
+    int c;
 
     @(negedge clk);
     epoch_cycle = next_epoch_cycle();
     rst_n = !reset_low;
     check_outputs();
+    check_levels();
 
+    // Start the epoch's own stimulus stream
     e = int'(epoch_cycle);
     if (e == 0 && !reset_low && hist[0].known) begin
       if (tally_open) close_tally();
       open_tally();
       epoch_index++;
+      stimulus.start(seed, test, epoch_index);
       new_profile();
       if (closed_epochs > 0 && closed_epochs % 200 == 0)
         $display("progress: %0d epochs, %0d beats, %0d resets, %0d errors", closed_epochs,
                  beats_seen, resets, errors);
     end
 
-    for (int c = 0; c < NCORE; c++) tlm_data_bus[c] = $urandom();
+    for (int k = 0; k < NCORE; k++) tlm_data_bus[k] = stimulus.draw();
     if (test == "gating") gating_stimulus(e);
     else random_stimulus(e);
 
@@ -380,8 +473,6 @@ module tb_tlm_tree;
       if (tally_open) reset_ticks.push_back(tick);
     end
     if (tally_open && !reset_low && in_window(e)) begin
-      int s;
-      int c;
       s = e - SLOT_FIRST;
       c = s / BEATS;
       due_tick[s] = tick;
@@ -401,70 +492,93 @@ module tb_tlm_tree;
     tick++;
   endtask
 
-  // Run ticks until the next tick starts an epoch
-  task automatic run_to_epoch_end();
-    do step(1'b0); while (next_epoch_cycle() != 0);
-  endtask
+  // Plan orders
+  function automatic void order(action_t action, int count, string note = "");
+    order_t item;
+    item.action = action;
+    item.count = count;
+    item.note = note;
+    plan.push_back(item);
+  endfunction
 
-  // Run ticks until the next tick has this epoch cycle
-  task automatic run_to_cycle(int target);
-    while (int'(next_epoch_cycle()) != target) step(1'b0);
-  endtask
+  // Run up to the last tick of the epoch, at least one tick
+  function automatic void to_epoch_end();
+    order(RUN, 1);
+    order(RUN_TO, 0);
+  endfunction
 
-  task automatic reset_for(int length);
-    repeat (length) step(1'b1);
-  endtask
+  // Take the next tick of the plan, or return 0 when the plan is done
+  function automatic bit next_tick(output bit reset_low);
+    reset_low = 1'b0;
+    while (plan.size() > 0) begin
+      case (plan[0].action)
+        HOLD_RESET, RUN: begin
+          if (plan[0].count > 0) begin
+            reset_low = plan[0].action == HOLD_RESET;
+            plan[0].count = plan[0].count - 1;
+            return 1'b1;
+          end
+        end
+        RUN_TO: begin
+          if (int'(next_epoch_cycle()) != plan[0].count) return 1'b1;
+        end
+        default:
+        $display("progress: %s, %0d epochs, %0d resets, %0d lost beats, %0d errors",
+                 plan[0].note, closed_epochs, resets, lost_beats, errors);
+      endcase
+      void'(plan.pop_front());
+    end
+    return 1'b0;
+  endfunction
 
   // Cases
-  task automatic run_epochs(int count, int reset_permille);
+  function automatic void plan_epochs(int count, int reset_permille);
     for (int n = 0; n < count; n++) begin
-      if ($urandom_range(0, 999) < reset_permille) begin
-        run_to_cycle($urandom_range(1, EPOCH - 1));
-        reset_for($urandom_range(1, 12));
+      if (planner.draw_range(0, 999) < reset_permille) begin
+        order(RUN_TO, planner.draw_range(1, EPOCH - 1));
+        order(HOLD_RESET, planner.draw_range(1, 12));
       end else begin
-        run_to_epoch_end();
+        to_epoch_end();
       end
-      if (n % 500 == 499) $display("progress: epoch %0d of %0d", n + 1, count);
+      if (n % 500 == 499) order(NOTE, 0, $sformatf("epoch %0d of %0d", n + 1, count));
     end
-  endtask
+  endfunction
 
   // Reset in every tick from two before a slot cycle to two after its arrival at the root
-  task automatic boundary_sweep();
+  function automatic void plan_boundary();
     for (int pass = 0; pass < 2; pass++) begin
       for (int s = 0; s < SLOTS; s += (pass == 0 ? 1 : 5)) begin
         for (int d = -2; d <= LATENCY + 2; d++) begin
-          run_to_cycle(SLOT_FIRST + s + d);
-          reset_for(pass + 1);
+          order(RUN_TO, SLOT_FIRST + s + d);
+          order(HOLD_RESET, pass + 1);
           trials++;
-          if (trials % 32 == 0) run_to_epoch_end();
+          if (trials % 32 == 0) to_epoch_end();
         end
       end
-      $display("progress: boundary pass %0d done, %0d trials, %0d lost beats", pass, trials,
-               lost_beats);
+      order(NOTE, 0, $sformatf("boundary pass %0d done, %0d trials", pass, trials));
     end
-  endtask
+  endfunction
 
   // Resets of random length in the middle of the collection
-  task automatic reset_mid(int count);
-    int length;
+  function automatic void plan_reset_mid(int count);
     for (int n = 0; n < count; n++) begin
-      if ($urandom_range(0, 99) < 70) begin
-        run_to_cycle($urandom_range(4, 300));
-        length = $urandom_range(0, 3) == 0 ? $urandom_range(2, 13) : 1;
-        reset_for(length);
-        if ($urandom_range(0, 3) == 0) begin
-          repeat ($urandom_range(1, 8)) step(1'b0);
-          reset_for($urandom_range(1, 3));
+      if (planner.draw_range(0, 99) < 70) begin
+        order(RUN_TO, planner.draw_range(4, 300));
+        order(HOLD_RESET, planner.draw_range(0, 3) == 0 ? planner.draw_range(2, 13) : 1);
+        if (planner.draw_range(0, 3) == 0) begin
+          order(RUN, planner.draw_range(1, 8));
+          order(HOLD_RESET, planner.draw_range(1, 3));
         end
       end else begin
-        run_to_epoch_end();
+        to_epoch_end();
       end
-      if (n % 100 == 99) $display("progress: reset round %0d of %0d", n + 1, count);
+      if (n % 100 == 99) order(NOTE, 0, $sformatf("reset round %0d of %0d", n + 1, count));
     end
-  endtask
+  endfunction
 
   initial begin
     bit exercised;
+    bit reset_low;
     string summary;
 
     errors = 0;
@@ -481,9 +595,11 @@ module tb_tlm_tree;
     lost_beats = 0;
     resets = 0;
     trials = 0;
+    level_checks = 0;
     tick = 0;
     tally_open = 1'b0;
     epoch_index = -1;
+    for (int k = 0; k < LATENCY; k++) level_beats[k] = 0;
     for (int k = 0; k < HIST; k++) begin
       hist[k].known = 1'b0;
       hist[k].rst_n = 1'b1;
@@ -496,31 +612,35 @@ module tb_tlm_tree;
     if (!$value$plusargs("TEST=%s", test)) test = "slots";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("EPOCHS=%d", epochs)) epochs = 40;
-    void'($urandom(seed * 7919 + 17));
     $display("tb_tlm_tree: test %s, seed %0d, build %s", test, seed,
              lat_cfg_pkg::BUILD_VARIANT == lat_cfg_pkg::VARIANT_IVR ? "ivr" : "rail");
 
-    // Start from random inputs and a random epoch cycle, then reset
+    // Start from random inputs and a random epoch cycle, drawn from run index -1
+    stimulus.start(seed, test, -1);
     rst_n = 1'b0;
-    epoch_cycle = epoch_cycle_t'($urandom());
-    tlm_valid = NCORE'({$urandom(), $urandom()});
-    core_pg = NCORE'({$urandom(), $urandom()});
-    for (int c = 0; c < NCORE; c++) tlm_data_bus[c] = $urandom();
+    epoch_cycle = epoch_cycle_t'(stimulus.draw());
+    tlm_valid = NCORE'({stimulus.draw(), stimulus.draw()});
+    core_pg = NCORE'({stimulus.draw(), stimulus.draw()});
+    for (int c = 0; c < NCORE; c++) tlm_data_bus[c] = stimulus.draw();
     new_profile();
-    reset_for(3);
 
+    // Plan the test, then close its last epoch
+    planner.start(seed, {test, " plan"}, 0);
+    order(HOLD_RESET, 3);
     case (test)
-      "slots":    run_epochs(epochs, 0);
-      "gating":   run_epochs(11, 0);
-      "boundary": boundary_sweep();
-      "reset":    reset_mid(epochs);
-      "random":   run_epochs(epochs, 10);
+      "slots":    plan_epochs(epochs, 0);
+      "gating":   plan_epochs(11, 0);
+      "boundary": plan_boundary();
+      "reset":    plan_reset_mid(epochs);
+      "random":   plan_epochs(epochs, 10);
       default:    error($sformatf("unknown +TEST=%s", test));
     endcase
+    order(RUN_TO, 0);
+    order(RUN, 1);
+    $display("tb_tlm_tree: %0d orders planned", plan.size());
 
-    // Close the last epoch
-    if (next_epoch_cycle() != 0) run_to_epoch_end();
-    step(1'b0);
+    // Run the plan, one tick at a time
+    while (next_tick(reset_low)) step(reset_low);
 
     $display("summary: %0d epochs closed, %0d complete, %0d beats, %0d absent, %0d lost to reset",
              closed_epochs, full_epochs, beats_seen, absent_seen, lost_beats);
@@ -528,21 +648,28 @@ module tb_tlm_tree;
              missing_seen, oos_seen, oos_gated, oos_outside, multi_oos);
     $display("summary: %0d gated valids ignored in their slots, %0d resets, %0d boundary trials",
              ignored_valid, resets, trials);
+    $display("summary: %0d register levels compared, beats held per level %0d %0d %0d %0d %0d %0d",
+             level_checks, level_beats[0], level_beats[1], level_beats[2], level_beats[3],
+             level_beats[4], level_beats[5]);
 
     // Require evidence that the case reached what it was written for
     exercised = beats_seen > 0 && closed_epochs > 0;
+    for (int k = 0; k < LATENCY; k++) exercised &= level_beats[k] >= beats_seen;
     case (test)
       "slots":
       exercised &= full_epochs == epochs && absent_seen > 0 && missing_seen > 0 && oos_seen > 0;
       "gating":
       exercised &= full_epochs == 11 && ignored_valid > 0 && oos_gated > 0 && oos_outside > 0
           && multi_oos > 0 && missing_seen > 0;
-      "boundary": exercised &= trials == 11 * (SLOTS + 52) && lost_beats > 0 && full_epochs > 0;
+      "boundary":
+      exercised &= trials == 11 * (SLOTS + 52) && resets == trials && lost_beats > 0
+          && full_epochs > 0;
       "reset": exercised &= resets >= epochs / 2 && lost_beats > 0 && full_epochs > 0;
       "random": exercised &= full_epochs >= epochs * 9 / 10 && resets > 1 && missing_seen > 0;
       default: ;
     endcase
-    summary = $sformatf("%0d epochs, %0d beats checked", closed_epochs, beats_seen);
+    summary = $sformatf("%0d epochs, %0d beats and %0d register levels checked", closed_epochs,
+                        beats_seen, level_checks);
     lat_unit_pkg::finish_test(errors, summary, exercised);
   end
 

@@ -493,13 +493,30 @@ the reset, must give the model's targets from the reset pointer.
 The `tlm_tree` bench drives `lat_tlm_tree` from its own timebase model,
 which restarts at epoch cycle 0 after every reset, and puts new random data
 on every core in every cycle, so a beat taken from the wrong core or cycle
-shows in its data. It reads no signal inside the tree. In every cycle it
-compares `o_beat`, `o_missing` and `o_oos` with the slot rules of the
-specification. At every epoch start it checks that each slot reached in the
-epoch left the root exactly once, in slot order, with the absent flag and
-data formed in its slot cycle, unless reset was low in one of the six cycles
-from its slot cycle. The tree has the same parameters in both builds, and
-the tests run in both.
+shows in its data. In every cycle it compares `o_beat`, `o_missing` and
+`o_oos` with the slot rules of the specification, and each of the six
+register levels of the tree with the routing of the specification. The beat
+of slot `s` must be in cluster node `s >> 4` of stage 1 one and two cycles
+after its slot cycle, in group node `s >> 6` of stage 2 three and four cycles
+after it, and at the root five and six cycles after it, and every other node
+must hold zeros. No port shows those registers, so the bench reads `s1a_r`,
+`s1b_r`, `s2a_r`, `s2b_r`, `root_a_r` and `root_b_r` by hierarchical name.
+At every epoch start it checks that each slot reached in the epoch left the
+root exactly once, in slot order, with the absent flag and data formed in its
+slot cycle, unless reset was low in one of the six cycles from its slot
+cycle. The tree has the same parameters in both builds, and the tests run in
+both.
+
+Each test first writes its plan of runs and resets, drawn from a stream
+keyed by the seed and the test, and then runs it one cycle at a time. Every
+epoch draws its gating, valids and data from a stream keyed by the seed, the
+test and the epoch index, and the power-up values and the first reset draw
+from index -1. Editing one test therefore leaves the stimulus of the others
+alone, and a change to one test's plan moves only the epochs after the
+change. The bench calls its step task from one place only, the loop that runs
+the plan, because Verilator inlines the task, with its loops over the 64
+cores unrolled, at every call site. With 17 call sites the bench compiled to
+30 MB of C++.
 
 | Test | Stimulus |
 |---|---|
