@@ -640,6 +640,8 @@ module tb_tlm_tree;
     $display("tb_tlm_tree: %0d orders planned", plan.size());
 
     // Run the plan, one tick at a time
+    // Keep this the only call of step. Verilator inlines the task, with its loops over the 64
+    // cores unrolled, at every call site, and 17 sites made 30 MB of C++.
     while (next_tick(reset_low)) step(reset_low);
 
     $display("summary: %0d epochs closed, %0d complete, %0d beats, %0d absent, %0d lost to reset",

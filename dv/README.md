@@ -495,12 +495,11 @@ which restarts at epoch cycle 0 after every reset, and puts new random data
 on every core in every cycle, so a beat taken from the wrong core or cycle
 shows in its data. In every cycle it compares `o_beat`, `o_missing` and
 `o_oos` with the slot rules of the specification, and each of the six
-register levels of the tree with the routing of the specification. The beat
-of slot `s` must be in cluster node `s >> 4` of stage 1 one and two cycles
-after its slot cycle, in group node `s >> 6` of stage 2 three and four cycles
-after it, and at the root five and six cycles after it, and every other node
-must hold zeros. No port shows those registers, so the bench reads `s1a_r`,
-`s1b_r`, `s2a_r`, `s2b_r`, `root_a_r` and `root_b_r` by hierarchical name.
+register levels of the tree with the table of registers that hold a slot's
+beat (interface specification, Telemetry collection tree, Routing), every
+other node of a level holding zeros. No port shows those registers, so the
+bench reads `s1a_r`, `s1b_r`, `s2a_r`, `s2b_r`, `root_a_r` and `root_b_r` by
+hierarchical name.
 At every epoch start it checks that each slot reached in the epoch left the
 root exactly once, in slot order, with the absent flag and data formed in its
 slot cycle, unless reset was low in one of the six cycles from its slot

@@ -13,7 +13,10 @@ instance it (`lat_regs_est_weight.sv`, `lat_regs_est_leak.sv`,
 `lat_regs_alloc_domain.sv`, `lat_regs_alloc_bound.sv` and
 `lat_regs_alloc_price.sv`). They belong to the `regs` unit and run on
 `regs:regmap`, except M83, which runs on `regs:read_hold`. These rows all
-run in the rail build.
+run in the rail build. M86 to M89 are the rows of the telemetry tree
+(`lat_tlm_tree.sv`), two control and two data lines drawn with `--files
+lat_tlm_tree.sv`. They run on `tlm_tree:random` in the rail build, the test
+that the draw names for that file.
 
 Of the first 30 rows, 12 are left. M07 and M16 left the table because they
 did not build, and M31 was added as a control row in place of M07. M06, M09,
@@ -23,9 +26,10 @@ runner reported each of them as `NO-APPLY`. M46 to M55, the rows of those
 five sub-blocks, left in turn when every table moved into
 `lat_regs_table.sv`, because their lines went with the move, and the proof
 of M55 left with them. The allocator rows that left with its rebuild are
-described below. The table now holds 46 rows, 42 of the rail build and 4 of
+described below. The table now holds 50 rows, 46 of the rail build and 4 of
 the ivr build. The `regs` unit has 15 of them (M24, M36 to M39 and M76 to
-M85) and the `alloc` unit 16 (M60 to M75).
+M85), the `alloc` unit 16 (M60 to M75) and the `tlm_tree` unit 4 (M86 to
+M89).
 
 M34 follows its statement through the rewrite of the event log's entry
 write, so the index-plus-one change it made to `code_r[k]` in `entry_nxt[e] =
