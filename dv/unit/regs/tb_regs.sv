@@ -44,6 +44,7 @@ module tb_regs;
   localparam logic [11:0] CAP_GAIN = 12'h180;
   localparam logic [11:0] EST_WEIGHT = 12'h200;
   localparam logic [11:0] ALLOC_WEIGHT = 12'h600;
+  localparam logic [11:0] ALLOC_FLOOR_MW = 12'h700;
   localparam logic [11:0] ALLOC_CEIL_MW = 12'h800;
   localparam logic [11:0] DVFS_VF = 12'hB80;
   localparam logic [11:0] DVFS_CTRL = 12'hBC0;
@@ -144,6 +145,21 @@ module tb_regs;
   evt_fill_t                     evt_fill;
   logic         [EVT_DROP_W-1:0] evt_dropped;
   logic                          evt_overflow;
+
+  // Every setting at the outputs, to tell a change
+  typedef struct packed {
+    drp_cfg_t   drp;
+    ct_cfg_t    ct;
+    avg_cfg_t   avg;
+    win_cfg_t   win;
+    cap_cfg_t   cap;
+    est_cfg_t   est;
+    alloc_cfg_t alloc;
+    dvfs_cfg_t  dvfs;
+  } settings_t;
+
+  settings_t settings;
+  assign settings = {drp_cfg, ct_cfg, avg_cfg, win_cfg, cap_cfg, est_cfg, alloc_cfg, dvfs_cfg};
 
   lat_timebase u_timebase (
       .i_clk           (clk),
@@ -285,20 +301,48 @@ module tb_regs;
     end
   endfunction
 
+  // Drive the APB pins of one phase, from a falling edge
+  task automatic drive_setup(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                             input logic [3:0] strobe = 4'hF, input logic [2:0] prot = 3'b001);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = strobe;
+    pprot   = prot;
+  endtask
+
+  task automatic drive_access();
+    @(negedge clk);
+    penable = 1'b1;
+  endtask
+
+  task automatic drive_idle();
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    pstrb   = '0;
+  endtask
+
   // APB request, served by the driver process below
-  logic        apb_pending;
-  logic        apb_write;
-  logic [11:0] apb_addr;
-  logic [31:0] apb_data;
-  logic [ 3:0] apb_strobe;
-  logic [ 2:0] apb_prot;
-  logic        apb_check_error;
-  logic        apb_expect_error;
-  logic        apb_check_data;
-  logic [31:0] apb_expected;
-  string       apb_what;
-  logic [31:0] apb_read_data;
-  logic        apb_error;
+  typedef struct {
+    logic        write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strobe;
+    logic [2:0]  prot;
+    logic        expect_error;
+    logic        check_data;
+    logic [31:0] expected;
+    string       what;
+  } apb_request_t;
+
+  apb_request_t apb;
+  logic         apb_pending;
+  logic [31:0]  apb_read_data;
+  logic         apb_error;
 
   // Drive each request as one setup and one access phase, then check its response.
   // The transfer lives in one process so that Verilator does not inline it into every
@@ -307,88 +351,54 @@ module tb_regs;
     apb_pending = 1'b0;
     forever begin
       wait (apb_pending);
-      psel    = 1'b1;
-      penable = 1'b0;
-      pwrite  = apb_write;
-      paddr   = apb_addr;
-      pwdata  = apb_data;
-      pstrb   = apb_strobe;
-      pprot   = apb_prot;
+      drive_setup(apb.write, apb.addr, apb.data, apb.strobe, apb.prot);
       #1;
       if (pready || pslverr) fail("response outside the access phase");
-      @(negedge clk);
-      penable = 1'b1;
+      drive_access();
       #1;
-      if (rst_n && !pready) fail($sformatf("no pready at 0x%03h", apb_addr));
+      if (rst_n && !pready) fail($sformatf("no pready at 0x%03h", apb.addr));
       apb_read_data = prdata;
       apb_error     = pslverr;
-      @(negedge clk);
-      psel    = 1'b0;
-      penable = 1'b0;
-      pwrite  = 1'b0;
-      pstrb   = '0;
+      drive_idle();
 
       // Check the response
-      if (apb_check_error && apb_error !== apb_expect_error) begin
-        fail($sformatf("%s 0x%03h: pslverr %0b, expected %0b", apb_write ? "write" : "read",
-                       apb_addr, apb_error, apb_expect_error));
+      if (apb_error !== apb.expect_error) begin
+        fail($sformatf("%s 0x%03h: pslverr %0b, expected %0b", apb.write ? "write" : "read",
+                       apb.addr, apb_error, apb.expect_error));
       end
-      if (apb_check_error && !apb_write && apb_error && apb_read_data !== '0) begin
-        fail($sformatf("read 0x%03h: data on an error", apb_addr));
+      if (!apb.write && apb_error && apb_read_data !== '0) begin
+        fail($sformatf("read 0x%03h: data on an error", apb.addr));
       end
-      if (apb_check_data) check(apb_what, apb_read_data, apb_expected);
+      if (apb.check_data) check(apb.what, apb_read_data, apb.expected);
       apb_pending = 1'b0;
     end
   end
 
-  // Start the request set up in the apb_ variables and wait for its end
-  task automatic serve();
-    apb_pending = 1'b1;
-    wait (!apb_pending);
-  endtask
-
-  // Fill in the request fields and serve the request
+  // Serve one request and wait for its end, setup phase in the current cycle
   task automatic request(input logic write, input logic [11:0] addr, input logic [31:0] data,
                          input logic [3:0] strobe, input logic [2:0] prot,
-                         input logic check_error, input logic expect_error,
-                         input logic check_data);
-    apb_write        = write;
-    apb_addr         = addr;
-    apb_data         = data;
-    apb_strobe       = strobe;
-    apb_prot         = prot;
-    apb_check_error  = check_error;
-    apb_expect_error = expect_error;
-    apb_check_data   = check_data;
-    serve();
-  endtask
-
-  // Run one transfer with no check, setup phase in the current cycle
-  task automatic transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
-                          input logic [3:0] strobe, input logic [2:0] prot,
-                          output logic [31:0] read_data, output logic error);
-    request(write, addr, data, strobe, prot, 1'b0, 1'b0, 1'b0);
-    read_data = apb_read_data;
-    error     = apb_error;
+                         input logic expect_error, input logic check_data = 1'b0,
+                         input logic [31:0] expected = '0, input string what = "");
+    apb = '{write, addr, data, strobe, prot, expect_error, check_data, expected, what};
+    apb_pending = 1'b1;
+    wait (!apb_pending);
   endtask
 
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
                            input logic expect_error = 1'b0, input logic [3:0] strobe = 4'hF,
                            input logic [2:0] prot = 3'b001);
-    request(1'b1, addr, data, strobe, prot, 1'b1, expect_error, 1'b0);
+    request(1'b1, addr, data, strobe, prot, expect_error);
   endtask
 
   task automatic read_reg(input logic [11:0] addr, output logic [31:0] data,
                           input logic expect_error = 1'b0);
-    request(1'b0, addr, '0, 4'h0, 3'b000, 1'b1, expect_error, 1'b0);
+    request(1'b0, addr, '0, 4'h0, 3'b000, expect_error);
     data = apb_read_data;
   endtask
 
   task automatic expect_reg(input string what, input logic [11:0] addr,
                             input logic [31:0] expected);
-    apb_expected = expected;
-    apb_what     = what;
-    request(1'b0, addr, '0, 4'h0, 3'b000, 1'b1, 1'b0, 1'b1);
+    request(1'b0, addr, '0, 4'h0, 3'b000, 1'b0, 1'b1, expected, what);
   endtask
 
   // Wait for the falling edge in a given timebase cycle
@@ -396,6 +406,19 @@ module tb_regs;
     if (cycle > target) fail($sformatf("cycle %0d already passed", target));
     while (cycle < target) @(negedge clk);
   endtask
+
+  // Wait for the cycle after the next epoch boundary
+  task automatic wait_next_epoch();
+    wait_cycle((cycle / EPOCH_CYCLES + 1) * EPOCH_CYCLES + 1);
+  endtask
+
+  // Seed the random stimulus from +SEED
+  function automatic int unsigned seed_stimulus();
+    int unsigned seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    return seed;
+  endfunction
 
   task automatic do_reset();
     @(negedge clk);
@@ -474,14 +497,7 @@ module tb_regs;
     logic [31:0] expected;
     logic [31:0] data;
     logic        irq_before;
-    drp_cfg_t    drp_before;
-    ct_cfg_t     ct_before;
-    avg_cfg_t    avg_before;
-    win_cfg_t    win_before;
-    cap_cfg_t    cap_before;
-    est_cfg_t    est_before;
-    alloc_cfg_t  alloc_before;
-    dvfs_cfg_t   dvfs_before;
+    settings_t   settings_before;
     expected = BUILD_VARIANT == VARIANT_IVR ? 32'h9040_4040 : 32'h1004_1040;
 
     // Read in the first cycle after reset
@@ -493,15 +509,8 @@ module tb_regs;
 
     // Write it and check that nothing changed
     $display("[%0d] writes to BUILD_ID", cycle);
-    irq_before   = irq;
-    drp_before   = drp_cfg;
-    ct_before    = ct_cfg;
-    avg_before   = avg_cfg;
-    win_before   = win_cfg;
-    cap_before   = cap_cfg;
-    est_before   = est_cfg;
-    alloc_before = alloc_cfg;
-    dvfs_before  = dvfs_cfg;
+    irq_before      = irq;
+    settings_before = settings;
     write_reg(BUILD_ID, ~expected, 1'b1);
     write_reg(BUILD_ID, 32'h0, 1'b1, 4'b0001);
     write_reg(BUILD_ID, 32'hFFFF_FFFF, 1'b1, 4'hF, 3'b000);
@@ -511,14 +520,7 @@ module tb_regs;
     expect_reg("interrupts unchanged", IRQ_STATUS, 0);
     expect_reg("ID unchanged", ID, 32'h4C41_5401);
     if (irq !== irq_before) fail("interrupt changed by a BUILD_ID write");
-    if (drp_cfg !== drp_before) fail("drp_cfg changed by a BUILD_ID write");
-    if (ct_cfg !== ct_before) fail("ct_cfg changed by a BUILD_ID write");
-    if (avg_cfg !== avg_before) fail("avg_cfg changed by a BUILD_ID write");
-    if (win_cfg !== win_before) fail("win_cfg changed by a BUILD_ID write");
-    if (cap_cfg !== cap_before) fail("cap_cfg changed by a BUILD_ID write");
-    if (est_cfg !== est_before) fail("est_cfg changed by a BUILD_ID write");
-    if (alloc_cfg !== alloc_before) fail("alloc_cfg changed by a BUILD_ID write");
-    if (dvfs_cfg !== dvfs_before) fail("dvfs_cfg changed by a BUILD_ID write");
+    if (settings !== settings_before) fail("a setting changed by a BUILD_ID write");
 
     // Read again in the first cycle after a second reset
     $display("[%0d] BUILD_ID after a second reset", cycle);
@@ -548,7 +550,7 @@ module tb_regs;
     write_reg(LIM_FAST_MW, 32'h0001_2345, 1'b0, 4'b0100);
     expect_reg("fast limit before commit", LIM_FAST_MW, 200000);
     write_reg(LIM_COMMIT, 1);
-    wait_cycle((cycle / 1024 + 1) * 1024 + 1);
+    wait_next_epoch();
     expect_reg("fast limit lane 2", LIM_FAST_MW, 32'h0001_0D40);
     expect_reg("pending cleared", LIM_PENDING, 32'b110);
   endtask
@@ -620,7 +622,7 @@ module tb_regs;
     write_reg(WIN_LONG_LEN, 8, 1'b1);
     write_reg(DRP_RELEASE_DWELL, 40);
     expect_reg("direct write while pending", DRP_RELEASE_DWELL, 40);
-    wait_cycle((cycle / 1024 + 1) * 1024 + 1);
+    wait_next_epoch();
     expect_reg("committed Kp", CAP_KP, 32'h0900);
     expect_reg("weight not written", EST_WEIGHT, 0);
     expect_reg("epoch applied", LIM_PENDING, 32'b110);
@@ -635,49 +637,33 @@ module tb_regs;
     @(negedge clk);
     rst_n = 1'b0;
     @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = DRP_RELEASE_DWELL;
-    pwdata  = 32'd99;
-    pstrb   = 4'hF;
-    pprot   = 3'b001;
+    drive_setup(1'b1, DRP_RELEASE_DWELL, 32'd99);
     #1;
     if (pready) fail("pready in reset");
-    @(negedge clk);
-    penable = 1'b1;
+    drive_access();
     #1;
     if (pready) fail("pready in reset access");
+    drive_idle();
     @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
-    @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
+    drive_setup(1'b1, DRP_RELEASE_DWELL, 32'd99);
     @(negedge clk);
     rst_n   = 1'b1;
     penable = 1'b1;
     #1;
     if (!pready || !pslverr) fail("access after a setup in reset was not refused");
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
+    drive_idle();
     expect_reg("dwell after reset", DRP_RELEASE_DWELL, 16);
   endtask
 
   // Commit rules at the window boundaries
   task automatic test_commit();
-    logic [31:0] data;
-    logic        error;
     $display("[%0d] commit in the boundary cycle", cycle);
     write_reg(LIM_LONG_MW, 250000);
     write_reg(WIN_SHORT_LEN, 2);
 
     // Put the LIM_COMMIT access phase on cycle 16384, a boundary of every group
     wait_cycle(16383);
-    transfer(1'b1, LIM_COMMIT, 1, 4'hF, 3'b001, data, error);
-    check("commit accepted", 32'(error), 0);
+    write_reg(LIM_COMMIT, 1);
     expect_reg("pending after boundary commit", LIM_PENDING, 7);
     expect_reg("long limit not applied", LIM_LONG_MW, 160000);
     write_reg(LIM_LONG_MW, 111, 1'b1);
@@ -685,17 +671,13 @@ module tb_regs;
 
     // Read the active value around the epoch boundary
     wait_cycle(17408);
-    transfer(1'b0, LIM_PENDING, 0, 4'h0, 3'b000, data, error);
-    check("epoch pending in boundary setup", data, 7);
-    transfer(1'b0, LIM_PENDING, 0, 4'h0, 3'b000, data, error);
-    check("epoch applied after boundary", data, 32'b110);
+    expect_reg("epoch pending in boundary setup", LIM_PENDING, 7);
+    expect_reg("epoch applied after boundary", LIM_PENDING, 32'b110);
 
     // The short group applies at 20480, the new length sets 22528
     wait_cycle(20480);
-    transfer(1'b0, WIN_SHORT_LEN, 0, 4'h0, 3'b000, data, error);
-    check("short length in boundary cycle", data, 4);
-    transfer(1'b0, WIN_SHORT_LEN, 0, 4'h0, 3'b000, data, error);
-    check("short length after boundary", data, 2);
+    expect_reg("short length in boundary cycle", WIN_SHORT_LEN, 4);
+    expect_reg("short length after boundary", WIN_SHORT_LEN, 2);
     wait_cycle(20490);
     expect_reg("short next", WIN_SHORT_NEXT_LO, 22528);
     expect_reg("short last", WIN_SHORT_LAST_LO, 20480);
@@ -704,8 +686,7 @@ module tb_regs;
     wait_cycle(32766);
     expect_reg("long limit before", LIM_LONG_MW, 160000);
     wait_cycle(32768);
-    transfer(1'b0, LIM_LONG_MW, 0, 4'h0, 3'b000, data, error);
-    check("long limit in boundary setup", data, 160000);
+    expect_reg("long limit in boundary setup", LIM_LONG_MW, 160000);
     check("long limit at the unit", 32'(cap_cfg.limit_mw[2]), 250000);
     expect_reg("long limit after", LIM_LONG_MW, 250000);
     expect_reg("all applied", LIM_PENDING, 0);
@@ -714,8 +695,7 @@ module tb_regs;
     write_reg(CAP_KI, 32'h0123);
     write_reg(LIM_COMMIT, 1);
     wait_cycle(33791);
-    transfer(1'b1, LIM_COMMIT, 1, 4'hF, 3'b001, data, error);
-    check("second commit accepted", 32'(error), 0);
+    write_reg(LIM_COMMIT, 1);
     expect_reg("Ki applied", CAP_KI, 32'h0123);
     expect_reg("epoch not re-armed", LIM_PENDING, 32'b110);
   endtask
@@ -763,8 +743,6 @@ module tb_regs;
   // Interrupts, sticky bits and error clears
   task automatic test_irq();
     logic [31:0] data;
-    logic        error;
-    logic [31:0] seen_low;
     $display("[%0d] interrupt status", cycle);
     write_reg(IRQ_ENABLE, 1 << IRQ_DRP_CROSS);
     @(negedge clk);
@@ -775,19 +753,10 @@ module tb_regs;
     expect_reg("crossing status", IRQ_STATUS, 1 << IRQ_DRP_CROSS);
 
     // Clear in the same cycle as a new crossing, the set wins
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = IRQ_STATUS;
-    pwdata  = 32'h7FF;
-    pstrb   = 4'hF;
-    pprot   = 3'b001;
-    @(negedge clk);
-    penable   = 1'b1;
+    drive_setup(1'b1, IRQ_STATUS, 32'h7FF);
+    drive_access();
     drp_cross = 16'h8000;
-    @(negedge clk);
-    psel      = 1'b0;
-    penable   = 1'b0;
+    drive_idle();
     drp_cross = '0;
     expect_reg("set wins", IRQ_STATUS, 1 << IRQ_DRP_CROSS);
     write_reg(IRQ_STATUS, 1 << IRQ_DRP_CROSS);
@@ -811,39 +780,26 @@ module tb_regs;
     expect_reg("error status", DVFS_VREG_ERR_LO, 32'h2);
     read_reg(IRQ_STATUS, data);
     check("DVFS_ERR raised", data & (1 << IRQ_DVFS_ERR), 1 << IRQ_DVFS_ERR);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = DVFS_VREG_ERR_LO;
-    pwdata  = 32'h2;
-    pstrb   = 4'hF;
-    pprot   = 3'b001;
+    drive_setup(1'b1, DVFS_VREG_ERR_LO, 32'h2);
     #1;
     if (|vreg_err_clr) fail("clear in the setup phase");
-    @(negedge clk);
-    penable = 1'b1;
+    drive_access();
     #1;
-    seen_low = 32'(vreg_err_clr);
-    check("clear pulse", seen_low, 32'h2);
+    check("clear pulse", 32'(vreg_err_clr), 32'h2);
     vreg_err[1] = 1'b0;
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
+    drive_idle();
     #1;
     if (|vreg_err_clr) fail("clear longer than one cycle");
-    transfer(1'b0, DVFS_VREG_ERR_LO, 0, 4'h0, 3'b000, data, error);
-    check("error cleared", data, 0);
+    expect_reg("error cleared", DVFS_VREG_ERR_LO, 0);
 
     $display("[%0d] 64-bit reads", cycle);
     cap_integ = -34'sd5;
-    transfer(1'b0, CAP_INTEG_LO, 0, 4'h0, 3'b000, data, error);
-    check("integ low", data, 32'hFFFF_FFFB);
+    expect_reg("integ low", CAP_INTEG_LO, 32'hFFFF_FFFB);
     cap_integ = 34'sd7;
     expect_reg("integ high held", CAP_INTEG_HI, 32'hFFFF_FFFF);
     cap_headroom = -24'sd2;
     expect_reg("headroom sign", CAP_HEADROOM, 32'hFFFF_FFFE);
-    transfer(1'b0, TIMEBASE_LO, 0, 4'h0, 3'b000, data, error);
-    check("timebase low", data, 32'(cycle - 2));
+    expect_reg("timebase low", TIMEBASE_LO, 32'(cycle));
     expect_reg("timebase high", TIMEBASE_HI, 0);
   endtask
 
@@ -905,7 +861,7 @@ module tb_regs;
     add_table(EST_WEIGHT, 128, 32'hFFF, 0, CLASS_EPOCH);
     add_table(12'h400, 128, 32'hFFFF, 0, CLASS_EPOCH);
     add_table(ALLOC_WEIGHT, NA, 32'hFF, 128, CLASS_EPOCH);
-    add_table(12'h700, NA, 32'hFFFF, 0, CLASS_EPOCH);
+    add_table(ALLOC_FLOOR_MW, NA, 32'hFFFF, 0, CLASS_EPOCH);
     add_table(ALLOC_CEIL_MW, NA, 32'hFFFF, 32'hFFFF, CLASS_EPOCH);
     add_table(12'h900, NA, 32'hF, 0, CLASS_EPOCH);
     add_table(12'hB00, 16, 32'hFFFF, 0, CLASS_EPOCH);
@@ -940,8 +896,7 @@ module tb_regs;
     logic        [ 3:0] strobe;
     int                 order  [$];
     bit                 refuse;
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    seed = seed_stimulus();
     $display("[%0d] register map of %0d writable registers, seed %0d", cycle, map.size(), seed);
 
     // Write every register twice in a random order
@@ -1046,7 +1001,7 @@ module tb_regs;
     write_reg(LOCK, 32'h0000_0008);
     expect_reg("LOCK reads CAP", LOCK, 32'h8);
     write_reg(CAP_KP, 32'h0A00, 1'b1);
-    wait_cycle((cycle / 1024 + 1) * 1024 + 1);
+    wait_next_epoch();
     expect_reg("pending commit applied under the lock", CAP_KP, 32'h0900);
     check("Kp at the unit", 32'(cap_cfg.kp), 32'h0900);
 
@@ -1100,6 +1055,86 @@ module tb_regs;
     end
   endtask
 
+  // LIM writes around a commit that LOCK.LIM meets pending
+  typedef struct {
+    logic [11:0] addr;
+    int          group;
+    logic [31:0] committed;
+    logic [31:0] refused;
+  } lim_write_t;
+
+  function automatic void lim_writes(ref lim_write_t writes[$]);
+    writes = '{
+        '{LIM_FAST_MW, 0, 150000, 1000},
+        '{LIM_ENABLE, 0, 32'h5, 32'h2},
+        '{LIM_SHORT_MW, 1, 140000, 2000},
+        '{WIN_SHORT_LEN, 1, 2, 7},
+        '{AVG_SHORT_SHIFT, 1, 2, 9},
+        '{LIM_LONG_MW, 2, 130000, 3000},
+        '{WIN_LONG_LEN, 2, 8, 3},
+        '{AVG_LONG_SHIFT, 2, 4, 1}
+    };
+  endfunction
+
+  // Try every LIM register under the lock, whole and in lane 0
+  task automatic lim_refused(input lim_write_t writes[$]);
+    foreach (writes[i]) begin
+      write_reg(writes[i].addr, writes[i].refused, 1'b1);
+      write_reg(writes[i].addr, ~writes[i].committed, 1'b1, 4'b0001);
+    end
+  endtask
+
+  // Read the active copies of one group
+  task automatic expect_lim_group(input string what, input lim_write_t writes[$], input int group);
+    foreach (writes[i]) begin
+      if (writes[i].group != group) continue;
+      expect_reg($sformatf("0x%03h %s", writes[i].addr, what), writes[i].addr,
+                 writes[i].committed);
+    end
+  endtask
+
+  // Refused LIM writes leave the shadows that a pending commit loads
+  // The lock is only cleared by a reset, which also resets the shadows, so the shadow
+  // behind a refused write can only be seen through a group that was pending when the
+  // lock was set. Those groups refuse the writes for both reasons.
+  task automatic test_lock_pending();
+    lim_write_t writes[$];
+    lim_writes(writes);
+    $display("[%0d] commit every LIM register, then LOCK.LIM", cycle);
+    foreach (writes[i]) write_reg(writes[i].addr, writes[i].committed);
+    write_reg(LIM_COMMIT, 1);
+    write_reg(LOCK, 32'h4);
+    expect_reg("all groups pending", LIM_PENDING, 7);
+
+    $display("[%0d] refused writes while every group is pending", cycle);
+    lim_refused(writes);
+    write_reg(LIM_COMMIT, 1, 1'b1);
+    wait_next_epoch();
+    expect_reg("epoch group applied", LIM_PENDING, 32'b110);
+    expect_lim_group("after the epoch boundary", writes, 0);
+    check("fast limit at the unit", 32'(cap_cfg.limit_mw[0]), 150000);
+    check("limit enables at the unit", 32'(cap_cfg.limit_en), 32'h5);
+
+    $display("[%0d] refused writes while the window groups are pending", cycle);
+    lim_refused(writes);
+    wait_cycle(4097);
+    expect_reg("short group applied", LIM_PENDING, 32'b100);
+    expect_lim_group("after the short boundary", writes, 1);
+    check("short length at the unit", 32'(win_cfg.short_len), 2);
+    lim_refused(writes);
+    wait_cycle(16385);
+    expect_reg("long group applied", LIM_PENDING, 0);
+    expect_lim_group("after the long boundary", writes, 2);
+    check("long length at the unit", 32'(win_cfg.long_len), 8);
+
+    $display("[%0d] nothing loads after the last boundary", cycle);
+    lim_refused(writes);
+    write_reg(LIM_COMMIT, 1, 1'b1);
+    wait_cycle(32769);
+    expect_reg("nothing pending", LIM_PENDING, 0);
+    for (int group = 0; group < 3; group++) expect_lim_group("at the end", writes, group);
+  endtask
+
   // Lock bit of a writable register, or -1 when no bit locks it
   function automatic int lock_bit(input logic [11:0] addr);
     if (addr == LIM_COMMIT || (addr >= LIM_FAST_MW && addr <= AVG_LONG_SHIFT)) return LOCK_LIM;
@@ -1148,7 +1183,7 @@ module tb_regs;
     // Commit other groups and check that their shadows were not written
     if (bit_index == LOCK_CAP || bit_index == LOCK_EST || bit_index == LOCK_ALLOC) begin
       write_reg(LIM_COMMIT, 1);
-      wait_cycle((cycle / 1024 + 1) * 1024 + 1);
+      wait_next_epoch();
       expect_reg("epoch group applied", LIM_PENDING, 32'b110);
       foreach (map[i]) begin
         if (lock_bit(map[i].addr) != bit_index) continue;
@@ -1183,7 +1218,6 @@ module tb_regs;
   // Event log: pops, empty reads, order, drops and their interrupt
   task automatic test_evtlog();
     logic [31:0] data;
-    logic        error;
     $display("[%0d] empty log", cycle);
     expect_reg("empty read", DRP_EVENT_LOG, 0);
     expect_reg("empty count", DRP_EVENT_COUNT, 0);
@@ -1191,10 +1225,8 @@ module tb_regs;
 
     $display("[%0d] two clusters in one cycle", cycle);
     cross_cycle(16'h0084, 64'h0000_0005_0000_04D2);
-    transfer(1'b0, DRP_EVENT_COUNT, '0, 4'h0, 3'b001, data, error);
-    check("count in the first cycle after the pulse", data, 0);
-    transfer(1'b0, DRP_EVENT_COUNT, '0, 4'h0, 3'b001, data, error);
-    check("count after the write", data, 2);
+    expect_reg("count in the first cycle after the pulse", DRP_EVENT_COUNT, 0);
+    expect_reg("count after the write", DRP_EVENT_COUNT, 2);
     expect_event("first", 2, 64'h0000_0005_0000_04D2);
     expect_reg("count after a pop", DRP_EVENT_COUNT, 1);
     expect_event("second", 7, 64'h0000_0005_0000_04D2);
@@ -1228,20 +1260,11 @@ module tb_regs;
     cross_cycle(16'hFFFF, 64'd200);
     cross_cycle(16'hFFFF, 64'd201);
     @(negedge clk);
-    psel      = 1'b1;
-    penable   = 1'b0;
-    pwrite    = 1'b1;
-    paddr     = DRP_EVENT_DROPPED;
-    pwdata    = 32'h1234;
-    pstrb     = 4'hF;
-    pprot     = 3'b001;
+    drive_setup(1'b1, DRP_EVENT_DROPPED, 32'h1234);
     drp_cross = 16'h00FF;
-    @(negedge clk);
-    penable   = 1'b1;
+    drive_access();
     drp_cross = '0;
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
+    drive_idle();
     expect_reg("drops of the clearing cycle", DRP_EVENT_DROPPED, 8);
 
     $display("[%0d] saturation", cycle);
@@ -1314,23 +1337,13 @@ module tb_regs;
     expect_reg("missing high kept", TLM_MISSING_HI, 32'h0000_0002);
 
     $display("[%0d] a pulse in the access phase of a clear wins", cycle);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = TLM_OOS_LO;
-    pwdata  = 32'hFFFF_FFFF;
-    pstrb   = 4'hF;
-    pprot   = 3'b001;
-    @(negedge clk);
-    penable     = 1'b1;
+    drive_setup(1'b1, TLM_OOS_LO, 32'hFFFF_FFFF);
+    drive_access();
     tlm_oos[0]  = 1'b1;
     tlm_oos[17] = 1'b1;
     #1;
     if (!pready || pslverr) fail("clear of TLM_OOS_LO not served");
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
+    drive_idle();
     tlm_oos = '0;
     expect_reg("set wins over the clear", TLM_OOS_LO, 32'h0002_0001);
     read_reg(IRQ_STATUS, data);
@@ -1360,12 +1373,12 @@ module tb_regs;
     write_reg(ALLOC_MANUAL, 32'h1);
     expect_reg("active copy before the commit", ALLOC_MANUAL, 0);
     write_reg(LIM_COMMIT, 1);
-    wait_cycle((cycle / 1024 + 1) * 1024 + 1);
+    wait_next_epoch();
     expect_reg("manual after the commit", ALLOC_MANUAL, 1);
     check("manual at the allocator", 32'(alloc_cfg.manual), 1);
     write_reg(ALLOC_MANUAL, 32'h2);
     write_reg(LIM_COMMIT, 1);
-    wait_cycle((cycle / 1024 + 1) * 1024 + 1);
+    wait_next_epoch();
     expect_reg("bit 1 ignored", ALLOC_MANUAL, 0);
     check("manual cleared at the allocator", 32'(alloc_cfg.manual), 0);
   endtask
@@ -1378,8 +1391,10 @@ module tb_regs;
   localparam int ALLOC_REGION_WORDS = 64;
 
   // The full design grants at epoch cycle 325 (estimate at 292, one cycle in the averager and
-  // 32 in the capping controller), so the allocator publishes at epoch cycle 645.
+  // 32 in the capping controller), so the allocator publishes at epoch cycle 645. A +GRANT_CYCLE
+  // argument moves the grant as late as the schedule allows.
   localparam int ALLOC_GRANT_CYCLE = 325;
+  localparam int ALLOC_GRANT_LAST = 362;
   localparam int ALLOC_LATENCY = 320;
 
   // Give the allocator tests one epoch for every result they publish
@@ -1398,6 +1413,11 @@ module tb_regs;
   int            grant_cycle;
   int            publish_cycle;
   int            run_end;
+  int            grant_epoch_cycle = ALLOC_GRANT_CYCLE;
+
+  // Floors summed from the settings instead of the queued result, against a budget
+  bit            floors_from_settings = 1'b0;
+  int unsigned   floor_budget = 0;
 
   initial begin
     alloc_valid       = 1'b0;
@@ -1410,6 +1430,26 @@ module tb_regs;
     publish_cycle     = -1;
     run_end           = -1;
   end
+
+  // Sum the floors at the allocator port, every domain present
+  function automatic alloc_result_t floors_of_settings(input pstate_t [NA-1:0] targets);
+    alloc_result_t result;
+    int unsigned   sum;
+    sum = 0;
+    for (int k = 0; k < NA; k++) sum += alloc_cfg.floor_mw[k];
+    result.target      = targets;
+    result.floor_sum   = sum > 32'hFFFFF ? '1 : mw_t'(sum);
+    result.floor_limit = sum > floor_budget;
+    return result;
+  endfunction
+
+  // First grant cycle still ahead
+  function automatic int next_grant();
+    int grant;
+    grant = (cycle / EPOCH_CYCLES) * EPOCH_CYCLES + grant_epoch_cycle;
+    if (grant <= cycle) grant += EPOCH_CYCLES;
+    return grant;
+  endfunction
 
   // Run the allocator once an epoch
   // A run takes the result queued for its grant, or else repeats the last result as a run on
@@ -1434,8 +1474,9 @@ module tb_regs;
         result_last       = result_running;
         run_end           = -1;
       end
-      if (cycle % EPOCH_CYCLES == ALLOC_GRANT_CYCLE) begin
+      if (cycle % EPOCH_CYCLES == grant_epoch_cycle) begin
         result_running = (cycle == grant_cycle) ? result_queued : result_last;
+        if (floors_from_settings) result_running = floors_of_settings(result_running.target);
         run_end        = cycle + ALLOC_LATENCY;
       end
     end
@@ -1445,8 +1486,7 @@ module tb_regs;
   // The grant is always a later cycle, so the run process never meets a half-written queue.
   task automatic publish_next(input alloc_result_t result);
     while (publish_cycle >= cycle) @(negedge clk);
-    grant_cycle = (cycle / EPOCH_CYCLES) * EPOCH_CYCLES + ALLOC_GRANT_CYCLE;
-    if (grant_cycle <= cycle) grant_cycle += EPOCH_CYCLES;
+    grant_cycle = next_grant();
     result_queued = result;
     publish_cycle = grant_cycle + ALLOC_LATENCY;
     published     = result;
@@ -1518,8 +1558,7 @@ module tb_regs;
     alloc_result_t    kept;
     alloc_cfg_t       alloc_before;
     int               domains[$];
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    seed = seed_stimulus();
 
     // Check the reset values
     $display("[%0d] ALLOC_TARGET of %0d domains after reset, seed %0d", cycle, NA, seed);
@@ -1665,8 +1704,7 @@ module tb_regs;
     int            valid_cycle;
     int            write_cycle;
     mw_t           sums[$];
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    seed = seed_stimulus();
 
     // Check the reset values
     $display("[%0d] floor sum and flag after reset, seed %0d", cycle, seed);
@@ -1792,6 +1830,66 @@ module tb_regs;
     $display("[%0d] floor sum and floor limit checked", cycle);
   endtask
 
+  // Floor sums summed from the ALLOC_FLOOR_MW settings
+  // Every round writes new floors, checks that the next run still sums the committed ones,
+  // then commits and checks the floors at the allocator port and the sum of the run that
+  // follows the boundary. Odd rounds commit in the last cycles of an epoch.
+  task automatic test_alloc_floor_cfg();
+    int unsigned seed;
+    int unsigned floors  [NA];
+    int unsigned sum;
+    int unsigned last_sum;
+    int          valid_cycle;
+    seed = seed_stimulus();
+    floors_from_settings = 1'b1;
+    $display("[%0d] floor sums of %0d domains from the settings, grant at epoch cycle %0d, seed %0d",
+             cycle, NA, grant_epoch_cycle, seed);
+    last_sum = 0;
+    for (int round = 0; round < 8; round++) begin
+      // Draw all ones, one domain, all zero, then random floors
+      sum = 0;
+      for (int k = 0; k < NA; k++) begin
+        case (round)
+          0: floors[k] = 32'hFFFF;
+          1: floors[k] = (k == NA - 1) ? 32'h8001 : 0;
+          2: floors[k] = 0;
+          default: floors[k] = $urandom_range(32'hFFFF, 0);
+        endcase
+        sum += floors[k];
+      end
+      floor_budget = (round % 2 == 0 && sum > 0) ? sum - 1 : sum;
+      $display("[%0d] round %0d, floor sum 0x%0h, budget 0x%0h", cycle, round, sum, floor_budget);
+      foreach (floors[k]) write_reg(ALLOC_FLOOR_MW + 12'(4 * k), floors[k]);
+
+      // Run on the committed floors before the commit
+      valid_cycle = next_grant() + ALLOC_LATENCY;
+      wait_cycle(valid_cycle + 1);
+      expect_reg($sformatf("ALLOC_FLOOR_SUM_MW of round %0d before the commit", round),
+                 ALLOC_FLOOR_SUM_MW, last_sum > 32'hFFFFF ? 32'hFFFFF : last_sum);
+      expect_reg($sformatf("ALLOC_STATUS of round %0d before the commit", round), ALLOC_STATUS,
+                 32'(last_sum > floor_budget));
+
+      // Commit and check the floors at the port
+      if (round % 2 == 1) wait_cycle((cycle / EPOCH_CYCLES + 1) * EPOCH_CYCLES - 3);
+      write_reg(LIM_COMMIT, 1);
+      wait_next_epoch();
+      foreach (floors[k]) begin
+        check($sformatf("floor_mw[%0d] at the allocator in round %0d", k, round),
+              32'(alloc_cfg.floor_mw[k]), floors[k]);
+      end
+
+      // Run on the new floors in the same epoch
+      valid_cycle = next_grant() + ALLOC_LATENCY;
+      wait_cycle(valid_cycle + 1);
+      expect_reg($sformatf("ALLOC_FLOOR_SUM_MW of round %0d, sum 0x%0h", round, sum),
+                 ALLOC_FLOOR_SUM_MW, sum > 32'hFFFFF ? 32'hFFFFF : sum);
+      expect_reg($sformatf("ALLOC_STATUS of round %0d, budget 0x%0h", round, floor_budget),
+                 ALLOC_STATUS, 32'(sum > floor_budget));
+      last_sum = sum;
+    end
+    $display("[%0d] floor sums from the settings checked", cycle);
+  endtask
+
   // Run the selected test
   initial begin
     string name;
@@ -1822,7 +1920,15 @@ module tb_regs;
     vreg_err     = '0;
     pll_err      = '0;
     if (!$value$plusargs("TEST=%s", name)) name = "reset";
-    if (name == "alloc_target" || name == "alloc_floor") watchdog_limit = ALLOC_MAX_CYCLES;
+    if (name inside {"alloc_target", "alloc_floor", "alloc_floor_cfg"}) begin
+      watchdog_limit = ALLOC_MAX_CYCLES;
+    end
+    if ($value$plusargs("GRANT_CYCLE=%d", grant_epoch_cycle)) begin
+      if (grant_epoch_cycle < ALLOC_GRANT_CYCLE || grant_epoch_cycle > ALLOC_GRANT_LAST) begin
+        fail($sformatf("grant cycle %0d outside %0d to %0d", grant_epoch_cycle, ALLOC_GRANT_CYCLE,
+                       ALLOC_GRANT_LAST));
+      end
+    end
     $display("[0] test %s", name);
     build_map();
     repeat (3) @(negedge clk);
@@ -1841,11 +1947,13 @@ module tb_regs;
       "regmap": test_regmap();
       "read_hold": test_read_hold();
       "lock": test_lock();
+      "lock_pending": test_lock_pending();
       "evtlog": test_evtlog();
       "manual": test_manual();
       "telemetry": test_telemetry();
       "alloc_target": test_alloc_target();
       "alloc_floor": test_alloc_floor();
+      "alloc_floor_cfg": test_alloc_floor_cfg();
       default: fail($sformatf("unknown test %s", name));
     endcase
     lat_unit_pkg::finish_test(errors);

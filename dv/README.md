@@ -534,7 +534,7 @@ The tests of the other unit benches are these.
 | `promote:pointers_n16`, `pointers_n64` | 48 walks at every pointer, with stops in the first and the last beat |
 | `promote:random_n16_l2`, `random_n16_l8` | The walks of `random_n16` on 2 and 8 lanes, where a walk row is not a rail of four clusters |
 | `promote:pointers_n16_l2`, `pointers_n16_l8` | 48 walks at every pointer at N 16 on 2 and 8 lanes, with stops in the first and the last beat of that lane count |
-| `regs:reset` to `regs:telemetry`, `alloc_target`, `alloc_floor`, `read_hold` | Reset values, `BUILD_ID`, byte strobes, every refused transfer, the commit rules, interrupts and clears, random writes against the map, the lock groups, the event log, `ALLOC_MANUAL` and the telemetry bitmaps, the allocator's targets, floor sum and floor-limit flag, and the held read of every estimator and allocator table entry, described below |
+| `regs:reset` to `regs:telemetry`, `alloc_target`, `alloc_floor`, `read_hold`, `lock_pending`, `alloc_target_late`, `alloc_floor_late`, `alloc_floor_cfg`, `alloc_floor_cfg_late` | Reset values, `BUILD_ID`, byte strobes, every refused transfer, the commit rules, interrupts and clears, random writes against the map, the lock groups, the event log, `ALLOC_MANUAL` and the telemetry bitmaps, the allocator's targets, floor sum and floor-limit flag with the grant at epoch cycle 325 and 362, the held read of every estimator and allocator table entry, refused `LIM` writes against a commit pending under `LOCK.LIM`, and floor sums summed from the `ALLOC_FLOOR_MW` settings, described below |
 | `thr_tree:modes_*`, `random_*`, `fair_*`, `reset_*` | Every addressing mode for NREQ 16 and 64, 20,000 random cycles, all requesters requesting, and random resets |
 | `timebase:carry`, `carry_long_windows` | The carry into the upper half with window lengths up to 6 and up to 40 epochs |
 
@@ -559,9 +559,11 @@ plus the pipeline depth of the 4-lane and the 16-lane walk (11 and 6 cycles).
 
 The `regs` bench drives the allocator's outputs on the allocator's schedule.
 It grants at epoch cycle 325, as the capping controller does in the full
-design, and 320 cycles later publishes in a one-cycle `o_valid` pulse the
-targets, floor sum and floor-limit flag that the test queued for that grant,
-or else the last result again, as a run on unchanged inputs would. A reset
+design, or at the cycle given by `+GRANT_CYCLE` (325 to 362, the last grant
+cycle of the schedule), and 320 cycles later publishes in a one-cycle
+`o_valid` pulse the targets, floor sum and floor-limit flag that the test
+queued for that grant, or else the last result again, as a run on unchanged
+inputs would. The `_late` tests are the same tests with the grant at 362. A reset
 abandons the run in progress and the queued result and returns every target to
 P0, the floor sum to 0 and the flag low. The `alloc_target` test reads every
 `ALLOC_TARGET` entry of the build, `ALLOC_FLOOR_SUM_MW` and `ALLOC_STATUS`
@@ -578,8 +580,24 @@ cycle. The `read_hold` test writes every estimator and allocator table entry,
 reads it back and checks the read that the table block holds for the access
 phase (the active and shadow copies), then resets and checks that the held
 read is zero, and stays zero after a read that misses the tables. It reads
-the held read at the ports of `lat_regs_tables` by hierarchical name,
-because no APB transfer shows it before a setup phase reloads it.
+the held read at the ports of `lat_regs_tables` by hierarchical name. No port
+of the block shows it, because a write uses the held shadow read only in the
+access phase after a setup phase, and that setup phase reloads it.
+
+The `alloc_floor_cfg` test sums the floor of every domain from
+`o_alloc_cfg` at the grant, with every domain present, and compares
+`ALLOC_FLOOR_SUM_MW` and `ALLOC_STATUS` with the sum of the floors that it
+wrote, against a budget just below or at that sum. In every round the run
+before the commit must still sum the committed floors, and after the commit
+each floor must be at the allocator port and the run of that epoch must sum
+it. Every second round commits in the last cycles of an epoch.
+
+The `lock_pending` test writes every `LIM` register, commits and sets
+`LOCK.LIM` while all three groups are pending. It then writes every `LIM`
+register again, whole and in byte lane 0, before each boundary, and checks
+that every write is refused and that each group applies the values written
+before the lock. Because only a reset clears the lock and it also resets
+the shadows, a write refused by the lock alone cannot be seen in a shadow.
 
 The `dvfs_fdom` bench drives one frequency domain with a PLL model and
 grants of its own timing, which the sequencer bench and the top level do
