@@ -26,9 +26,12 @@ module tb_regs;
   localparam logic [11:0] TLM_MISSING_HI = 12'h054;
   localparam logic [11:0] TLM_OOS_LO = 12'h058;
   localparam logic [11:0] TLM_OOS_HI = 12'h05C;
+  localparam logic [11:0] RESULT_STATUS = 12'h060;
   localparam logic [11:0] CAP_INTEG_LO = 12'h09C;
   localparam logic [11:0] CAP_INTEG_HI = 12'h0A0;
   localparam logic [11:0] CAP_HEADROOM = 12'h0A4;
+  localparam logic [11:0] ALLOC_FLOOR_SUM_MW = 12'h0AC;
+  localparam logic [11:0] ALLOC_STATUS = 12'h0B0;
   localparam logic [11:0] LIM_FAST_MW = 12'h100;
   localparam logic [11:0] LIM_SHORT_MW = 12'h104;
   localparam logic [11:0] LIM_LONG_MW = 12'h108;
@@ -46,6 +49,7 @@ module tb_regs;
   localparam logic [11:0] ALLOC_WEIGHT = 12'h600;
   localparam logic [11:0] ALLOC_FLOOR_MW = 12'h700;
   localparam logic [11:0] ALLOC_CEIL_MW = 12'h800;
+  localparam logic [11:0] ALLOC_TARGET = 12'hA00;
   localparam logic [11:0] DVFS_VF = 12'hB80;
   localparam logic [11:0] DVFS_CTRL = 12'hBC0;
   localparam logic [11:0] DVFS_VREG_TIMEOUT = 12'hBC8;
@@ -1206,13 +1210,10 @@ module tb_regs;
   endtask
 
   task automatic expect_event(input string what, input int cluster, input timebase_t stamp);
-    logic [31:0] data;
-    read_reg(DRP_EVENT_LOG, data);
-    check({what, " event word"}, data, 32'h8000_0000 | (32'(cluster) << 16) | 32'(cluster + 8));
-    read_reg(DRP_EVENT_TS_LO, data);
-    check({what, " stamp low"}, data, stamp[31:0]);
-    read_reg(DRP_EVENT_TS_HI, data);
-    check({what, " stamp high"}, data, stamp[63:32]);
+    expect_reg({what, " event word"}, DRP_EVENT_LOG,
+               32'h8000_0000 | (32'(cluster) << 16) | 32'(cluster + 8));
+    expect_reg({what, " stamp low"}, DRP_EVENT_TS_LO, stamp[31:0]);
+    expect_reg({what, " stamp high"}, DRP_EVENT_TS_HI, stamp[63:32]);
   endtask
 
   // Event log: pops, empty reads, order, drops and their interrupt
@@ -1231,8 +1232,7 @@ module tb_regs;
     expect_reg("count after a pop", DRP_EVENT_COUNT, 1);
     expect_event("second", 7, 64'h0000_0005_0000_04D2);
     expect_reg("empty after two pops", DRP_EVENT_LOG, 0);
-    read_reg(DRP_EVENT_TS_LO, data);
-    check("empty read keeps the holding register", data, 32'h0000_04D2);
+    expect_reg("empty read keeps the holding register", DRP_EVENT_TS_LO, 32'h0000_04D2);
     expect_reg("no drop", DRP_EVENT_DROPPED, 0);
 
     $display("[%0d] fill to 32 and drop", cycle);
@@ -1384,10 +1384,6 @@ module tb_regs;
   endtask
 
   // Allocator results
-  localparam logic [11:0] RESULT_STATUS = 12'h060;
-  localparam logic [11:0] ALLOC_FLOOR_SUM_MW = 12'h0AC;
-  localparam logic [11:0] ALLOC_STATUS = 12'h0B0;
-  localparam logic [11:0] ALLOC_TARGET = 12'hA00;
   localparam int ALLOC_REGION_WORDS = 64;
 
   // The full design grants at epoch cycle 325 (estimate at 292, one cycle in the averager and
