@@ -12,14 +12,15 @@ import lat_ref as ref  # noqa: E402
 
 EPOCH = ref.EPOCH_CYCLES
 STATUS_SOURCES = 0x7FC
-# The epoch schedule has the allocator done by epoch cycle 700
+# the epoch schedule has the grant by epoch cycle 362 and the allocator done by 700
+GRANT_BY = 362
 PUBLISH_BY = 700
 SHOW = 25
 
 
-def measured_publish(log):
-    """Epoch cycle of the publish, one cycle before the first interrupt rise after cycle 0."""
-    rises = [c for c, v in zip(log.irq.cycles, log.irq.values) if v == 1 and c > 0]
+def seen_cycle(log, after):
+    """Epoch cycle of the event shown by the first o_irq rise after a cycle, one cycle before it."""
+    rises = [c for c, v in zip(log.irq.cycles, log.irq.values) if v == 1 and c > after]
     return (rises[0] - 1) % EPOCH if rises else None
 
 
@@ -40,23 +41,31 @@ def main():
     if len(checkers) != len(plan) + 1:
         fail(f"{len(checkers)} segments in the log, the program has {len(plan) + 1}")
 
-    # Take the schedule from the floor-limit interrupt of segment 0
-    publish = measured_publish(checkers[0].log)
-    shift = 0
-    if publish is None:
-        fail("no floor-limit interrupt in segment 0, the publish cycle is not known")
-        publish = meta["publish_cycle"]
-    else:
-        shift = publish - meta["publish_cycle"]
-        grant = meta["grant_cycle"] + shift
-        print(f"ep_reset_check: the allocator publishes at epoch cycle {publish}, so its "
-              f"grant is at epoch cycle {grant}, {shift:+d} cycles from the planned "
-              f"{meta['grant_cycle']}, and the resets placed from the grant move with it",
-              flush=True)
-        if publish > PUBLISH_BY:
-            fail(f"the allocator publishes at epoch cycle {publish}, after {PUBLISH_BY}")
+    # Take the grant and publish cycles from the interrupts of segment 0
+    seen = {}
+    shift = {"fixed": 0, "grant": 0, "publish": 0}
+    for name, source in (("grant", "capping saturation"), ("publish", "floor-limit")):
+        planned = meta[f"{name}_cycle"]
+        seen[name] = seen_cycle(checkers[0].log, meta["watch"][name])
+        if seen[name] is None:
+            fail(f"no {source} interrupt in segment 0, the {name} cycle is not known")
+            seen[name] = planned
+        shift[name] = seen[name] - planned
+        print(f"ep_reset_check: the {source} interrupt shows the {name} at epoch cycle "
+              f"{seen[name]}, {shift[name]:+d} cycles from the planned {planned}, and the "
+              f"resets placed from the {name} move with it", flush=True)
+    publish = seen["publish"]
+    run = publish - seen["grant"]
+    if seen["grant"] > GRANT_BY:
+        fail(f"the grant comes at epoch cycle {seen['grant']}, after {GRANT_BY}")
+    if publish > PUBLISH_BY:
+        fail(f"the allocator publishes at epoch cycle {publish}, after {PUBLISH_BY}")
+    if run != ep_check.ALLOC_CYCLES:
+        fail(f"the allocator publishes {run} cycles after its grant, the specification "
+             f"has {ep_check.ALLOC_CYCLES}")
 
     grant_offsets = set()
+    publish_offsets = set()
     promoted = 0
     compared = 0
     for number, checker in enumerate(checkers):
@@ -80,18 +89,20 @@ def main():
         # The reset must fall where the program put it, moved with the schedule
         if number < len(plan):
             want = plan[number]
-            moved = shift if want["placed"] == "grant" else 0
             checker.compare(f"first reset cycle ({want['placed']} placement)",
-                            log.reset_cycle, want["reset_cycle"] + moved)
+                            log.reset_cycle, want["reset_cycle"] + shift[want["placed"]])
             grant_offsets.add(want["grant_offset"])
+            if want["placed"] == "publish":
+                publish_offsets.add(want["grant_offset"] - ep_check.ALLOC_CYCLES)
         if checker.cases:
             promoted += checker.cases["promoted"]
         compared += checker.checked
         failures += checker.failures[before:]
 
-    for needed in (0, 320):
-        if needed not in grant_offsets:
-            fail(f"no reset at grant offset {needed}")
+    if 0 not in grant_offsets:
+        fail("no reset in the grant cycle")
+    if 0 not in publish_offsets:
+        fail("no reset placed in the publish cycle")
     offsets = sorted(grant_offsets) or [None]
     print(f"ep_reset_check: {len(checkers)} segments, resets at {len(grant_offsets)} grant "
           f"offsets from {offsets[0]} to {offsets[-1]}, {promoted} runs with "

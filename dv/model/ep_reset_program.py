@@ -18,7 +18,11 @@ PUBLISH_CYCLE = ep_check.PUBLISH_CYCLE
 RESET_EPOCH = 3
 LAST_EPOCHS = 4
 FLOOR_LIMIT_BIT = 4
+CAP_SAT_BITS = 0xC
 FLOOR_TOTAL = 320000
+# segment 0 shows the grant on o_irq from this cycle, in the epoch before its reset
+GRANT_WATCH = RESET_EPOCH * EPOCH + 100
+PUBLISH_FROM = 300
 
 
 def reset_offsets():
@@ -31,10 +35,24 @@ def reset_offsets():
     publish = [280, 300] + list(range(316, 324)) + [330, 400]
     offsets = sorted(set(grant + search + walk + publish))
 
-    # Let the bench move the resets placed from the grant by the publish cycle it measures
+    # Let the bench move the resets by the grant and publish cycles it sees at o_irq
     placed = {c: "FIXED" for c in before}
-    placed.update({GRANT_CYCLE + o: "GRANT" for o in offsets})
+    placed.update({GRANT_CYCLE + o: "PUBLISH" if o >= PUBLISH_FROM else "GRANT"
+                   for o in offsets})
     return [(c, c - GRANT_CYCLE, placed[c]) for c in sorted(placed)]
+
+
+def watch_grant(prog):
+    """Clear the interrupt and let the capping controller's saturation show the next grant.
+
+    The floors of segment 0 sum above the top of the grant range once the allocator has
+    published them, so the bottom of the range meets the top and every later grant
+    saturates on one side.
+    """
+    prog.at(GRANT_WATCH)
+    prog.write("IRQ_STATUS", CAP_SAT_BITS | 1 << FLOOR_LIMIT_BIT)
+    prog.write("IRQ_ENABLE", CAP_SAT_BITS)
+    prog.add(f"WATCH GRANT {GRANT_CYCLE}")
 
 
 def segment(prog, number, last):
@@ -43,6 +61,8 @@ def segment(prog, number, last):
     na = prog.na
     prog.lines = []
     prog.at(0)
+    if number == 0:
+        prog.add(f"WATCH PUBLISH {PUBLISH_CYCLE}")
 
     # Read the targets in cycle 0, before anything can have published
     prog.add("TARGETS", 3 * na)
@@ -67,8 +87,15 @@ def segment(prog, number, last):
     # Read the targets again before the first run of the segment publishes
     prog.at(EPOCH + 100)
     prog.add("TARGETS", 3 * na)
-    ep.run_epochs(prog, 1, LAST_EPOCHS if last else RESET_EPOCH - 1)
+    if number == 0:
+        watch_grant(prog)
+    ep.run_epochs(prog, 1, LAST_EPOCHS if last else reset_epoch(number) - 1)
     return sorted(prog.lines)
+
+
+def reset_epoch(number):
+    """Epoch of the reset that ends a segment, one later in segment 0 to see the grant."""
+    return RESET_EPOCH + 1 if number == 0 else RESET_EPOCH
 
 
 def main():
@@ -77,7 +104,7 @@ def main():
         return 1
     prog = ep.Program(args.variant, args.seed)
     offsets = reset_offsets()
-    text = [f"0 SCHEDULE {GRANT_CYCLE} {PUBLISH_CYCLE}\n"]
+    text = []
     plan = []
     for number in range(len(offsets) + 1):
         last = number == len(offsets)
@@ -89,7 +116,7 @@ def main():
             break
         cycle, offset, placed = offsets[number]
         length = prog.rng.choice([1, 1, 2, 3, 4])
-        at = RESET_EPOCH * EPOCH + cycle
+        at = reset_epoch(number) * EPOCH + cycle
         text.append(f"{at} RESET {length} {placed}\n")
         plan.append({"reset_cycle": at, "reset_len": length, "epoch_cycle": cycle,
                      "grant_offset": offset, "placed": placed.lower()})
@@ -97,14 +124,17 @@ def main():
     (case / "program.txt").write_text("".join(text))
     meta = {"variant": args.variant, "seed": args.seed, "test": args.test,
             "grant_cycle": GRANT_CYCLE, "publish_cycle": PUBLISH_CYCLE,
+            "watch": {"publish": 0, "grant": GRANT_WATCH},
             "floor_limit_bit": FLOOR_LIMIT_BIT, "segments": plan,
             "check": {"chain": True}}
     (case / "program.json").write_text(json.dumps(meta, indent=1))
-    grant_placed = sum(1 for p in plan if p["placed"] == "grant")
+    placed = {kind: sum(1 for p in plan if p["placed"] == kind)
+              for kind in ("fixed", "grant", "publish")}
     print(f"ep_reset_program: {len(plan) + 1} segments, resets from grant offset "
-          f"{plan[0]['grant_offset']} to {plan[-1]['grant_offset']}, {grant_placed} of them "
-          f"placed from the grant at epoch cycle {GRANT_CYCLE} (publish {PUBLISH_CYCLE}), "
-          f"{len(text)} lines written")
+          f"{plan[0]['grant_offset']} to {plan[-1]['grant_offset']}, {placed['grant']} of "
+          f"them placed from the grant (epoch cycle {GRANT_CYCLE} planned), "
+          f"{placed['publish']} from the publish ({PUBLISH_CYCLE} planned) and "
+          f"{placed['fixed']} at fixed epoch cycles, {len(text)} lines written")
     return 0
 
 

@@ -4,8 +4,12 @@
 // segment count from its own reset release
 class test_ep_alloc_reset extends test_ep_loop_base;
 
+  // Grant and publish cycles, planned from the schedule and seen at o_irq
+  int planned_grant = -1;
   int planned_publish = -1;
-  int measured_publish = -1;
+  int seen_grant = -1;
+  int seen_publish = -1;
+  string watching = "";
 
   virtual function void configure();
     super.configure();
@@ -17,31 +21,64 @@ class test_ep_alloc_reset extends test_ep_loop_base;
     for (int k = 0; k < NA; k++) read_log("ALLOC_TARGET", k, 0);
   endtask
 
-  // Take the publish cycle from the first interrupt rise after cycle 0
-  // The first segment sets the floor-limit interrupt on its first result, and the rise is
-  // sampled one cycle after the publish, the same rule the post script applies to the log.
-  task watch_publish();
+  // Watch o_irq for the grant or the publish from this cycle on
+  function void watch(string name, int planned);
+    case (name)
+      "GRANT": planned_grant = planned;
+      "PUBLISH": planned_publish = planned;
+      default: begin
+        error($sformatf("program line %0d watches for unknown %s", line_number, name));
+        return;
+      end
+    endcase
+    watching = name;
+  endfunction
+
+  // Take the epoch cycle of the watched event from the next rise of o_irq
+  // The rise is sampled one cycle after the event, the same rule the post script applies to
+  // the log.
+  task watch_irq();
+    logic last_irq;
+    int seen;
+    last_irq = 1'b0;
     forever begin
       @(posedge env.vif.clk);
-      if (env.in_reset || env.vif.rst_n !== 1'b1 || env.cycle == 0) continue;
-      if (env.vif.irq === 1'b1) begin
-        measured_publish = int'((env.cycle - 1) % EPOCH_CYCLES);
-        note($sformatf("publish seen at epoch cycle %0d, planned at %0d", measured_publish,
-                       planned_publish));
-        break;
+      if (env.in_reset || env.vif.rst_n !== 1'b1 || env.cycle == 0) begin
+        last_irq = 1'b0;
+        continue;
       end
+      if (env.vif.irq === 1'b1 && last_irq === 1'b0 && watching != "") begin
+        seen = int'((env.cycle - 1) % EPOCH_CYCLES);
+        if (watching == "GRANT") seen_grant = seen;
+        else seen_publish = seen;
+        note($sformatf("%s seen at epoch cycle %0d, planned at %0d", watching.tolower(), seen,
+                       (watching == "GRANT") ? planned_grant : planned_publish));
+        watching = "";
+      end
+      last_irq = env.vif.irq;
     end
   endtask
+
+  // Cycles by which the schedule moves a reset placed from the grant or the publish
+  function int schedule_shift(string name, int planned, int seen);
+    if (planned < 0 || seen < 0) begin
+      error($sformatf("a reset is placed from the %s, but its cycle %s", name,
+                      planned < 0 ? "was not planned" : "was not seen at o_irq"));
+      return 0;
+    end
+    return seen - planned;
+  endfunction
 
   // Hold reset from a cycle of this segment for some cycles, then wait for cycle 0
   task reset_segment(longint unsigned at, int cycles, string placed);
     longint unsigned reset_tick;
-    if (placed == "GRANT") begin
-      if (planned_publish < 0 || measured_publish < 0) begin
-        error($sformatf("reset at cycle %0d is placed from the grant, but the publish cycle %s",
-                        at, planned_publish < 0 ? "was not planned" : "was not measured"));
-      end else at = longint'(longint'(at) + measured_publish - planned_publish);
-    end else if (placed != "FIXED") error($sformatf("reset placed from unknown %s", placed));
+    case (placed)
+      "GRANT": at = longint'(longint'(at) + schedule_shift("grant", planned_grant, seen_grant));
+      "PUBLISH":
+      at = longint'(longint'(at) + schedule_shift("publish", planned_publish, seen_publish));
+      "FIXED": ;
+      default: error($sformatf("reset placed from unknown %s", placed));
+    endcase
     reset_tick = env.reset_release_tick + at;
     if (env.in_reset || env.tick + 2 > reset_tick) begin
       error($sformatf("reset planned for cycle %0d, but the segment is already at cycle %0d",
@@ -72,7 +109,7 @@ class test_ep_alloc_reset extends test_ep_loop_base;
     env.max_ticks = 1024 * longint'(max_epochs) + 20000;
     fork
       sample_ports();
-      watch_publish();
+      watch_irq();
     join_none
 
     // Run the lines in order, taking the three commands of this test here
@@ -85,8 +122,9 @@ class test_ep_alloc_reset extends test_ep_loop_base;
       if (fields.size() == 4 && fields[1] == "RESET") begin
         reset_segment(longint'(fields[0].atoi()), fields[2].atoi(), fields[3]);
         segments++;
-      end else if (fields.size() == 4 && fields[1] == "SCHEDULE") begin
-        planned_publish = fields[3].atoi();
+      end else if (fields.size() == 4 && fields[1] == "WATCH") begin
+        wait_cycle(longint'(fields[0].atoi()));
+        watch(fields[2], fields[3].atoi());
       end else if (fields.size() == 2 && fields[1] == "TARGETS") begin
         wait_cycle(longint'(fields[0].atoi()));
         read_targets();

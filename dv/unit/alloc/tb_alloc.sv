@@ -1,6 +1,12 @@
 // Budget allocator unit testbench
 `include "lat_unit_tb.svh"
 
+`ifdef LAT_VARIANT_IVR
+`define LAT_ALLOC_TOP lat_alloc_ivr
+`else
+`define LAT_ALLOC_TOP lat_alloc_rail
+`endif
+
 module tb_alloc;
   import lat_cfg_pkg::*;
   import lat_pkg::*;
@@ -36,8 +42,7 @@ module tb_alloc;
   mw_t floor_sum;
   logic floor_limit;
 
-`ifdef LAT_VARIANT_IVR
-  lat_alloc_ivr u_dut (
+  `LAT_ALLOC_TOP u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_cfg        (cfg),
@@ -50,34 +55,19 @@ module tb_alloc;
       .o_floor_sum  (floor_sum),
       .o_floor_limit(floor_limit)
   );
-`else
-  lat_alloc_rail u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_cfg        (cfg),
-      .i_epoch_start(epoch_start),
-      .i_grant_valid(grant_valid),
-      .i_grant_mw   (grant_mw),
-      .i_core_pg    (core_pg),
-      .o_valid      (valid),
-      .o_target     (target),
-      .o_floor_sum  (floor_sum),
-      .o_floor_limit(floor_limit)
-  );
-`endif
 
   // Test settings and counters
   string mode;
   int epochs;
   int seed;
-  int errors;
-  int checks;
-  longint cycle_count;
+  int errors = 0;
+  int checks = 0;
+  longint cycle_count = 0;
   longint watchdog_limit;
-  int run_count;
-  int pointer;
+  int run_count = 0;
+  int pointer = 0;
   int sweeps;
-  int expected_pulses;
+  int expected_pulses = 0;
 
   // Expected results of the last run
   int exp_target[NA];
@@ -89,8 +79,8 @@ module tb_alloc;
   bit exp_remain_neg;
   int exp_promoted;
   int exp_lowered;
-  int total_promoted;
-  int total_lowered;
+  int total_promoted = 0;
+  int total_lowered = 0;
   longint exp_total;
   bit exp_cand[NA];
   longint exp_inc[NA];
@@ -108,43 +98,57 @@ module tb_alloc;
   int sibling_ties;
   int sibling_refusals;
   int remain_ties;
-  int total_ceil_ties;
-  int total_sibling_ties;
-  int total_sibling_refusals;
-  int total_remain_ties;
-  int floor_runs;
-  int tie_runs;
+  int total_ceil_ties = 0;
+  int total_sibling_ties = 0;
+  int total_sibling_refusals = 0;
+  int total_remain_ties = 0;
+  int floor_runs = 0;
+  int tie_runs = 0;
 
   // Walk situations met at each pointer position
-  int hit_sides[NA];
-  int hit_first[NA];
-  int hit_last[NA];
-  int hit_end[NA];
-  int hit_first_promoted[NA];
-  int hit_full[NA];
-  int hit_raise[NA];
-  int hit_raise_siblings[NA];
-  int wrapped_siblings;
+  typedef struct {
+    int sides;
+    int first;
+    int last;
+    int at_end;
+    int first_promoted;
+    int full;
+    int raise;
+    int raise_siblings;
+  } walk_hits_t;
+  walk_hits_t hits[NA] = '{default: '{default: 0}};
+  int wrapped_siblings = 0;
 
   // Level and limit situations
-  int final_hits;
-  int weight_zero_hits;
-  int ceil_below_hits;
-  int limit_runs;
-  int gated_runs;
-  int gated_manual_runs;
-  int manual_limit_runs;
-  int manual_gated_targets;
+  int final_hits = 0;
+  int weight_zero_hits = 0;
+  int ceil_below_hits = 0;
+  int limit_runs = 0;
+  int gated_runs = 0;
+  int gated_manual_runs = 0;
+  int manual_limit_runs = 0;
+  int manual_gated_targets = 0;
 
-  // Resets taken during a run
-  int reset_plan[$];
-  bit reset_lowering[$];
-  bit lowering_trial;
-  int reset_hits[LATENCY+2];
-  int lowering_hits[LATENCY+2];
-  int lowering_short;
-  int pointer_sensitive;
-  int pointer_zero_runs;
+  // Runs that lower and then promote
+  int planned_rounds = 0;
+  int both_runs = 0;
+  int short_runs = 0;
+
+  // Resets taken during a run, by the kind of run cut
+  typedef enum int {
+    TRIAL_WALK,
+    TRIAL_LOWER,
+    TRIAL_BOTH
+  } trial_e;
+  typedef struct {
+    int offset;
+    trial_e kind;
+  } reset_trial_t;
+  reset_trial_t reset_plan[$];
+  trial_e run_kind = TRIAL_WALK;
+  int reset_hits[3][LATENCY+2] = '{default: '{default: 0}};
+  int pointer_sensitive = 0;
+  int pointer_zero_runs = 0;
 
   // Stimulus stream, keyed by the seed, the mode and the run index
   lat_unit_pkg::keyed_stream stream = new();
@@ -172,9 +176,12 @@ module tb_alloc;
     endcase
   endfunction
 
+  // Start of a phase, and with NPHASE the cycle in which the last phase ends
+  // The publish takes one cycle to start the remainder promotion, so the two phases from it begin
+  // one cycle late.
   function automatic int phase_start(int p);
     int start;
-    start = 0;
+    start = (p >= 4) ? 1 : 0;
     for (int i = 0; i < p; i++) start += phase_cycles(i);
     return start;
   endfunction
@@ -187,7 +194,11 @@ module tb_alloc;
     for (int p = 0; p < NPHASE; p++) begin
       if (offset >= phase_start(p) && offset < phase_start(p) + phase_cycles(p)) return phase_name(p);
     end
-    return "wait for the publish";
+    return (offset < phase_start(NPHASE)) ? "promotion start" : "wait for the publish";
+  endfunction
+
+  function automatic void plan_range(int first, int last, trial_e kind);
+    for (int offset = first; offset <= last; offset++) reset_plan.push_back('{offset, kind});
   endfunction
 
   // Plan a reset in every cycle from the grant to the cycle after o_valid
@@ -195,23 +206,18 @@ module tb_alloc;
   // trial is granted in the first cycle after its reset.
   function automatic void plan_resets();
     reset_plan.delete();
-    reset_lowering.delete();
-    for (int offset = 0; offset <= LATENCY + 1; offset++) begin
-      reset_plan.push_back(offset);
-      reset_lowering.push_back(1'b0);
-    end
+    plan_range(0, LATENCY + 1, TRIAL_WALK);
+    if (phase_cycles(2) == 0) return;
 
     // Repeat the lowering rounds and two cycles either side with a run that lowers in every round
     // The walk runs of the plan lower nothing, so their resets meet idle rounds only. One more
-    // lowering trial resets after o_valid, so that a whole lowering run is checked as well.
-    if (phase_cycles(2) > 0) begin
-      for (int offset = phase_start(2) - 2; offset <= phase_start(3) + 1; offset++) begin
-        reset_plan.push_back(offset);
-        reset_lowering.push_back(1'b1);
-      end
-      reset_plan.push_back(LATENCY + 1);
-      reset_lowering.push_back(1'b1);
-    end
+    // trial of each kind below resets after o_valid, so that a whole run is checked as well.
+    plan_range(phase_start(2) - 2, phase_start(3) + 1, TRIAL_LOWER);
+    plan_range(LATENCY + 1, LATENCY + 1, TRIAL_LOWER);
+
+    // Reset runs that lower in every round and then promote, from the lowering to the last phase
+    plan_range(phase_start(2) - 2, phase_start(NPHASE) + 2, TRIAL_BOTH);
+    plan_range(LATENCY + 1, LATENCY + 1, TRIAL_BOTH);
   endfunction
 
   // Reference model, written from the interface specification
@@ -295,6 +301,27 @@ module tb_alloc;
     return total;
   endfunction
 
+  // Highest P-state of the present domains, 0 when none is present
+  function automatic int top_pstate(int q[NA], int n[NA]);
+    int top;
+    top = 0;
+    /*verilator unroll_disable*/
+    for (int k = 0; k < NA; k++) begin
+      if (n[k] > 0 && q[k] > top) top = q[k];
+    end
+    return top;
+  endfunction
+
+  // Lower every present domain at the highest P-state by one, as one lowering round does
+  function automatic void lower_top(inout int q[NA], input int n[NA]);
+    int top;
+    top = top_pstate(q, n);
+    /*verilator unroll_disable*/
+    for (int k = 0; k < NA; k++) begin
+      if (n[k] > 0 && q[k] == top && top > 0) q[k]--;
+    end
+  endfunction
+
   function automatic void model_run(longint budget, int ptr);
     int n[NA];
     int q[NA];
@@ -362,18 +389,9 @@ module tb_alloc;
     if (RAIL) begin
       /*verilator unroll_disable*/
       for (int round = 0; round < ROUNDS; round++) begin
-        int top;
-        top = 0;
-        /*verilator unroll_disable*/
-        for (int k = 0; k < NA; k++) begin
-          if (n[k] > 0 && q[k] > top) top = q[k];
-        end
-        if (total_of(q, n) > effective && top > 0) begin
+        if (total_of(q, n) > effective && top_pstate(q, n) > 0) begin
           exp_lower_rounds++;
-          /*verilator unroll_disable*/
-          for (int k = 0; k < NA; k++) begin
-            if (n[k] > 0 && q[k] == top) q[k]--;
-          end
+          lower_top(q, n);
         end
       end
     end
@@ -843,8 +861,14 @@ module tb_alloc;
   // The lead cluster of each rail has one core and a floor at its top P-state price, and its
   // siblings have every core present at P0. With a nearly flat price table, the siblings' cost
   // at the rail voltage keeps the total above the floor sum until every cluster is at P0.
-  task automatic lowering_setup(int index, output longint budget);
+  // With rounds above 0 the budget stops the lowering after that many rounds and leaves a
+  // remainder that promotes a prefix of the candidates.
+  task automatic lowering_setup(int index, int ptr, int rounds, output longint budget);
     int top_rail;
+    int lowered[NA];
+    int count;
+    int take;
+    longint above;
     top_rail = stream.draw_range(0, NRAIL - 1);
     for (int q = 0; q < NPSTATE; q++) cfg.pcoef[q] = 16'(stream.draw_range(2000, 2100));
     budget = 0;
@@ -853,6 +877,9 @@ module tb_alloc;
       int top;
       lead = g * PER_RAIL + stream.draw_range(0, PER_RAIL - 1);
       top  = (g == top_rail) ? NPSTATE - 1 : stream.draw_range(1, NPSTATE - 1);
+
+      // Keep the lead off the pointer, so the walk starts at a cheap sibling
+      if (rounds > 0 && lead == ptr) lead = g * PER_RAIL + (lead + 1) % PER_RAIL;
       for (int c = 1; c < CORES; c++) core_pg[lead*CORES+c] = 1'b1;
       for (int i = 0; i < PER_RAIL; i++) begin
         int k;
@@ -864,8 +891,31 @@ module tb_alloc;
       end
     end
 
-    // Set the floor limit in every other trial
-    if ((index / 2) % 2 == 1) budget -= stream.draw_range(1, 100);
+    // Leave nothing to promote, with the floor limit set in every other trial
+    if (rounds == 0) begin
+      if ((index / 2) % 2 == 1) budget -= stream.draw_range(1, 100);
+      return;
+    end
+
+    // Take the totals before and after the last planned round from the own-voltage P-states
+    model_run(64'hFFFFF, ptr);
+    lowered = exp_quant;
+    for (int round = 1; round < rounds; round++) lower_top(lowered, exp_cores);
+    above = total_of(lowered, exp_cores);
+    lower_top(lowered, exp_cores);
+
+    // Fund a prefix of the candidates after the last round, staying below the total before it
+    model_run(total_of(lowered, exp_cores), ptr);
+    count = 0;
+    for (int k = 0; k < NA; k++) count += exp_cand[k];
+    take = stream.draw_range(1, (count > 0) ? count : 1);
+    budget = prefix_budget(ptr, take);
+    while (take > 1 && budget >= above) begin
+      take--;
+      budget = prefix_budget(ptr, take);
+    end
+    budget += stream.draw_range(0, 3);
+    if (budget >= above) budget = above - 1;
   endtask
 
   // Set up one run of the selected mode
@@ -934,8 +984,14 @@ module tb_alloc;
         tie_setup(index, ptr, budget);
       end
       "phases": begin
-        if (lowering_trial) lowering_setup(index, budget);
-        else walk_setup(index, ptr, budget);
+        case (run_kind)
+          TRIAL_LOWER: lowering_setup(index, ptr, 0, budget);
+          TRIAL_BOTH: lowering_setup(index, ptr, planned_rounds, budget);
+          default: walk_setup(index, ptr, budget);
+        endcase
+      end
+      "lowering": begin
+        lowering_setup(index, ptr, planned_rounds, budget);
       end
       "rotation", "raise": begin
         walk_setup(index, ptr, budget);
@@ -965,6 +1021,16 @@ module tb_alloc;
     if (budget < 0) budget = 0;
   endtask
 
+  // Count an error and print it
+  function automatic void fail(string text);
+    errors++;
+    $display("ERROR %s", text);
+  endfunction
+
+  function automatic bit at_reset_values();
+    return valid === 1'b0 && target === '0 && floor_sum === '0 && floor_limit === 1'b0;
+  endfunction
+
   // Compare the outputs with the model
   task automatic check_outputs(string when);
     for (int k = 0; k < NA; k++) begin
@@ -983,17 +1049,13 @@ module tb_alloc;
       end
     end
     checks++;
-    if (longint'(floor_sum) != ((exp_floor_sum > 64'hFFFFF) ? 64'hFFFFF : exp_floor_sum)) begin
-      errors++;
-      $display("ERROR %s run %0d: floor sum %0d, expected %0d", when, run_count, floor_sum,
-               exp_floor_sum);
-    end
+    if (longint'(floor_sum) != ((exp_floor_sum > 64'hFFFFF) ? 64'hFFFFF : exp_floor_sum))
+      fail($sformatf("%s run %0d: floor sum %0d, expected %0d", when, run_count, floor_sum,
+                     exp_floor_sum));
     checks++;
-    if (floor_limit != exp_floor_limit) begin
-      errors++;
-      $display("ERROR %s run %0d: floor limit %0b, expected %0b", when, run_count, floor_limit,
-               exp_floor_limit);
-    end
+    if (floor_limit != exp_floor_limit)
+      fail($sformatf("%s run %0d: floor limit %0b, expected %0b", when, run_count, floor_limit,
+                     exp_floor_limit));
   endtask
 
   // Count the situations that the last run reached
@@ -1023,16 +1085,16 @@ module tb_alloc;
     if (mode == "rotation" || mode == "raise") begin
       if (exp_cand[row_start] && exp_cand[row_end] && exp_cand[(row_start+NA-1)%NA] &&
           exp_cand[(row_end+1)%NA])
-        hit_sides[ptr]++;
+        hits[ptr].sides++;
       if (exp_stop_pos >= 0 && exp_stop_pos <= first_end) begin
-        hit_first[ptr]++;
-        if (exp_stop_pos > 0 && exp_promote[ptr]) hit_first_promoted[ptr]++;
+        hits[ptr].first++;
+        if (exp_stop_pos > 0 && exp_promote[ptr]) hits[ptr].first_promoted++;
       end
-      if (exp_stop_pos >= last_start) hit_last[ptr]++;
+      if (exp_stop_pos >= last_start) hits[ptr].last++;
 
       // Every lane of the last beat is masked when the pointer opens a row
-      if (last_start == NA && exp_stop_pos == NA - 1) hit_end[ptr]++;
-      if (exp_stop_pos < 0 && candidates > 0 && promoted == candidates) hit_full[ptr]++;
+      if (last_start == NA && exp_stop_pos == NA - 1) hits[ptr].at_end++;
+      if (exp_stop_pos < 0 && candidates > 0 && promoted == candidates) hits[ptr].full++;
       $display("run %0d: pointer %0d, %0d candidates, %0d promoted, stop at walk position %0d",
                run_count, ptr, candidates, promoted, exp_stop_pos);
     end
@@ -1040,12 +1102,12 @@ module tb_alloc;
     // Count siblings promoted after a promotion that raised their rail
     if (mode == "raise") begin
       if (exp_raise[ptr] && exp_promote[ptr]) begin
-        hit_raise[ptr]++;
+        hits[ptr].raise++;
         for (int i = 0; i < PER_RAIL; i++) begin
           int k;
           k = (ptr / PER_RAIL) * PER_RAIL + i;
           if (k != ptr && exp_promote[k] && !exp_raise[k]) begin
-            hit_raise_siblings[ptr]++;
+            hits[ptr].raise_siblings++;
             if (k < ptr) wrapped_siblings++;
           end
         end
@@ -1076,11 +1138,51 @@ module tb_alloc;
       if (present == 0 && cfg.manual) gated_manual_runs++;
     end
 
-    if (mode == "phases" && ptr == 0) begin
+    if (mode == "phases" && ptr == 0 && run_kind == TRIAL_WALK) begin
       pointer_zero_runs++;
       if (exp_promote[0] && exp_stop_pos >= NA / 4) pointer_sensitive++;
     end
   endtask
+
+  // Count a run planned to lower and then promote, and whether it did both as planned
+  function automatic void count_both();
+    both_runs++;
+    if (exp_lower_rounds != planned_rounds || exp_promoted == 0) short_runs++;
+    if (mode == "lowering")
+      $display("run %0d: pointer %0d, lowered in %0d of %0d planned rounds, %0d domains promoted",
+               run_count - 1, pointer, exp_lower_rounds, planned_rounds, exp_promoted);
+  endfunction
+
+  // Describe the lowering and promotion of a run cut by reset
+  function automatic string run_note();
+    if (run_kind == TRIAL_WALK) return "";
+    return $sformatf(" in a run lowering in %0d rounds and promoting %0d domains",
+                     exp_lower_rounds, exp_promoted);
+  endfunction
+
+  function automatic string trial_name(trial_e kind);
+    case (kind)
+      TRIAL_LOWER: return "lowering";
+      TRIAL_BOTH: return "lowering and promotion";
+      default: return "walk";
+    endcase
+  endfunction
+
+  // Count the cycles from first to last, and the cycle after o_valid, that no trial of a kind reset
+  function automatic int missed_resets(trial_e kind, int first, int last);
+    int missed;
+    int taken;
+    missed = 0;
+    taken = 0;
+    for (int offset = first; offset <= last; offset++) begin
+      if (reset_hits[kind][offset] == 0) missed++;
+      else taken++;
+    end
+    if (last < LATENCY + 1 && reset_hits[kind][LATENCY+1] == 0) missed++;
+    $display("%s trials: resets in %0d of the %0d cycles from %0d to %0d after the grant, %0d after o_valid",
+             trial_name(kind), taken, last - first + 1, first, last, reset_hits[kind][LATENCY+1]);
+    return missed;
+  endfunction
 
   // Cycle counter and watchdog
   always @(posedge clk) cycle_count <= cycle_count + 1;
@@ -1143,16 +1245,12 @@ module tb_alloc;
 
     // Expect one o_valid at the fixed cycle, or none from a run cut before it
     checks++;
-    if (completes && (pulses != 1 || first_pulse != LATENCY)) begin
-      errors++;
-      $display("ERROR run %0d: %0d o_valid pulses, the first %0d cycles after the grant, expected one at %0d",
-               run_count, pulses, first_pulse, LATENCY);
-    end
-    if (!completes && pulses != 0) begin
-      errors++;
-      $display("ERROR run cut %0d cycles after its grant: o_valid %0d cycles after the grant", cut,
-               first_pulse);
-    end
+    if (completes && (pulses != 1 || first_pulse != LATENCY))
+      fail($sformatf("run %0d: %0d o_valid pulses, the first %0d cycles after the grant, expected one at %0d",
+                     run_count, pulses, first_pulse, LATENCY));
+    if (!completes && pulses != 0)
+      fail($sformatf("run cut %0d cycles after its grant: o_valid %0d cycles after the grant",
+                     cut, first_pulse));
     if (!completes) return;
     if (RAIL && mode == "mixed") begin
       $display("run %0d: own-voltage P-states %p", run_count, exp_quant);
@@ -1162,11 +1260,9 @@ module tb_alloc;
     // A domain priced above its allocation at P0 is the only overrun the specification allows
     if (!cfg.manual && !exp_floor_limit && !exp_remain_neg) begin
       checks++;
-      if (exp_final_total > exp_budget_fit) begin
-        errors++;
-        $display("ERROR run %0d: model total %0d exceeds budget %0d", run_count, exp_final_total,
-                 exp_budget_fit);
-      end
+      if (exp_final_total > exp_budget_fit)
+        fail($sformatf("run %0d: model total %0d exceeds budget %0d", run_count, exp_final_total,
+                       exp_budget_fit));
     end
     if (mode == "equal") begin
       string mask;
@@ -1206,16 +1302,12 @@ module tb_alloc;
     if (monitor_on) begin
       if (valid === 1'b1) valid_pulses++;
       if (was_reset) begin
-        if (valid !== 1'b0 || target !== '0 || floor_sum !== '0 || floor_limit !== 1'b0) begin
-          errors++;
-          $display("ERROR cycle %0d: outputs not at reset values after a reset edge", cycle_count);
-        end
+        if (!at_reset_values())
+          fail($sformatf("cycle %0d: outputs not at reset values after a reset edge", cycle_count));
       end else if (valid !== 1'b1) begin
         if (target !== last_target || floor_sum !== last_floor_sum ||
-            floor_limit !== last_floor_limit) begin
-          errors++;
-          $display("ERROR cycle %0d: outputs changed without o_valid", cycle_count);
-        end
+            floor_limit !== last_floor_limit)
+          fail($sformatf("cycle %0d: outputs changed without o_valid", cycle_count));
       end
     end
     was_reset <= !rst_n;
@@ -1241,45 +1333,6 @@ module tb_alloc;
     if (!$value$plusargs("EPOCHS=%d", epochs)) epochs = 8;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if ($value$plusargs("SWEEPS=%d", sweeps)) epochs = sweeps * NA;
-    errors = 0;
-    checks = 0;
-    cycle_count = 0;
-    run_count = 0;
-    total_promoted = 0;
-    total_lowered = 0;
-    total_ceil_ties = 0;
-    total_sibling_ties = 0;
-    total_sibling_refusals = 0;
-    total_remain_ties = 0;
-    floor_runs = 0;
-    tie_runs = 0;
-    pointer = 0;
-    expected_pulses = 0;
-    wrapped_siblings = 0;
-    final_hits = 0;
-    weight_zero_hits = 0;
-    ceil_below_hits = 0;
-    limit_runs = 0;
-    gated_runs = 0;
-    gated_manual_runs = 0;
-    manual_limit_runs = 0;
-    manual_gated_targets = 0;
-    pointer_sensitive = 0;
-    pointer_zero_runs = 0;
-    for (int k = 0; k < NA; k++) begin
-      hit_sides[k] = 0;
-      hit_first[k] = 0;
-      hit_last[k] = 0;
-      hit_end[k] = 0;
-      hit_first_promoted[k] = 0;
-      hit_full[k] = 0;
-      hit_raise[k] = 0;
-      hit_raise_siblings[k] = 0;
-    end
-    foreach (reset_hits[i]) reset_hits[i] = 0;
-    foreach (lowering_hits[i]) lowering_hits[i] = 0;
-    lowering_short = 0;
-    lowering_trial = 1'b0;
 
     // Give mode phases one trial of two runs for every planned reset
     if (mode == "phases") begin
@@ -1304,10 +1357,7 @@ module tb_alloc;
 
     // Outputs at their reset values
     checks++;
-    if (valid !== 1'b0 || target !== '0 || floor_sum !== '0 || floor_limit !== 1'b0) begin
-      errors++;
-      $display("ERROR outputs not at reset values during reset");
-    end
+    if (!at_reset_values()) fail("outputs not at reset values during reset");
     rst_n <= 1'b1;
 
     // Call run_epoch from this one place, because every call inlines the whole model
@@ -1321,35 +1371,32 @@ module tb_alloc;
       // Cut a run by reset, and grant in the first cycle after reset in the next step
       cut_run = (mode == "reset" && e == 0) || (mode == "phases" && e % 2 == 1);
       after_reset = (mode == "reset" && e == 1) || (mode == "phases" && e > 0 && !cut_run);
-      trial = (mode == "reset") ? 12 : e / 2;
+      trial = (mode == "reset") ? 12 : (e - 1) / 2;
       cut = -1;
       hold = 0;
-      lowering_trial = 1'b0;
       if (cut_run) begin
-        cut  = (mode == "reset") ? 1 + RESET_STEP * trial : reset_plan[trial];
+        cut  = (mode == "reset") ? 1 + RESET_STEP * trial : reset_plan[trial].offset;
         hold = 1 + trial % 3;
-        lowering_trial = (mode == "phases") && reset_lowering[trial];
       end
+
+      // Repeat a run that lowers and promotes after the reset that cut one
+      run_kind = TRIAL_WALK;
+      if (mode == "phases" && e > 0) run_kind = reset_plan[trial].kind;
+      if (after_reset && run_kind == TRIAL_LOWER) run_kind = TRIAL_WALK;
+      planned_rounds = (mode == "lowering") ? 1 + e % ROUNDS : ROUNDS;
 
       // Align to the grant cycle of each epoch
       if (!after_reset) begin
         while (epoch_cycle != 0) @(posedge clk);
       end
       run_epoch(e, pointer, after_reset ? 0 : GRANT_CYCLE - 1, cut, hold);
+      if (mode == "lowering" || run_kind == TRIAL_BOTH) count_both();
       if (cut_run) begin
         pointer = 0;
-        if (!lowering_trial) begin
-          reset_hits[cut]++;
-          $display("trial %0d: reset %0d cycles after the grant (%s) for %0d cycles, %0d errors so far",
-                   trial, cut, reset_place(cut), hold, errors);
-          continue;
-        end
-
-        // Count a lowering trial whose run would not have lowered in every round
-        lowering_hits[cut]++;
-        if (exp_lower_rounds != ROUNDS) lowering_short++;
-        $display("trial %0d: reset %0d cycles after the grant (%s) for %0d cycles in a run lowering in %0d rounds, %0d errors so far",
-                 trial, cut, reset_place(cut), hold, exp_lower_rounds, errors);
+        reset_hits[run_kind][cut]++;
+        if (run_kind == TRIAL_LOWER && exp_lower_rounds != ROUNDS) short_runs++;
+        $display("trial %0d: reset %0d cycles after the grant (%s) for %0d cycles%s, %0d errors so far",
+                 trial, cut, reset_place(cut), hold, run_note(), errors);
         continue;
       end
       pointer = (pointer + 1) % NA;
@@ -1368,32 +1415,19 @@ module tb_alloc;
     end
 
     // Fail a mode that never reached the case it exists for
-    if ((mode == "equal" || mode == "random") && total_promoted == 0) begin
-      errors++;
-      $display("ERROR mode %s promoted nothing", mode);
-    end
-    if (mode == "mixed" && total_lowered == 0) begin
-      errors++;
-      $display("ERROR mode mixed lowered nothing");
-    end
-    if (mode == "edge" && (total_ceil_ties == 0 || total_remain_ties == 0)) begin
-      errors++;
-      $display("ERROR mode edge met %0d ceiling ties and %0d remainder ties", total_ceil_ties,
-               total_remain_ties);
-    end
-    if (mode == "siblings" && (total_sibling_ties == 0 || total_sibling_refusals == 0)) begin
-      errors++;
-      $display("ERROR mode siblings met %0d sibling ties and %0d sibling refusals",
-               total_sibling_ties, total_sibling_refusals);
-    end
-    if (mode == "ties" && tie_runs != run_count) begin
-      errors++;
-      $display("ERROR mode ties met both ties in %0d of %0d runs", tie_runs, run_count);
-    end
-    if (mode == "floors" && floor_runs != run_count) begin
-      errors++;
-      $display("ERROR mode floors set the flag in %0d of %0d runs", floor_runs, run_count);
-    end
+    if ((mode == "equal" || mode == "random") && total_promoted == 0)
+      fail($sformatf("mode %s promoted nothing", mode));
+    if (mode == "mixed" && total_lowered == 0) fail("mode mixed lowered nothing");
+    if (mode == "edge" && (total_ceil_ties == 0 || total_remain_ties == 0))
+      fail($sformatf("mode edge met %0d ceiling ties and %0d remainder ties", total_ceil_ties,
+                     total_remain_ties));
+    if (mode == "siblings" && (total_sibling_ties == 0 || total_sibling_refusals == 0))
+      fail($sformatf("mode siblings met %0d sibling ties and %0d sibling refusals",
+                     total_sibling_ties, total_sibling_refusals));
+    if (mode == "ties" && tie_runs != run_count)
+      fail($sformatf("mode ties met both ties in %0d of %0d runs", tie_runs, run_count));
+    if (mode == "floors" && floor_runs != run_count)
+      fail($sformatf("mode floors set the flag in %0d of %0d runs", floor_runs, run_count));
     if (mode == "rotation" || mode == "raise") begin
       int missed;
       missed = 0;
@@ -1402,30 +1436,26 @@ module tb_alloc;
         opens_row = (p % PROMOTE_LANES == 0);
         $display(
             "pointer %0d: %0d with candidates on both row sides, %0d stops in the first beat (%0d after a promotion there), %0d in the last beat, %0d at the walk end, %0d full walks",
-            p, hit_sides[p], hit_first[p], hit_first_promoted[p], hit_last[p], hit_end[p],
-            hit_full[p]);
-        if (hit_sides[p] == 0 || hit_full[p] == 0) missed++;
-        if (opens_row ? hit_end[p] == 0 : hit_last[p] == 0) missed++;
-        if (mode == "rotation" && hit_first[p] == 0) missed++;
-        if (mode == "rotation" && p % PROMOTE_LANES < PROMOTE_LANES - 1 && hit_first_promoted[p] == 0)
+            p, hits[p].sides, hits[p].first, hits[p].first_promoted, hits[p].last, hits[p].at_end,
+            hits[p].full);
+        if (hits[p].sides == 0 || hits[p].full == 0) missed++;
+        if (opens_row ? hits[p].at_end == 0 : hits[p].last == 0) missed++;
+        if (mode == "rotation" && hits[p].first == 0) missed++;
+        if (mode == "rotation" && p % PROMOTE_LANES < PROMOTE_LANES - 1 && hits[p].first_promoted == 0)
           missed++;
         if (mode == "raise") begin
           $display("pointer %0d: %0d raising promotions, %0d siblings promoted after them", p,
-                   hit_raise[p], hit_raise_siblings[p]);
-          if (hit_raise[p] == 0 || hit_raise_siblings[p] == 0) missed++;
+                   hits[p].raise, hits[p].raise_siblings);
+          if (hits[p].raise == 0 || hits[p].raise_siblings == 0) missed++;
         end
       end
       if (mode == "raise") $display("%0d siblings promoted in the last beat", wrapped_siblings);
-      if (missed > 0 || (mode == "raise" && wrapped_siblings == 0)) begin
-        errors++;
-        $display("ERROR mode %s missed %0d planned situations", mode, missed);
-      end
+      if (missed > 0 || (mode == "raise" && wrapped_siblings == 0))
+        fail($sformatf("mode %s missed %0d planned situations", mode, missed));
     end
-    if (mode == "final" && final_hits != run_count) begin
-      errors++;
-      $display("ERROR mode final met a rejected last bit one P-state low in %0d of %0d runs",
-               final_hits, run_count);
-    end
+    if (mode == "final" && final_hits != run_count)
+      fail($sformatf("mode final met a rejected last bit one P-state low in %0d of %0d runs",
+                     final_hits, run_count));
     if (mode == "limits" || mode == "gated" || mode == "manual") begin
       $display(
           "%0d weight 0 domains at an interior level, %0d ceilings below a passed floor, %0d floor limit runs",
@@ -1435,19 +1465,15 @@ module tb_alloc;
       $display("%0d gated domains with a manual target above P0", manual_gated_targets);
     end
     if (mode == "limits" && (weight_zero_hits == 0 || ceil_below_hits == 0 || limit_runs == 0 ||
-                             gated_runs == 0 || gated_manual_runs == 0)) begin
-      errors++;
-      $display("ERROR mode limits missed a planned situation");
-    end
-    if (mode == "gated" && gated_runs == 0) begin
-      errors++;
-      $display("ERROR mode gated never gated every domain");
-    end
-    if (mode == "manual" && (manual_limit_runs == 0 || manual_gated_targets == 0)) begin
-      errors++;
-      $display("ERROR mode manual met %0d floor limit runs and %0d gated manual targets",
-               manual_limit_runs, manual_gated_targets);
-    end
+                             gated_runs == 0 || gated_manual_runs == 0))
+      fail("mode limits missed a planned situation");
+    if (mode == "gated" && gated_runs == 0) fail("mode gated never gated every domain");
+    if (mode == "manual" && (manual_limit_runs == 0 || manual_gated_targets == 0))
+      fail($sformatf("mode manual met %0d floor limit runs and %0d gated manual targets",
+                     manual_limit_runs, manual_gated_targets));
+    if (mode == "lowering" && (both_runs != run_count || short_runs > 0))
+      fail($sformatf("mode lowering lowered as planned and promoted in %0d of %0d runs",
+                     both_runs - short_runs, run_count));
     if (mode == "phases") begin
       int missed;
       missed = 0;
@@ -1459,7 +1485,7 @@ module tb_alloc;
         start = phase_start(p);
         taken = 0;
         for (int offset = start; offset < start + phase_cycles(p); offset++) begin
-          if (offset > 0 && reset_hits[offset] > 0) taken++;
+          if (offset > 0 && reset_hits[TRIAL_WALK][offset] > 0) taken++;
         end
         if (phase_cycles(p) > 0)
           $display("%s: %0d cycles from %0d, %0d of them reset", phase_name(p), phase_cycles(p),
@@ -1467,39 +1493,28 @@ module tb_alloc;
       end
 
       // Require a reset in every cycle from the grant to the cycle after o_valid
-      foreach (reset_hits[i]) begin
-        if (reset_hits[i] == 0) missed++;
-      end
+      missed += missed_resets(TRIAL_WALK, 0, LATENCY + 1);
 
-      // Require a lowering trial in every lowering round cycle and two cycles either side
+      // Require the lowering trials and those that lower and promote
       if (phase_cycles(2) > 0) begin
-        int lowered;
-        lowered = 0;
-        for (int offset = phase_start(2) - 2; offset <= phase_start(3) + 1; offset++) begin
-          if (lowering_hits[offset] == 0) missed++;
-          else lowered++;
-        end
-        if (lowering_hits[LATENCY+1] == 0) missed++;
-        $display("%0d lowering trials reset from %0d to %0d cycles after the grant and %0d after o_valid, %0d of them short of %0d rounds",
-                 lowered, phase_start(2) - 2, phase_start(3) + 1, lowering_hits[LATENCY+1],
-                 lowering_short, ROUNDS);
-        if (lowering_short > 0) missed++;
+        missed += missed_resets(TRIAL_LOWER, phase_start(2) - 2, phase_start(3) + 1);
+        missed += missed_resets(TRIAL_BOTH, phase_start(2) - 2, phase_start(NPHASE) + 2);
+        $display("%0d runs planned to lower and promote, %0d of them and of the lowering trials short of %0d rounds or without a promotion",
+                 both_runs, short_runs, ROUNDS);
+        if (short_runs > 0) missed++;
       end
-      $display("%0d resets in the grant cycle, %0d in the o_valid cycle, %0d of %0d runs from pointer 0 pointer-sensitive",
-               reset_hits[0], reset_hits[LATENCY], pointer_sensitive, pointer_zero_runs);
-      if (missed > 0 || pointer_sensitive != pointer_zero_runs || pointer_zero_runs == 0) begin
-        errors++;
-        $display("ERROR mode phases missed %0d reset cases", missed);
-      end
+      $display("%0d resets in the grant cycle, %0d in the o_valid cycle, %0d of %0d walk runs from pointer 0 pointer-sensitive",
+               reset_hits[TRIAL_WALK][0], reset_hits[TRIAL_WALK][LATENCY], pointer_sensitive,
+               pointer_zero_runs);
+      if (missed > 0 || pointer_sensitive != pointer_zero_runs || pointer_zero_runs == 0)
+        fail($sformatf("mode phases missed %0d reset cases", missed));
     end
 
     // Exactly one o_valid for every run that was not reset
     repeat (2) @(posedge clk);
     checks++;
-    if (valid_pulses != expected_pulses) begin
-      errors++;
-      $display("ERROR %0d o_valid pulses for %0d completed runs", valid_pulses, expected_pulses);
-    end
+    if (valid_pulses != expected_pulses)
+      fail($sformatf("%0d o_valid pulses for %0d completed runs", valid_pulses, expected_pulses));
 
     $display("tb_alloc: %0d checks, %0d errors, %0d promotions, %0d lowering steps", checks,
              errors, total_promoted, total_lowered);

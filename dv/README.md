@@ -486,9 +486,15 @@ The `alloc` bench keys each run's stream by the mode and the run index, and
 draws the power-up tables from index -1. Its `reset_phases` test cuts a run by
 reset in every cycle from the grant to the cycle after `o_valid`. In the rail
 build it also resets every cycle from 130 to 229 after the grant, and once
-after `o_valid`, in a run that lowers in all 15 rounds. After each reset the
+after `o_valid`, in a run that lowers in all 15 rounds and promotes nothing.
+It then resets every cycle from 130 to 264 after the grant (two cycles either
+side of the lowering, the walks, the promotion and the pricing), and once after
+`o_valid`, in a run that lowers in all 15 rounds and then promotes, and the run
+after each of these resets lowers and promotes as well. After each reset the
 cut run must not publish, and the next run, granted in the first cycle after
-the reset, must give the model's targets from the reset pointer.
+the reset, must give the model's targets from the reset pointer. The test
+fails when a run planned to lower and promote falls short of 15 rounds or
+promotes nothing.
 
 The `tlm_tree` bench drives `lat_tlm_tree` from its own timebase model,
 which restarts at epoch cycle 0 after every reset, and puts new random data
@@ -520,6 +526,7 @@ The tests of the other unit benches are these.
 | `alloc:edge`, `ties`, `final_bit` | Ceilings, remainders and the final level bit placed exactly on their limits |
 | `alloc:rotation`, `rail_raise` (rail) | Promotion walks with candidates around every row boundary and pointer, over every pointer position |
 | `alloc:mixed_rail`, `rail_ceiling` (rail) | One cluster per rail at P12 and three at P4, and promotions that raise a rail against its siblings' ceilings |
+| `alloc:rail_lowering` (rail) | 15 runs that lower in 1 to 15 rounds and then promote a prefix of the candidates, each failing the test unless it lowers in exactly its planned rounds and promotes |
 | `alloc:reset_phases` | A reset in every cycle of a run, described above |
 | `cap_ctrl:random`, `random_seed2`, `reset` | 400 runs of random settings and measurements with ties, `reset` with a reset halfway |
 | `cap_ctrl:floor_then_drop`, `windup_ki0`, `windup_ki1`, `none_enabled` | The fast limit exceeded at the floors then a load drop, a large headroom held with Ki 0 and 1, and no limit enabled |

@@ -24,7 +24,7 @@ results with it on every epoch.
 | `dvfs_devices_check.py` | Post script of `dvfs_devices`, which cuts the log into stretches as `ep_check.py` does and runs the checks of `dvfs_traffic` on every stretch |
 | `dvfs_yield_program.py`, `dvfs_yield_check.py` | Pre and post scripts of `dvfs_pll_yield`, which reuse those of `dvfs_traffic` |
 | `dvfs_clear_check.py` | Post script of `dvfs_err_clear`, which replays every handshake of the log through the engines of `dvfs_ref.py` and checks the error flags and `IRQ_STATUS.DVFS_ERR` in the setup cycle of every read and `o_irq` in every cycle |
-| `ep_reset_program.py`, `ep_reset_check.py` | Pre and post scripts of `ep_alloc_reset`, which plan the resets from the model's schedule and check each segment and the publish cycle |
+| `ep_reset_program.py`, `ep_reset_check.py` | Pre and post scripts of `ep_alloc_reset`, which plan the resets from the model's schedule and check each segment and the grant and publish cycles |
 | `table_check.py` | Post script of `table_random`, which replays the register writes, commits, locks and resets of the log through its own map of the estimator and allocator tables, written from the register tables of the specification and compared with the software header, and checks every read and `PSLVERR` |
 | `build_id.py` | Pre script of `build_id`, packs the `BUILD_ID` fields from the model's domain counts |
 
@@ -46,7 +46,7 @@ unless the line says otherwise.
 | `ep_avg_window` | Short and long shifts and lengths committed at their boundaries, a refused shadow write while pending, boundary registers |
 | `ep_cap` | Integrator held at its top clamp with Ki 0, 1 and 0xFFFF, grant at the floor sum with the limit exceeded, recovery after a load drop |
 | `ep_alloc` | Equal weights with rotating promotion, floors above the budget, gated domains, manual mode, random weights and ceilings |
-| `ep_alloc_reset` | 78 segments, each with its own weights, ceilings, floors, gating and fast limit, checked for two epochs and then reset in epoch 3, at 77 epoch cycles from 20 to the grant plus 400: every cycle from one before the grant to three after it, from 229 to 268 after it (the walks, promotion and pricing of both builds) and from 316 to 323 after it (around the publish). Each segment after a reset is checked against the model, `ALLOC_TARGET` reads 0 in cycle 0 and before the first result. The program plans the resets from the model's schedule (grant at epoch cycle 325, publish at 645). The bench measures the publish from the floor-limit interrupt of the first segment and moves the 70 resets placed from the grant by the difference, while the seven before the grant keep their epoch cycles, so a change of the schedule shifts the sweep. The publish must come by epoch cycle 700 |
+| `ep_alloc_reset` | 78 segments, each with its own weights, ceilings, floors, gating and fast limit, checked for two epochs and then reset in epoch 3 (the first segment for three epochs and reset in epoch 4), at 77 epoch cycles from 20 to the grant plus 400: every cycle from one before the grant to three after it, from 229 to 268 after it (the walks, promotion and pricing of both builds) and from 316 to 323 after it (around the publish). Each segment after a reset is checked against the model, `ALLOC_TARGET` reads 0 in cycle 0 and before the first result. The program plans the resets from the model's schedule (grant at epoch cycle 325, publish at 645). In the first segment the bench sees the publish at the floor-limit interrupt and then, with that bit cleared and only the capping saturation bits enabled, the grant of epoch 3, which saturates because the floor sum lies above the top of the grant range. It moves the 59 resets placed from the grant and the 11 placed from the publish (from 300 after the grant on) by what it saw, while the seven before the grant keep their epoch cycles, so a change of the grant cycle or of the allocator's run length shifts the sweep. The grant must come by epoch cycle 362, the publish by 700 and exactly 320 cycles after the grant |
 | `ep_rail_mixed` | Rail build only: one cluster per rail at P12 and three at P4 with the table total at the fast limit, then a step from 50 to 100 percent activity. The fast window must stay within the fast limit plus 5 percent |
 | `ep_vrep_return` | A raise acknowledged early in an epoch with a return targeted in the same epoch: at most one voltage change per regulator and epoch at the ports, and an estimate that differs from a no-change report |
 | `ep_closed_loop` | Step from 50 to 100 percent activity with the loop closed. Prints the long-window settling and the fast-window overshoot beside the targets, then runs `pi_check.py` |
@@ -95,8 +95,8 @@ earlier than its cycle.
 | `STATUS`, `WINDOWS` | Read the telemetry status words, or the window registers |
 | `PLANT <ack> <drop> <lock> <drop> <slew>` | Global regulator acknowledge and drop latencies, PLL lock and drop latencies, in cycles, and the regulator slew in cycles a code (`dvfs_devices`) |
 | `RESET <limit> <offset> <cycles> <vcode>` | Wait up to `limit` cycles for a request, then `offset` more, and hold reset for `cycles`, with the bench regulators booting at `vcode` (`dvfs_devices`). Cycles of the lines that follow count from the release |
-| `RESET <cycles> <FIXED or GRANT>` | Reset at the line's cycle for `cycles` cycles, moved by the measured publish when placed from the grant (`ep_alloc_reset`) |
-| `SCHEDULE <grant> <publish>` | Planned grant and publish cycles (`ep_alloc_reset`) |
+| `RESET <cycles> <FIXED, GRANT or PUBLISH>` | Reset at the line's cycle for `cycles` cycles, moved by the difference between the seen and the planned grant or publish cycle when placed from one of them (`ep_alloc_reset`) |
+| `WATCH <GRANT or PUBLISH> <cycle>` | Take the grant or publish cycle from the next rise of `o_irq`, planned at epoch cycle `cycle` (`ep_alloc_reset`) |
 | `TARGETS` | Read every `ALLOC_TARGET` entry (`ep_alloc_reset`) |
 
 ### Log lines
