@@ -528,6 +528,23 @@ package lat_tb_pkg;
     int fault_extra[SIZE];
     int held_cycles[SIZE];
 
+    function new(int count, int drop_latency);
+      this.count = count;
+      this.drop_latency = drop_latency;
+      foreach (fault[i]) begin
+        fault[i] = FAULT_NONE;
+        drop_timer[i] = -1;
+        late_timer[i] = -1;
+      end
+    endfunction
+
+    // Count a timer down, true in the cycle it runs out
+    function bit expires(inout int timer);
+      if (timer < 0) return 0;
+      timer--;
+      return timer < 0;
+    endfunction
+
     // Give up the request that reset withdrew
     virtual function void abandon(int domain);
       late_timer[domain] = -1;
@@ -552,10 +569,7 @@ package lat_tb_pkg;
 
     // Count the drop down, and start one once the request is gone
     function void drop_step(int domain, bit req);
-      if (drop_timer[domain] >= 0) begin
-        if (drop_timer[domain] == 0) ack[domain] = 0;
-        drop_timer[domain]--;
-      end
+      if (expires(drop_timer[domain])) ack[domain] = 0;
       if (ack[domain] && !req && late_timer[domain] < 0 && drop_timer[domain] < 0 &&
           fault[domain] != FAULT_STUCK_HIGH)
         drop_timer[domain] = drop_latency;
@@ -577,18 +591,14 @@ package lat_tb_pkg;
     int transitions[COUNT_MAX];
 
     function new(int count, longint unsigned seed, int start_code);
-      this.count = count;
-      drop_latency = 3;
+      super.new(count, 3);
       boot_vcode = 0;
       rng = new(seed ^ 64'hA5);
       foreach (volt_code[d]) begin
         volt_code[d] = real'(start_code);
         target[d] = start_code;
         move_slew[d] = slew_cycles;
-        fault[d] = FAULT_NONE;
         ack_timer[d] = -1;
-        drop_timer[d] = -1;
-        late_timer[d] = -1;
       end
     endfunction
 
@@ -627,12 +637,9 @@ package lat_tb_pkg;
       int distance;
 
       // Late acknowledge of a withdrawn request
-      if (late_timer[d] >= 0) begin
-        if (late_timer[d] == 0) begin
-          ack[d] = 1;
-          drop_timer[d] = -1;
-        end
-        late_timer[d]--;
+      if (expires(late_timer[d])) begin
+        ack[d] = 1;
+        drop_timer[d] = -1;
       end
 
       if (req && !req_seen[d]) begin
@@ -659,11 +666,7 @@ package lat_tb_pkg;
         end
       end
       req_seen[d] = req;
-
-      if (ack_timer[d] >= 0) begin
-        if (ack_timer[d] == 0) ack[d] = 1;
-        ack_timer[d]--;
-      end
+      if (expires(ack_timer[d])) ack[d] = 1;
       drop_step(d, req);
     endfunction
 
@@ -682,19 +685,18 @@ package lat_tb_pkg;
     int freq_code[COUNT_MAX];
     int freq_pending[COUNT_MAX];
     bit relocking[COUNT_MAX];
+    bit unlocked[COUNT_MAX];
+    bit asked[COUNT_MAX];
     int lock_cycles = 20;
     int lock_timer[COUNT_MAX];
 
     function new(int count, int start_code);
-      this.count = count;
-      drop_latency = 2;
+      super.new(count, 2);
       foreach (freq_code[f]) begin
         freq_code[f] = start_code;
         freq_pending[f] = start_code;
-        fault[f] = FAULT_NONE;
+        unlocked[f] = 1;
         lock_timer[f] = -1;
-        drop_timer[f] = -1;
-        late_timer[f] = -1;
       end
     endfunction
 
@@ -705,22 +707,32 @@ package lat_tb_pkg;
       return freq_code[domain];
     endfunction
 
+    // Highest frequency code that the sequencer answers for
+    // From reset to its first lock a PLL may run at any frequency, so only the code of a
+    // request raised since the reset counts there.
+    function int freq_bound(int domain);
+      if (!unlocked[domain]) return freq_high(domain);
+      return relocking[domain] && asked[domain] ? freq_pending[domain] : -1;
+    endfunction
+
     virtual function void abandon(int domain);
       super.abandon(domain);
       lock_timer[domain] = -1;
     endfunction
 
+    // Settle at the requested frequency and raise the acknowledge
+    function void lock(int f);
+      ack[f] = 1;
+      freq_code[f] = freq_pending[f];
+      relocking[f] = 0;
+      if (asked[f]) unlocked[f] = 0;
+    endfunction
+
     // Answer the request of one domain
     function void respond(int f, bit req, fcode_t code);
-      if (late_timer[f] >= 0) begin
-        if (late_timer[f] == 0) begin
-          ack[f] = 1;
-          freq_code[f] = freq_pending[f];
-          relocking[f] = 0;
-        end
-        late_timer[f]--;
-      end
+      if (expires(late_timer[f])) lock(f);
       if (req && !req_seen[f]) begin
+        asked[f] = 1;
         freq_pending[f] = int'(code);
         relocking[f] = 1;
         lock_timer[f] = lock_cycles;
@@ -734,20 +746,18 @@ package lat_tb_pkg;
         end else if (fault[f] != FAULT_STUCK_HIGH) drop_timer[f] = drop_latency;
       end
       req_seen[f] = req;
-      if (lock_timer[f] >= 0) begin
-        if (lock_timer[f] == 0) begin
-          ack[f] = 1;
-          freq_code[f] = freq_pending[f];
-          relocking[f] = 0;
-        end
-        lock_timer[f]--;
-      end
+      if (expires(lock_timer[f])) lock(f);
       drop_step(f, req);
     endfunction
 
     function void step(logic [NF-1:0] req, fcode_t code[NF], bit in_reset);
-      for (int f = 0; f < count; f++)
-      if (!held_through_reset(f, req[f], in_reset)) respond(f, req[f], code[f]);
+      for (int f = 0; f < count; f++) begin
+        if (!held_through_reset(f, req[f], in_reset)) respond(f, req[f], code[f]);
+        if (in_reset) begin
+          unlocked[f] = 1;
+          asked[f] = 0;
+        end
+      end
     endfunction
   endclass
 
@@ -860,6 +870,7 @@ package lat_tb_pkg;
     bit dirty = 1;
     longint unsigned checks;
     longint unsigned violations;
+    longint unsigned unlocked_cycles;
     bit enable = 1;
 
     // Highest frequency code the table allows at a voltage code
@@ -1397,8 +1408,8 @@ package lat_tb_pkg;
     // Handshake rules seen at the regulator and PLL ports
     logic [NV-1:0] vack_history[3];
     logic [NF-1:0] fack_history[3];
-    vcode_t vcode_held[NV];
-    fcode_t fcode_held[NF];
+    int vcode_held[NV];
+    int fcode_held[NF];
     int vdone_code[NV];
     longint unsigned vchange_epoch[NV];
     int vchanges_in_epoch[NV];
@@ -1406,33 +1417,46 @@ package lat_tb_pkg;
     longint unsigned vchanges;
     longint unsigned handshake_checks;
 
+    // Shift the acknowledge histories and keep the requests of this cycle
+    function void remember_ports(logic [NV-1:0] vreq, logic [NF-1:0] freq);
+      vack_history[2] = vack_history[1];
+      vack_history[1] = vack_history[0];
+      for (int d = 0; d < NV; d++) vack_history[0][d] = vreg.ack[d];
+      fack_history[2] = fack_history[1];
+      fack_history[1] = fack_history[0];
+      for (int f = 0; f < NF; f++) fack_history[0][f] = pll.ack[f];
+      last_vreq = vreq;
+      last_freq = freq;
+    endfunction
+
+    // Check that a request rises after a low acknowledge and holds its code, and give the code held
+    function int check_request(string kind, int domain, bit req, bit last, bit ack_before, int code,
+                               int held);
+      if (req && !last) begin
+        handshake_checks++;
+        if (ack_before)
+          log.error(tick, $sformatf("%s %0d request rose with its acknowledge high 3 cycles before",
+                                    kind, domain));
+        return code;
+      end
+      if (req && last && code != held)
+        log.error(tick, $sformatf("%s %0d code changed while requested", kind, domain));
+      return held;
+    endfunction
+
     function void check_dvfs_ports(logic [NV-1:0] vreq, vcode_t vcodes[NV], logic [NF-1:0] freq,
                                    fcode_t fcodes[NF]);
       longint unsigned epoch;
       if (in_reset) begin
-        vack_history[2] = vack_history[1];
-        vack_history[1] = vack_history[0];
-        for (int d = 0; d < NV; d++) vack_history[0][d] = vreg.ack[d];
-        fack_history[2] = fack_history[1];
-        fack_history[1] = fack_history[0];
-        for (int f = 0; f < NF; f++) fack_history[0][f] = pll.ack[f];
-        last_vreq = vreq;
-        last_freq = freq;
+        remember_ports(vreq, freq);
 
         // Forget the voltage changes before reset, because the timebase and its epochs restart
         for (int d = 0; d < NV; d++) vdone_valid[d] = 0;
         return;
       end
       for (int d = 0; d < NV; d++) begin
-        if (vreq[d] && !last_vreq[d]) begin
-          handshake_checks++;
-          if (vack_history[2][d])
-            log.error(tick, $sformatf(
-                      "regulator %0d request rose with its acknowledge high 3 cycles before", d));
-          vcode_held[d] = vcodes[d];
-        end
-        if (vreq[d] && last_vreq[d] && vcodes[d] != vcode_held[d])
-          log.error(tick, $sformatf("regulator %0d code changed while requested", d));
+        vcode_held[d] = check_request("regulator", d, vreq[d], last_vreq[d], vack_history[2][d],
+                                      int'(vcodes[d]), vcode_held[d]);
 
         // Count voltage changes by the epoch in which the sequencer takes the acknowledge
         if (vreq[d] && vreg.ack[d] && !vack_history[0][d]) begin
@@ -1450,31 +1474,18 @@ package lat_tb_pkg;
           vdone_code[d]  = int'(vcodes[d]);
         end
       end
-      for (int f = 0; f < NF; f++) begin
-        if (freq[f] && !last_freq[f]) begin
-          handshake_checks++;
-          if (fack_history[2][f])
-            log.error(tick, $sformatf(
-                      "PLL %0d request rose with its acknowledge high 3 cycles before", f));
-          fcode_held[f] = fcodes[f];
-        end
-        if (freq[f] && last_freq[f] && fcodes[f] != fcode_held[f])
-          log.error(tick, $sformatf("PLL %0d code changed while requested", f));
-      end
-      vack_history[2] = vack_history[1];
-      vack_history[1] = vack_history[0];
-      for (int d = 0; d < NV; d++) vack_history[0][d] = vreg.ack[d];
-      fack_history[2] = fack_history[1];
-      fack_history[1] = fack_history[0];
-      for (int f = 0; f < NF; f++) fack_history[0][f] = pll.ack[f];
-      last_vreq = vreq;
-      last_freq = freq;
+      for (int f = 0; f < NF; f++)
+        fcode_held[f] = check_request("PLL", f, freq[f], last_freq[f], fack_history[2][f],
+                                      int'(fcodes[f]), fcode_held[f]);
+      remember_ports(vreq, freq);
     endfunction
 
     // Check every PLL against the table frequency of its regulator voltage
+    // A PLL between reset and its first lock is checked only on the code it relocks to.
     function void check_safety();
       int v;
       int fmax;
+      int freq;
       if (!safety.enable) return;
 
       // Refresh the ceiling of a regulator only when its voltage or the table moved
@@ -1488,18 +1499,14 @@ package lat_tb_pkg;
       safety.dirty = 0;
       for (int f = 0; f < NF; f++) begin
         fmax = safety_fmax[f/F_PER_V];
+        freq = pll.freq_bound(f);
         safety.checks++;
-        if (pll.freq_high(f) > fmax) begin
+        if (pll.unlocked[f]) safety.unlocked_cycles++;
+        if (freq > fmax) begin
           safety.violations++;
           log.error(tick, $sformatf(
                     "DVFS safety: PLL %0d may run at code %0d above %0d allowed at voltage code %0d",
-                    f,
-                    pll.freq_high(
-                        f
-                    ),
-                    fmax,
-                    safety_volt[f/F_PER_V]
-                    ));
+                    f, freq, fmax, safety_volt[f/F_PER_V]));
         end
       end
     endfunction

@@ -361,7 +361,11 @@ elsewhere. The DVFS safety monitor checks in every cycle that no PLL model
 may run above the highest VF-table frequency whose voltage is at or below
 the lowest voltage its regulator model may be at. It tracks VF-table writes
 that complete without `PSLVERR` and goes back to the reset table in the
-first cycle of every reset.
+first cycle of every reset. A PLL may run at any frequency from a reset to
+its first lock, and the PLL model keeps the frequency it had before the
+reset, so in that time the monitor checks only the code of a request raised
+since the reset. From the first lock on it checks the highest frequency the
+PLL may run at.
 
 ## Event log
 
@@ -405,6 +409,7 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `pstate_cmd_reset` | Reset in every cycle from 2 to NF+8 cycles after the boot PLL lock, so in each P-state command's grant cycle, the three cycles after it and its landing, and again 2 to 12 cycles after the first lock towards a target. Every lock lands once at its own cores, every domain returns to P0 and its boot state, and the targets land afterwards |
 | `dvfs_boot_low` | Reset, `DVFS_BOOT_PSTATE = 8` written in the request gap with every regulator at the P0 voltage, then DVFS enabled. No PLL runs above the frequency of its regulator's voltage, and every domain ends at its boot state |
 | `dvfs_boot_held` | The same boot with every regulator leaving reset at the P-state 8 voltage (`vreg.boot_vcode`) |
+| `dvfs_reset_table_boot8`, `dvfs_reset_table_boot0` | A written VF table with the reset voltages and every frequency one P-state up (0xFF at P15), every domain run at P15 by manual targets, then a reset with every PLL above what the reset table allows at its voltage. After the reset the boot P-state is written in the request gap. Every PLL's first request rises in cycle `DVFS_REQ_GAP + 2` at the boot P-state of the reset table if it fits the P0 ceiling and at P0 otherwise, each regulator requests the boot voltage four cycles after the last lock of its PLLs seen at the port, a PLL that booted at P0 requests the boot P-state four cycles after its regulator's acknowledge, and every domain, core P-state, `DVFS_FIDX` and `DVFS_VIDX` ends at the boot P-state before the first targets. The safety monitor must flag nothing after the reset |
 | `droop_directed` | Latency 6 on every cluster in both scopes, the `DRP_THRESH[5] = 0x2A` and `DRP_RELEASE_DWELL = 96` case, re-arm at the trip code plus one, escalation, trips during the release ramp, the filter, threshold writes on a crossing |
 | `droop_rand_*` | Seeded droop waveforms with threshold writes around crossings, current trips and DVFS traffic, filter and scope fixed or changing |
 | `cur_limit` | Throttle 4 cycles after the Nth over-limit sample, release through the ramp, a droop on a held rail |
