@@ -28,8 +28,9 @@ LANDING_FLOOR = {"rail": 600, "ivr": 2000}
 # the averager, 32 in the capping controller), the allocator publishes 320 cycles
 # after it, and the sequencer uses a target from the cycle after it is loaded. The
 # epoch schedule promises the targets only by epoch cycle 700, so from cycle 646
-# to 700 either target may be in force. The starts then narrow, epoch by epoch,
-# the one cycle from which every domain uses the new targets.
+# to 700 either target may be in force. The schedule gives every result at a fixed
+# epoch cycle, so the first cycle with the new targets is one epoch cycle for the
+# whole run, and the starts of every epoch narrow it together.
 TARGET_FROM = ep_check.ALLOC_START + ALLOC_LATENCY + 1
 TARGET_TO = 700
 
@@ -56,6 +57,7 @@ class DvfsChecker:
         self.starts = None
         self.target_runs = None
         self.switch = {}
+        self.switch_cycle = (TARGET_FROM, TARGET_TO + 1)
         self.narrowed = False
         if lines is None:
             with open(case / "bench.log", errors="replace") as handle:
@@ -242,9 +244,7 @@ class DvfsChecker:
 
     def window(self, cycle):
         """First and last epoch cycle in which either the old or the new targets may be used."""
-        if not self.narrowed:
-            return TARGET_FROM, TARGET_TO
-        low, high = self.switch.get(cycle // EPOCH, (TARGET_FROM, TARGET_TO + 1))
+        low, high = self.switch_cycle if self.narrowed else (TARGET_FROM, TARGET_TO + 1)
         return (low, high - 1) if low <= high else (TARGET_FROM, TARGET_TO)
 
     def choices(self, f, cycle):
@@ -421,16 +421,27 @@ class DvfsChecker:
                  if key.split("_")[-1] in ("boot", "fresh", "normal")}
         print(f"dvfs_check: starts by mode {modes}", flush=True)
 
-        # One target load serves every domain, so one cycle must explain every start
+        # One target load at one epoch cycle serves every domain, so one cycle must explain
+        # every start of the run
         for epoch, (low, high) in sorted(self.switch.items()):
             if low > high:
                 self.fail(f"epoch {epoch}: starts use the new targets in epoch cycle {high} "
                           f"and the old ones in epoch cycle {low - 1}")
+        if self.switch:
+            late = max(self.switch, key=lambda e: self.switch[e][0])
+            early = min(self.switch, key=lambda e: self.switch[e][1])
+            low, high = self.switch[late][0], self.switch[early][1]
+            self.switch_cycle = (low, high)
+            if low > high and late != early:
+                self.fail(f"starts use the new targets in epoch cycle {high} of epoch {early} "
+                          f"and the old ones in epoch cycle {low - 1} of epoch {late}")
         exact = sorted(e for e, (low, high) in self.switch.items() if low == high)
+        low, high = self.switch_cycle
         print(f"dvfs_check: new targets first used in epoch cycle {TARGET_FROM} to "
-              f"{TARGET_TO + 1} by the specification, narrowed by the starts in "
-              f"{len(self.switch)} epochs, to one cycle in {len(exact)} "
-              f"{sorted({self.switch[e][0] for e in exact})}", flush=True)
+              f"{TARGET_TO + 1} by the specification, narrowed by the starts of "
+              f"{len(self.switch)} epochs to {low} to {high} for the run, and to one cycle "
+              f"in {len(exact)} epochs on their own {sorted({self.switch[e][0] for e in exact})}",
+              flush=True)
         self.narrowed = True
 
     # Prompt starts

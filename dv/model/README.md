@@ -134,10 +134,11 @@ averager and 32 in the capping controller), the allocator publishes 320
 cycles later, and the sequencer uses a target from the cycle after it is
 loaded. The new targets are therefore first used in an epoch cycle from 646
 to 701. Inside that range a start may follow the old or the new targets.
-Every domain loads its targets in the same cycle, so the starts of an epoch
-must agree on one first cycle. The checker narrows that cycle from the
-starts, fails when no cycle fits them all, and then checks for late starts
-against the narrowed range.
+Every domain loads its targets in the same cycle, and the schedule gives
+every result at a fixed epoch cycle, so the starts of the whole run must
+agree on one first epoch cycle. The checker narrows that cycle from the
+starts of every epoch together, fails when no cycle fits them all, and then
+checks for late starts against the narrowed range in every epoch.
 
 ## Plant and gains
 
