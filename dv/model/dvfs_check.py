@@ -421,8 +421,11 @@ class DvfsChecker:
                  if key.split("_")[-1] in ("boot", "fresh", "normal")}
         print(f"dvfs_check: starts by mode {modes}", flush=True)
 
-        # One target load at one epoch cycle serves every domain, so one cycle must explain
-        # every start of the run
+        self.narrow_switch()
+
+    def narrow_switch(self):
+        """One target load at one epoch cycle serves every domain, so one cycle must explain
+        every start of the run."""
         for epoch, (low, high) in sorted(self.switch.items()):
             if low > high:
                 self.fail(f"epoch {epoch}: starts use the new targets in epoch cycle {high} "
