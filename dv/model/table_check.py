@@ -17,11 +17,20 @@ FLOOR_SUM_MAX = 0xFFFFF
 ALLOC_EARLIEST = 292 + 1 + 32 + 320
 
 # Address ranges the model covers completely, every other word inside them is unmapped
-COVERED = ((0x004, 0x010), (0x0AC, 0x0B0), (0x100, 0xBC0))
+COVERED = ((0x004, 0x010), (0x018, 0x038), (0x0AC, 0x0B0), (0x100, 0xBC4), (0xBD0, 0xBE8))
 
-TABLES = ("CAP_GAIN", "EST_WEIGHT", "EST_LEAK", "EST_DYN_SCALE", "EST_LEAK_SCALE", "ALLOC_MANUAL",
-          "ALLOC_WEIGHT", "ALLOC_FLOOR_MW", "ALLOC_CEIL_MW", "ALLOC_MANUAL_TARGET", "ALLOC_PCOEF",
-          "ALLOC_VSQ")
+TABLES = ("LIM_FAST_MW", "LIM_SHORT_MW", "LIM_LONG_MW", "LIM_ENABLE", "WIN_SHORT_LEN", "WIN_LONG_LEN",
+          "AVG_SHORT_SHIFT", "AVG_LONG_SHIFT", "CAP_KP", "CAP_KI", "CAP_MIN_MW", "CAP_MAX_MW", "CAP_GAIN",
+          "EST_WEIGHT", "EST_LEAK", "EST_DYN_SCALE", "EST_LEAK_SCALE", "ALLOC_MANUAL", "ALLOC_WEIGHT",
+          "ALLOC_FLOOR_MW", "ALLOC_CEIL_MW", "ALLOC_MANUAL_TARGET", "ALLOC_PCOEF", "ALLOC_VSQ", "DVFS_VF")
+
+# Registers the test reads but never writes, so the model keeps their reset values
+READ_ONLY_HERE = ("DVFS_CTRL", "DVFS_REQ_GAP", "DVFS_VREG_ERR_LO", "DVFS_VREG_ERR_HI", "DVFS_PLL_ERR_LO",
+                  "DVFS_PLL_ERR_HI")
+
+# Window values as low and high words, with the window and the value each word reads
+WINDOW_WORDS = {"WIN_SHORT_LAST": ("short", "last"), "WIN_SHORT_NEXT": ("short", "next"),
+                "WIN_LONG_LAST": ("long", "last"), "WIN_LONG_NEXT": ("long", "next")}
 
 # Minimum counts of a run, so that a run that drove too little fails
 MINIMUM = {
@@ -36,6 +45,21 @@ MINIMUM = {
     "transfers in a boundary cycle": 10,
     "manual targets compared": 20,
     "floor sums compared": 5,
+    "short commits applied": 10,
+    "long commits applied": 2,
+    "zero lengths refused": 3,
+    "reads with an uncommitted shadow": 200,
+    "reads of a committed merge over an uncommitted shadow": 10,
+    "reads of a commit after a reset cleared the shadow": 3,
+    "window words compared": 100,
+    "window reads one or two cycles after their boundary": 2,
+    "VF writes accepted": 20,
+    "VF writes refused in the start-up gap": 3,
+    "VF writes in the last gap cycle": 2,
+    "VF writes in the first cycle after the gap": 2,
+    "busy reads set up in the last gap cycle": 2,
+    "busy reads set up in the first cycle after the gap": 2,
+    "domain error words compared": 20,
 }
 
 
@@ -55,10 +79,19 @@ def register_map(variant):
     """The part of the map that the test drives, from the register tables of the specification."""
     na = 16 if variant == "rail" else 64
     vf = [((0x50 + 8 * q) << 8) | (0x40 + 12 * q) for q in range(16)]
+    word = 0xFFFFFFFF
     return [
         Register("LIM_COMMIT", 0x004, 1, "WO", None, 0x1, 0, LIM),
         Register("LIM_PENDING", 0x008, 1, "RO", None, 0x7, 0, None),
         Register("LOCK", 0x00C, 1, "RW", "direct", 0x7F, 0, None),
+        Register("WIN_SHORT_LAST_LO", 0x018, 1, "RO", None, word, 0, None),
+        Register("WIN_SHORT_LAST_HI", 0x01C, 1, "RO", None, word, 0, None),
+        Register("WIN_SHORT_NEXT_LO", 0x020, 1, "RO", None, word, 0x1000, None),
+        Register("WIN_SHORT_NEXT_HI", 0x024, 1, "RO", None, word, 0, None),
+        Register("WIN_LONG_LAST_LO", 0x028, 1, "RO", None, word, 0, None),
+        Register("WIN_LONG_LAST_HI", 0x02C, 1, "RO", None, word, 0, None),
+        Register("WIN_LONG_NEXT_LO", 0x030, 1, "RO", None, word, 0x4000, None),
+        Register("WIN_LONG_NEXT_HI", 0x034, 1, "RO", None, word, 0, None),
         Register("ALLOC_FLOOR_SUM_MW", 0x0AC, 1, "RO", None, 0xFFFFF, 0, None),
         Register("LIM_FAST_MW", 0x100, 1, "RW", "epoch", 0xFFFFF, 200000, LIM),
         Register("LIM_SHORT_MW", 0x104, 1, "RW", "short", 0xFFFFF, 180000, LIM),
@@ -86,6 +119,13 @@ def register_map(variant):
         Register("ALLOC_PCOEF", 0xB00, 16, "RW", "epoch", 0xFFFF, 0, ALLOC),
         Register("ALLOC_VSQ", 0xB40, 16, "RW", "epoch", 0xFFFF, 0, ALLOC),
         Register("DVFS_VF", 0xB80, 16, "RW", "direct", 0xFFFF, vf, DVFS),
+        Register("DVFS_CTRL", 0xBC0, 1, "RW", "direct", 0x1, 0, DVFS),
+        Register("DVFS_REQ_GAP", 0xBD0, 1, "RW", "direct", 0xFFFF, 300, DVFS),
+        Register("DVFS_STATUS", 0xBD4, 1, "RO", None, 0x1, 1, None),
+        Register("DVFS_VREG_ERR_LO", 0xBD8, 1, "W1C", None, word, 0, None),
+        Register("DVFS_VREG_ERR_HI", 0xBDC, 1, "W1C", None, word, 0, None),
+        Register("DVFS_PLL_ERR_LO", 0xBE0, 1, "W1C", None, word, 0, None),
+        Register("DVFS_PLL_ERR_HI", 0xBE4, 1, "W1C", None, word, 0, None),
     ]
 
 
@@ -124,6 +164,11 @@ class Block:
         self.reset()
 
     def reset(self):
+        # Shadow copies that the reset clears before a commit applied them
+        self.cleared = set()
+        if hasattr(self, "shadow"):
+            self.cleared = {addr for addr, value in self.shadow.items()
+                            if self.by_addr[addr][0].klass in GROUPS and value != self.active[addr]}
         self.active = {}
         self.shadow = {}
         for addr, (reg, index) in self.by_addr.items():
@@ -135,12 +180,21 @@ class Block:
         self.next_epoch = 0
         self.next_short = self.value("WIN_SHORT_LEN") * EPOCH
         self.next_long = self.value("WIN_LONG_LEN") * EPOCH
+        self.last = {"short": 0, "long": 0}
+        self.holding = dict.fromkeys(WINDOW_WORDS, 0)
         self.done = -1
 
-        # Allocator results per epoch, None where the run is not in manual mode and not yet seen
+        # Shadow copies merged from partial strobes over an uncommitted shadow, before and after a commit
+        self.merged = set()
+        self.applied = {"merge": set(), "cleared": set()}
+
+        # Allocator results per epoch from the model, None where the run is not in manual mode
         self.targets = {0: [0] * self.na}
         self.floor_sum = {0: 0}
         self.switch = {}
+
+        # First read of each automatic target, keyed by the epoch of its run and the domain
+        self.first_read = {}
 
     def value(self, name, index=0):
         return self.active[self.addr_of[name] + 4 * index]
@@ -149,6 +203,32 @@ class Block:
         for addr, (reg, _) in self.by_addr.items():
             if reg.klass == group:
                 self.active[addr] = self.shadow[addr]
+                for kind, marked in (("merge", self.merged), ("cleared", self.cleared)):
+                    if addr in marked:
+                        self.applied[kind].add(addr)
+                    else:
+                        self.applied[kind].discard(addr)
+        self.merged = {addr for addr in self.merged if self.by_addr[addr][0].klass != group}
+        self.cleared = {addr for addr in self.cleared if self.by_addr[addr][0].klass != group}
+
+    def gap(self):
+        return max(self.value("DVFS_REQ_GAP"), 1)
+
+    def window(self, name, setup):
+        """Value of a window word read with its setup phase in cycle setup, after boundaries up to setup - 1."""
+        base = name[:-3]
+        window, kind = WINDOW_WORDS[base]
+        if name.endswith("_HI"):
+            return self.holding[base]
+        last = self.last[window]
+        if kind == "last":
+            value = last
+        elif last > 0 and setup - last <= 2:
+            value = last
+        else:
+            value = self.next_short if window == "short" else self.next_long
+        self.holding[base] = value >> 32
+        return value & 0xFFFFFFFF
 
     def end_of_cycle(self, cycle, commit=False, stats=None):
         """Boundaries of one cycle, then the commit written in it."""
@@ -165,8 +245,10 @@ class Block:
                         stats["epoch commits applied with a table group locked"] += 1
         if hit["short"]:
             self.next_short = cycle + self.value("WIN_SHORT_LEN") * EPOCH
+            self.last["short"] = cycle
         if hit["long"]:
             self.next_long = cycle + self.value("WIN_LONG_LEN") * EPOCH
+            self.last["long"] = cycle
         if hit["epoch"]:
             self.next_epoch = cycle + EPOCH
             self.epoch_begins(cycle // EPOCH)
@@ -206,7 +288,8 @@ class Checker:
         self.block = Block(self.registers, variant)
         self.errors = []
         self.stats = {key: 0 for key in MINIMUM}
-        self.stats.update({"short commits applied": 0, "long commits applied": 0, "writes accepted": 0,
+        self.stats.update({"writes accepted": 0, "partial writes merged over an uncommitted shadow": 0,
+                           "automatic targets read again": 0,
                            "reads refused": 0, "commits written in a boundary cycle": 0,
                            "shadow writes in a boundary cycle of their pending group": 0,
                            "epoch commits applied with a table group locked": 0})
@@ -264,16 +347,24 @@ class Checker:
         if verdict is None:
             return
         if verdict == "old":
-            expected, holder = old, old_list
+            expected = old
         elif verdict == "new":
-            expected, holder = new, new_list
+            expected = new
         elif verdict == "either":
             return
         else:
             self.fail(tick, f"{what} reads {seen}, expected {old} or {new}")
             return
         if expected is None:
-            holder[index] = seen
+            # Compare with the first read of the same run, a check of the design against itself
+            run = epoch - 1 if verdict == "old" else epoch
+            first = block.first_read.get((run, index))
+            if first is None:
+                block.first_read[(run, index)] = seen
+            else:
+                self.stats["automatic targets read again"] += 1
+                if seen != first:
+                    self.fail(tick, f"{what} reads {seen}, but {first} earlier from the run of epoch {run}")
             return
         self.stats["manual targets compared"] += 1
         if seen != expected:
@@ -329,10 +420,33 @@ class Checker:
             expected = block.lock
         elif reg.access == "WO":
             expected = 0
+        elif reg.name[:-3] in WINDOW_WORDS:
+            expected = block.window(reg.name, setup)
+            self.stats["window words compared"] += 1
+            window = WINDOW_WORDS[reg.name[:-3]][0]
+            if reg.name.endswith("NEXT_LO") and block.last[window] > 0 and setup - block.last[window] <= 2:
+                self.stats["window reads one or two cycles after their boundary"] += 1
+        elif reg.name == "DVFS_STATUS":
+            # Busy from cycle 0 through the gap, because no acknowledge is ever high and no request starts
+            expected = int(setup <= block.gap())
+            if setup == block.gap():
+                self.stats["busy reads set up in the last gap cycle"] += 1
+            elif setup == block.gap() + 1:
+                self.stats["busy reads set up in the first cycle after the gap"] += 1
+        elif reg.access == "W1C":
+            expected = 0
+            self.stats["domain error words compared"] += 1
         else:
             expected = block.active[word]
             if expected != reg.reset[index]:
                 self.changed_seen.add(word)
+            if reg.klass in GROUPS and block.shadow[word] != expected:
+                self.stats["reads with an uncommitted shadow"] += 1
+            for kind, key in (("merge", "reads of a committed merge over an uncommitted shadow"),
+                              ("cleared", "reads of a commit after a reset cleared the shadow")):
+                if word in block.applied[kind]:
+                    block.applied[kind].discard(word)
+                    self.stats[key] += 1
         if data != expected:
             self.fail(tick, f"{name} set up in cycle {setup} reads 0x{data:08x}, expected 0x{expected:08x}")
 
@@ -374,6 +488,18 @@ class Checker:
             reason = "writes refused while pending"
         elif reg.name in ("WIN_SHORT_LEN", "WIN_LONG_LEN") and merged == 0:
             reason = "zero lengths refused"
+        elif reg.name in READ_ONLY_HERE:
+            self.fail(tick, f"write to {name}: the test never writes it and the model keeps its reset value")
+            return
+        elif reg.name == "DVFS_VF" and block.value("DVFS_CTRL") & 1:
+            reason = "VF writes refused while enabled"
+        elif reg.name == "DVFS_VF" and cycle <= block.gap():
+            reason = "VF writes refused in the start-up gap"
+        if reg.name == "DVFS_VF" and prot & 1 and not block.lock >> DVFS & 1:
+            if cycle == block.gap():
+                self.stats["VF writes in the last gap cycle"] += 1
+            elif cycle == block.gap() + 1:
+                self.stats["VF writes in the first cycle after the gap"] += 1
         if reason is not None:
             self.stats[reason] = self.stats.get(reason, 0) + 1
             if not err:
@@ -381,15 +507,14 @@ class Checker:
                                 f"expected PSLVERR ({reason})")
             block.end_of_cycle(cycle, stats=self.stats)
             return
-        if reg.name == "DVFS_VF":
-            self.fail(tick, f"privileged write to {name}: the model does not decide the sequencer's refusal")
-            return
         if err:
             self.fail(tick, f"write of 0x{data:08x} strobes {strb:04b} to {name} in cycle {cycle} "
                             f"answers PSLVERR, expected none")
             block.end_of_cycle(cycle, stats=self.stats)
             return
         self.stats["writes accepted"] += 1
+        if reg.name == "DVFS_VF":
+            self.stats["VF writes accepted"] += 1
         if reg.name in self.accepted:
             self.accepted[reg.name] += 1
         commit = reg.name == "LIM_COMMIT" and data & 1 and strb & 1
@@ -397,16 +522,38 @@ class Checker:
         if reg.name == "LOCK":
             block.lock |= data & mask
         elif reg.access == "RW":
+            if reg.klass in GROUPS:
+                self.mark_merge(block, reg, word, data, mask, merged)
             block.shadow[word] = merged
             if reg.klass == "direct":
                 block.active[word] = merged
+
+    def mark_merge(self, block, reg, word, data, mask, merged):
+        """Follow a shadow value that only a merge into the shadow copy, not the active copy, gives."""
+        block.cleared.discard(word)
+        over_active = (block.active[word] & ~mask) | (data & mask)
+        if mask and mask != reg.bits and merged != over_active:
+            block.merged.add(word)
+            self.stats["partial writes merged over an uncommitted shadow"] += 1
+        elif mask == reg.bits:
+            block.merged.discard(word)
+
+    def port(self, tick, words):
+        """DVFS_CTRL stays 0 and the device models never acknowledge unasked, so every port stays low."""
+        if self.release is None:
+            return
+        self.stats["port changes after reset release"] = self.stats.get("port changes after reset release", 0) + 1
+        req, ack = int(words[3]), int(words[5])
+        if req or ack:
+            self.fail(tick, f"{words[0]} {words[2]} shows request {req} and acknowledge {ack}, expected both low "
+                            f"with the sequencer disabled")
 
     def run(self, log):
         last = 0
         ended = False
         for number, line in enumerate(log.read_text().splitlines(), 1):
             words = line.split()
-            if not words or words[0] not in ("RST", "WR", "RD", "END", "ABORT"):
+            if not words or words[0] not in ("RST", "WR", "RD", "END", "ABORT", "VREG", "PLL"):
                 continue
             try:
                 tick = int(words[1])
@@ -415,6 +562,9 @@ class Checker:
                 last = tick
                 if words[0] == "RST":
                     if words[2] == "0":
+                        # Apply the boundaries before the reset, so that only uncommitted shadows count as cleared
+                        if self.release is not None and tick > self.release:
+                            self.block.advance(self.cycle_of(tick) - 1, self.stats)
                         self.reset_low = tick
                         self.block.reset()
                     else:
@@ -424,6 +574,8 @@ class Checker:
                     self.write(tick, addr, data, strb, int(words[5]), int(words[6]))
                 elif words[0] == "RD":
                     self.read(tick, int(words[2], 16), int(words[3], 16), int(words[5]))
+                elif words[0] in ("VREG", "PLL"):
+                    self.port(tick, words)
                 elif words[0] == "ABORT":
                     self.fail(tick, "a transfer was dropped by reset, which the test never plans")
                 else:
