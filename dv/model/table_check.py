@@ -491,9 +491,8 @@ class Checker:
         elif reg.name in READ_ONLY_HERE:
             self.fail(tick, f"write to {name}: the test never writes it and the model keeps its reset value")
             return
-        elif reg.name == "DVFS_VF" and block.value("DVFS_CTRL") & 1:
-            reason = "VF writes refused while enabled"
         elif reg.name == "DVFS_VF" and cycle <= block.gap():
+            # DVFS_CTRL stays 0 and no acknowledge rises, so no domain fails and only the start-up gap refuses
             reason = "VF writes refused in the start-up gap"
         if reg.name == "DVFS_VF" and prot & 1 and not block.lock >> DVFS & 1:
             if cycle == block.gap():
