@@ -25,8 +25,7 @@ TABLES = ("LIM_FAST_MW", "LIM_SHORT_MW", "LIM_LONG_MW", "LIM_ENABLE", "WIN_SHORT
           "ALLOC_FLOOR_MW", "ALLOC_CEIL_MW", "ALLOC_MANUAL_TARGET", "ALLOC_PCOEF", "ALLOC_VSQ", "DVFS_VF")
 
 # Registers the test reads but never writes, so the model keeps their reset values
-READ_ONLY_HERE = ("DVFS_CTRL", "DVFS_REQ_GAP", "DVFS_VREG_ERR_LO", "DVFS_VREG_ERR_HI", "DVFS_PLL_ERR_LO",
-                  "DVFS_PLL_ERR_HI")
+READ_ONLY_HERE = ("DVFS_REQ_GAP", "DVFS_VREG_ERR_LO", "DVFS_VREG_ERR_HI", "DVFS_PLL_ERR_LO", "DVFS_PLL_ERR_HI")
 
 # Window values as low and high words, with the window and the value each word reads
 WINDOW_WORDS = {"WIN_SHORT_LAST": ("short", "last"), "WIN_SHORT_NEXT": ("short", "next"),
@@ -54,6 +53,8 @@ MINIMUM = {
     "window words compared": 100,
     "window reads one or two cycles after their boundary": 2,
     "VF writes accepted": 20,
+    "VF writes refused while enabled": 3,
+    "request rises checked": 10,
     "VF writes refused in the start-up gap": 3,
     "VF writes in the last gap cycle": 2,
     "VF writes in the first cycle after the gap": 2,
@@ -298,6 +299,12 @@ class Checker:
         self.reset_low = None
         self.release = None
 
+        # Regulator and PLL ports from the log, and DVFS_CTRL.ENABLE by the tick it is in force from
+        self.nf = 16 if variant == "rail" else 64
+        self.port_state = {}
+        self.quiet_since = 0
+        self.enable_from = [(0, 0)]
+
     def fail(self, tick, text):
         self.errors.append(f"tick {tick}: {text}")
 
@@ -427,8 +434,13 @@ class Checker:
             if reg.name.endswith("NEXT_LO") and block.last[window] > 0 and setup - block.last[window] <= 2:
                 self.stats["window reads one or two cycles after their boundary"] += 1
         elif reg.name == "DVFS_STATUS":
-            # Busy from cycle 0 through the gap, because no acknowledge is ever high and no request starts
-            expected = int(setup <= block.gap())
+            expected = self.busy(setup_tick)
+            if expected is None:
+                self.stats["busy reads left to the sequencer"] = self.stats.get("busy reads left to the sequencer", 0) + 1
+                expected = data
+            elif setup > block.gap():
+                key = f"busy reads after the gap reading {expected}"
+                self.stats[key] = self.stats.get(key, 0) + 1
             if setup == block.gap():
                 self.stats["busy reads set up in the last gap cycle"] += 1
             elif setup == block.gap() + 1:
@@ -491,9 +503,15 @@ class Checker:
         elif reg.name in READ_ONLY_HERE:
             self.fail(tick, f"write to {name}: the test never writes it and the model keeps its reset value")
             return
+        elif reg.name == "DVFS_VF" and block.value("DVFS_CTRL") & 1:
+            reason = "VF writes refused while enabled"
         elif reg.name == "DVFS_VF" and cycle <= block.gap():
-            # DVFS_CTRL stays 0 and no acknowledge rises, so no domain fails and only the start-up gap refuses
             reason = "VF writes refused in the start-up gap"
+        elif reg.name == "DVFS_VF" and self.busy(tick) == 1:
+            reason = "VF writes refused during a handshake"
+        elif reg.name == "DVFS_VF" and self.busy(tick) is None and err:
+            # Only the sequencer knows whether a P-state command still waits, so the answer decides
+            reason = "VF writes refused while settling, as the design answered"
         if reg.name == "DVFS_VF" and prot & 1 and not block.lock >> DVFS & 1:
             if cycle == block.gap():
                 self.stats["VF writes in the last gap cycle"] += 1
@@ -514,6 +532,11 @@ class Checker:
         self.stats["writes accepted"] += 1
         if reg.name == "DVFS_VF":
             self.stats["VF writes accepted"] += 1
+            if self.busy(tick) is None:
+                self.stats["VF writes taken while settling, as the design answered"] = \
+                    self.stats.get("VF writes taken while settling, as the design answered", 0) + 1
+        if reg.name == "DVFS_CTRL":
+            self.enable_from.append((tick + 1, merged & 1))
         if reg.name in self.accepted:
             self.accepted[reg.name] += 1
         commit = reg.name == "LIM_COMMIT" and data & 1 and strb & 1
@@ -537,15 +560,40 @@ class Checker:
         elif mask == reg.bits:
             block.merged.discard(word)
 
+    def enabled(self, tick):
+        return [value for start, value in self.enable_from if start <= tick][-1]
+
     def port(self, tick, words):
-        """DVFS_CTRL stays 0 and the device models never acknowledge unasked, so every port stays low."""
-        if self.release is None:
-            return
-        self.stats["port changes after reset release"] = self.stats.get("port changes after reset release", 0) + 1
+        """Follow every request and acknowledge, and check that a request rises only after a cycle with enable set."""
+        key = (words[0], int(words[2]))
         req, ack = int(words[3]), int(words[5])
-        if req or ack:
-            self.fail(tick, f"{words[0]} {words[2]} shows request {req} and acknowledge {ack}, expected both low "
-                            f"with the sequencer disabled")
+        was_req, _ = self.port_state.get(key, (0, 0))
+        if self.release is not None and req and not was_req:
+            self.stats["request rises checked"] += 1
+            if not self.enabled(tick - 1):
+                self.fail(tick, f"{words[0]} {words[2]} raises its request with DVFS_CTRL.ENABLE 0 in the cycle before")
+        was_high = any(req or ack for req, ack in self.port_state.values())
+        self.port_state[key] = (req, ack)
+        high = any(req or ack for req, ack in self.port_state.values())
+        if was_high and not high:
+            self.quiet_since = tick
+        elif high:
+            self.quiet_since = None
+
+    def busy(self, tick):
+        """Sequencer busy in a cycle: 1, 0, or None where only the sequencer knows.
+
+        A request high at the port is an engine in Rise, and an acknowledge high two cycles before is
+        seen high, so the engine is still in Fall. Once every port has been low for the synchronizer,
+        the step to Idle and the longest wait of a P-state command for its grant, nothing is busy.
+        """
+        if self.cycle_of(tick) <= self.block.gap():
+            return 1
+        if self.quiet_since is None or self.quiet_since > tick - 2:
+            return 1
+        if tick < self.quiet_since + self.nf + 8:
+            return None
+        return 0
 
     def run(self, log):
         last = 0
@@ -566,6 +614,7 @@ class Checker:
                             self.block.advance(self.cycle_of(tick) - 1, self.stats)
                         self.reset_low = tick
                         self.block.reset()
+                        self.enable_from.append((tick, 0))
                     else:
                         self.release = tick
                 elif words[0] == "WR":

@@ -19,6 +19,7 @@ class test_table_random extends lat_test_base;
   int unsigned vf_addr;
   int unsigned short_len_addr;
   int unsigned long_len_addr;
+  bit vf_frozen;
 
   virtual function void configure();
     void'($value$plusargs("SEGMENTS=%d", segments));
@@ -27,8 +28,8 @@ class test_table_random extends lat_test_base;
     env.log_codes = 0;
     env.log_current = 0;
 
-    // The sequencer is never enabled here, so no PLL moves, and a random VF table is not meant
-    // to be safe for the plant's idle state. table_check.py checks that no request rises.
+    // A random VF table is not meant to be safe for the plant, so the safety monitor is off.
+    // table_check.py checks instead that a request rises only while the sequencer is enabled.
     env.safety.enable = 0;
     gap = int'(reset_value("DVFS_REQ_GAP"));
     build_pools();
@@ -153,13 +154,27 @@ class test_table_random extends lat_test_base;
   task write_entry(int unsigned addr, longint unsigned setup_tick = 0, bit partial = 0,
                    bit privileged = 0);
     logic [3:0] strb;
+    logic [31:0] data;
     int prot;
     bit slverr;
     strb = pick.chance(500) ? 4'hF : 4'(pick.range(0, 15));
     if (partial) strb = 4'(pick.range(1, 14));
     prot = draw_prot();
     if (privileged) prot = prot | 1;
-    env.apb.write(on_bus(addr), draw_data(addr), slverr, strb, prot, setup_tick);
+    data = draw_data(addr);
+
+    // Once the sequencer has run, write a VF entry back with its own value until the next reset
+    // A new entry can leave a locked PLL above its regulator's ceiling, which the specification
+    // leaves to firmware and the design's assertion a_locked_fits stops on.
+    // A placed transfer becomes a read of the entry, so that the next one keeps its cycle.
+    if (vf_frozen && addr >= vf_addr && addr < vf_addr + 64) begin
+      if (setup_tick != 0) begin
+        read_entry(addr, setup_tick);
+        return;
+      end
+      env.apb.read(12'(addr), data, slverr);
+    end
+    env.apb.write(on_bus(addr), data, slverr, strb, prot, setup_tick);
     recent.push_back(addr);
     if (recent.size() > 8) void'(recent.pop_front());
   endtask
@@ -332,18 +347,39 @@ class test_table_random extends lat_test_base;
     end
   endtask
 
-  task traffic(int length);
+  // Set DVFS_CTRL.ENABLE, privileged with every strobe, so that only LOCK.DVFS can refuse it
+  task write_enable(bit enable);
+    bit slverr;
+    if (enable) vf_frozen = 1;
+    env.apb.write(12'(reg_addr("DVFS_CTRL")), 32'(enable), slverr, 4'hF, 1);
+    note($sformatf("DVFS_CTRL write %0d, PSLVERR %0d", enable, slverr));
+  endtask
+
+  // With a stretch, the sequencer is enabled for 500 to 2,500 cycles in the first half of the segment
+  task traffic(int length, bit stretch);
     int lock_epoch;
     int lock_phase;
     int aimed_epoch;
     longint unsigned epoch;
     longint unsigned phase;
+    longint unsigned enable_at;
+    longint unsigned disable_at;
     lock_epoch = pick.chance(600) ? pick.range(length / 2, length - 1) : -1;
     lock_phase = pick.range(0, EPOCH_CYCLES - 100);
     aimed_epoch = -1;
+    enable_at = stretch ? longint'(pick.range(EPOCH_CYCLES, length * EPOCH_CYCLES / 2)) : 0;
+    disable_at = enable_at + longint'(pick.range(500, 2500));
     while (env.cycle < longint'(length) * EPOCH_CYCLES) begin
       epoch = env.cycle / EPOCH_CYCLES;
       phase = env.cycle % EPOCH_CYCLES;
+      if (stretch && enable_at != 0 && env.cycle >= enable_at) begin
+        write_enable(1);
+        enable_at = 0;
+      end
+      if (stretch && enable_at == 0 && disable_at != 0 && env.cycle >= disable_at) begin
+        write_enable(0);
+        disable_at = 0;
+      end
       if (int'(epoch) == lock_epoch && phase >= longint'(lock_phase)) begin
         write_lock();
         lock_epoch = -1;
@@ -393,9 +429,11 @@ class test_table_random extends lat_test_base;
     if (pick.chance(500)) write_entry(draw_entry(), setup);
     else read_entry(draw_entry(), setup);
     env.wait_tick(from + longint'(cycles));
+    vf_frozen = 0;
   endtask
 
-  // Every fourth segment runs long enough for long-window boundaries at the reset length
+  // Every fourth segment runs long enough for long-window boundaries at the reset length, and every
+  // third enables the sequencer for a stretch
   virtual task run();
     note($sformatf("%0d segments of about %0d epochs, %0d elements, %0d edges, %0d holes", segments,
                    epochs, entries.size(), edges.size(), holes.size()));
@@ -407,7 +445,7 @@ class test_table_random extends lat_test_base;
       note($sformatf("segment %0d, %0d epochs", segment, length));
       gap_edge(segment);
       fill(segment == 0);
-      traffic(length);
+      traffic(length, segment % 3 == 2);
       sweep();
     end
   endtask
