@@ -81,7 +81,7 @@ class test_table_random extends lat_test_base;
       edges.push_back(info.addr);
       edges.push_back(info.addr + info.stride * (info.count - 1));
 
-      // The word after the VF table is DVFS_CTRL, which must stay 0
+      // The word after the VF table is DVFS_CTRL, which only the enabled stretch writes
       if (info.addr != vf_addr) edges.push_back(info.addr + info.stride * info.count);
     end
     short_len_addr = reg_addr("WIN_SHORT_LEN");
