@@ -19,25 +19,24 @@ IRQ_BITS = 0x7FF
 SHOW = 25
 BEFORE_ALL = -(10**9)
 
+# Phases in which the specification allows a second timeout
+PHASES = ("Rise", "Fall", "Low")
+
 # Clear cases the test must place, for regulators and PLLs alike unless named
 REQUIRED = [
-    ("regulator", "clear one cycle before the error"),
-    ("regulator", "clear in the timeout cycle"),
-    ("regulator", "clear in the first error cycle"),
-    ("regulator", "clear in the timeout cycle, Low"),
-    ("regulator", "clear in the first error cycle, Low"),
     ("regulator", "write without a clear in the first error cycle, lane off"),
     ("regulator", "write without a clear in the first error cycle, bit zero"),
     ("regulator", "DVFS_ERR cleared in its set cycle"),
     ("regulator", "DVFS_ERR cleared one cycle after its set"),
     ("regulator", "flag falling as another rises"),
-    ("PLL", "clear one cycle before the error"),
-    ("PLL", "clear in the timeout cycle"),
-    ("PLL", "clear in the first error cycle"),
     ("PLL", "write without a clear in the first error cycle, lane off"),
     ("PLL", "DVFS_ERR cleared in its set cycle"),
     ("PLL", "flag falling as another rises"),
-]
+    ("regulator", "clear in the timeout cycle above P0"),
+    ("PLL", "clear in the timeout cycle above P0"),
+] + [(kind, f"{case}, {phase}") for kind in ("regulator", "PLL") for phase in PHASES
+     for case in ("clear one cycle before the error", "clear in the timeout cycle",
+                  "clear in the first error cycle")]
 
 
 def track(initial):
@@ -55,6 +54,7 @@ class Checker:
         self.variant = variant
         self.nf, self.nv, _ = ref.build_sizes(variant)
         _, self.registers = parse_regs_header(variant=variant)
+        self.vf = self.registers["DVFS_VF"]["reset"]
         self.problems = []
         self.cases = defaultdict(int)
         self.read_log(path)
@@ -129,6 +129,16 @@ class Checker:
                 mask = lanes_of(strb) & reg["bits"]
                 line.set(cycle + 1, (line.values[-1] & ~mask) | (data & mask))
         return line
+
+    def pstate(self, pll, code):
+        """P-state of a request code in the reset table, which the test never rewrites."""
+        codes = [(word >> (0 if pll else 8)) & 0xFF for word in self.vf]
+        return codes.index(code) if code in codes else None
+
+    def held_pstate(self, pll, index, cycle):
+        """P-state of the last request of an engine that rose at or before a cycle."""
+        codes = [code for rise, _, code in self.engines[(pll, index)].requests if rise <= cycle]
+        return self.pstate(pll, codes[-1]) if codes else None
 
     def word(self, pll, index):
         return f"DVFS_{'PLL' if pll else 'VREG'}_ERR_{'LO' if index < 32 else 'HI'}"
@@ -267,12 +277,20 @@ class Checker:
                 if not (one and strobed):
                     continue
                 if cycle + 2 in starts:
-                    self.cases[(kind, "clear one cycle before the error")] += 1
+                    self.cases[(kind, f"clear one cycle before the error, "
+                                      f"{engine.state_at(cycle + 1)}")] += 1
                 if cycle + 1 in starts:
-                    self.cases[(kind, "clear in the timeout cycle")] += 1
-                    self.cases[(kind, f"clear in the timeout cycle, {engine.state_at(cycle)}")] += 1
+                    phase = engine.state_at(cycle)
+                    pstate = self.held_pstate(pll, index, cycle)
+                    self.cases[(kind, f"clear in the timeout cycle, {phase}")] += 1
+                    print(f"dvfs_clear_check: {kind} {index} cleared in the cycle of its second "
+                          f"timeout in {phase}, cycle {cycle}, last request at P{pstate}")
+                    if pstate is None:
+                        self.fail(f"{kind} {index}: the request before cycle {cycle} has a code "
+                                  f"outside the table")
+                    elif pstate > 0:
+                        self.cases[(kind, "clear in the timeout cycle above P0")] += 1
                 if cycle in starts:
-                    self.cases[(kind, "clear in the first error cycle")] += 1
                     self.cases[(kind, f"clear in the first error cycle, {engine.state_at(cycle - 1)}")] += 1
                 if engine.in_error(cycle) and any(key != (pll, index) for key in rises.get(cycle + 1, [])):
                     for other, _ in rises[cycle + 1]:
@@ -297,6 +315,9 @@ def main():
     if not path.exists():
         raise SystemExit(f"{path} is missing")
     checker = Checker(args.variant, path)
+    vf = checker.addr("DVFS_VF")
+    if any(vf <= addr < vf + 4 * len(checker.vf) for _, addr, _, _ in checker.writes):
+        raise SystemExit("the test wrote DVFS_VF, the P-state of a code is taken from the reset table")
     checker.build_engines()
     checker.check_flags()
     checker.check_irq()
