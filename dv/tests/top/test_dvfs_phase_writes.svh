@@ -126,7 +126,7 @@ class test_dvfs_phase_writes extends test_drp_base;
   // Wait until an edge list holds more than a count, and return that edge
   task wait_edge(ref longint unsigned edges[$], input int count, input string what,
                  output longint unsigned at);
-    for (int i = 0; i < 16 * 1024 && edges.size() <= count; i++) env.wait_cycles(1);
+    for (int i = 0; i < 4096 && edges.size() <= count; i++) env.wait_cycles(1);
     at = edges.size() > count ? edges[count] : env.tick;
     if (edges.size() <= count) error($sformatf("no %s", what));
   endtask
@@ -136,7 +136,7 @@ class test_dvfs_phase_writes extends test_drp_base;
     logic [31:0] value;
     string word;
     word = {pll ? "DVFS_PLL_ERR" : "DVFS_VREG_ERR", index < 32 ? "_LO" : "_HI"};
-    for (int i = 0; i < 256; i++) begin
+    for (int i = 0; i < 128; i++) begin
       read(word, value);
       if (value[index%32]) break;
       env.wait_cycles(16);
