@@ -2009,6 +2009,11 @@ Handshake engine
 Each port has one engine. It holds the code that it was started with and
 drives the request. ``T`` is ``max(timeout, 1)`` and ``G`` is
 ``max(req_gap, 1)``, both read from ``i_cfg`` in the cycle that uses them.
+The end of Gap and the timeout of Low, Rise or Fall come in the first cycle
+in which the count of cycles spent in the state, that cycle included, reaches
+the value in force in that cycle. A timeout or gap written during a state is
+therefore compared with the cycles already spent, and a value at or below them
+ends the state in its first cycle in force.
 
 .. list-table:: Engine states
    :header-rows: 1
@@ -2045,11 +2050,11 @@ drives the request. ``T`` is ``max(timeout, 1)`` and ``G`` is
 Every transition takes effect at the end of the cycle named, so the state
 and the request change in the next cycle. The request is therefore high
 exactly in the Rise cycles, rises only in a cycle after an acknowledge was
-seen low, and stays high for at most ``T`` cycles. The request is driven
-directly by a flop, so it never glitches on its way into the regulator or
-PLL clock domain. After reset every engine is in Gap, so each port first
-keeps its request low for ``G`` cycles and then waits, under the timeout,
-for its acknowledge to be low.
+seen low, and stays high for no more cycles than the largest ``T`` in force
+during the Rise. The request is driven directly by a flop, so it never
+glitches on its way into the regulator or PLL clock domain. After reset every
+engine is in Gap, so each port first keeps its request low for ``G`` cycles
+and then waits, under the timeout, for its acknowledge to be low.
 
 A timeout withdraws the request and goes to Gap. The first timeout of a
 handshake holds the code for a retry, so after the gap and a low

@@ -196,10 +196,40 @@ module lat_dvfs_hs #(
   a_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req && !i_ack && !timeout |=> o_req);
 
-  // Request withdrawn by its timeout
+  // Request withdrawn once its count reaches the timeout in force
   a_req_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_req |-> (count_inc <= {1'b0, i_timeout}) || (count_r == '0));
+      o_req && (count_inc >= {1'b0, i_timeout}) |=> !o_req);
+
+  // Count the request cycles and keep the longest timeout since it rose
+  logic [COUNT_W:0] req_length_r;
+  logic [COUNT_W:0] req_length;
+  logic [COUNT_W-1:0] timeout_longest_r;
+  logic [COUNT_W-1:0] timeout_longest;
+
+  assign req_length = req_length_r + 1'b1;
+
+  always_comb begin
+    timeout_longest = (i_timeout == '0) ? COUNT_W'(1) : i_timeout;
+    if (timeout_longest_r > timeout_longest) begin
+      timeout_longest = timeout_longest_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !o_req) begin
+      req_length_r      <= '0;
+      timeout_longest_r <= '0;
+    end else begin
+      req_length_r      <= req_length;
+      timeout_longest_r <= timeout_longest;
+    end
+  end
+
+  // Request never outlasts the longest timeout in force during its Rise
+  a_req_longest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req |-> req_length <= {1'b0, timeout_longest});
 
   // Code stable while requested
   a_code_stable :
