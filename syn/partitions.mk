@@ -101,6 +101,7 @@ PART_UTIL_tlm_tree = 28
 PART_UTIL_thr_tree = $(if $(filter ivr,$(VARIANT)),18,50)
 PART_UTIL_regs_tables = 3
 PART_UTIL_alloc = $(if $(filter ivr,$(VARIANT)),15,35)
+PART_UTIL_alloc_level = $(if $(filter ivr,$(VARIANT)),45,)
 PART_UTIL_alloc_publish = $(if $(filter ivr,$(VARIANT)),45,)
 PART_UTIL_alloc_ptab = $(if $(filter ivr,$(VARIANT)),55,40)
 PART_UTIL_regs_direct = $(if $(filter ivr,$(VARIANT)),38,55)
