@@ -214,10 +214,45 @@ module lat_dvfs_fdom
   a_fhb_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_code <= fhb_r);
 
+  // Table rewrites that void the ceiling rule
+  // Firmware may write a table whose frequency codes decrease, or one that leaves the held lock
+  // above the new ceiling, and the design keeps the ceiling rule under neither. a_locked_fits is
+  // therefore off while the codes decrease, and from a write that lowers the ceiling below the
+  // held bound until the next lock.
+  vf_entry_t [NPSTATE-1:0] vf_prev_r;
+  logic                    vf_ordered;
+  logic                    vf_written;
+  logic                    vf_unsafe;
+  logic                    vf_unsafe_r;
+
+  // Look for a decreasing frequency code
+  always_comb begin
+    vf_ordered = 1'b1;
+    for (int q = 1; q < NPSTATE; q++) begin
+      if (i_vf[q].fcode < i_vf[q-1].fcode) begin
+        vf_ordered = 1'b0;
+      end
+    end
+  end
+
+  // Judge a write in the cycle the new table arrives
+  assign vf_written = i_vf != vf_prev_r;
+  assign vf_unsafe  = vf_unsafe_r || (vf_written && (fhb_r > i_ceiling));
+
+  // Hold the verdict until a lock, and follow the table through reset
+  always_ff @(posedge i_clk) begin
+    vf_prev_r <= i_vf;
+    if (!i_rst_n || hs_acked) begin
+      vf_unsafe_r <= 1'b0;
+    end else begin
+      vf_unsafe_r <= vf_unsafe;
+    end
+  end
+
   // Locked frequency fits a known regulator
   a_locked_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      known_r && i_vnormal |-> fhb_r <= i_ceiling);
+      known_r && i_vnormal && vf_ordered && !vf_unsafe |-> fhb_r <= i_ceiling);
 
   // P-state command held until granted
   a_ps_held :

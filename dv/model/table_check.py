@@ -53,6 +53,7 @@ MINIMUM = {
     "window words compared": 100,
     "window reads one or two cycles after their boundary": 2,
     "VF writes accepted": 20,
+    "VF entries changed after the sequencer ran": 10,
     "VF writes refused while enabled": 3,
     "request rises checked": 10,
     "VF writes refused in the start-up gap": 3,
@@ -304,6 +305,7 @@ class Checker:
         self.port_state = {}
         self.quiet_since = 0
         self.enable_from = [(0, 0)]
+        self.ran = False
 
     def fail(self, tick, text):
         self.errors.append(f"tick {tick}: {text}")
@@ -532,11 +534,14 @@ class Checker:
         self.stats["writes accepted"] += 1
         if reg.name == "DVFS_VF":
             self.stats["VF writes accepted"] += 1
+            if self.ran and merged != block.active[word]:
+                self.stats["VF entries changed after the sequencer ran"] += 1
             if self.busy(tick) is None:
                 self.stats["VF writes taken while settling, as the design answered"] = \
                     self.stats.get("VF writes taken while settling, as the design answered", 0) + 1
         if reg.name == "DVFS_CTRL":
             self.enable_from.append((tick + 1, merged & 1))
+            self.ran = self.ran or bool(merged & 1)
         if reg.name in self.accepted:
             self.accepted[reg.name] += 1
         commit = reg.name == "LIM_COMMIT" and data & 1 and strb & 1
@@ -615,6 +620,7 @@ class Checker:
                         self.reset_low = tick
                         self.block.reset()
                         self.enable_from.append((tick, 0))
+                        self.ran = False
                     else:
                         self.release = tick
                 elif words[0] == "WR":

@@ -19,7 +19,6 @@ class test_table_random extends lat_test_base;
   int unsigned vf_addr;
   int unsigned short_len_addr;
   int unsigned long_len_addr;
-  bit vf_frozen;
 
   virtual function void configure();
     void'($value$plusargs("SEGMENTS=%d", segments));
@@ -163,17 +162,6 @@ class test_table_random extends lat_test_base;
     if (privileged) prot = prot | 1;
     data = draw_data(addr);
 
-    // Once the sequencer has run, write a VF entry back with its own value until the next reset
-    // A new entry can leave a locked PLL above its regulator's ceiling, which the specification
-    // leaves to firmware and the design's assertion a_locked_fits stops on.
-    // A placed transfer becomes a read of the entry, so that the next one keeps its cycle.
-    if (vf_frozen && addr >= vf_addr && addr < vf_addr + 64) begin
-      if (setup_tick != 0) begin
-        read_entry(addr, setup_tick);
-        return;
-      end
-      env.apb.read(12'(addr), data, slverr);
-    end
     env.apb.write(on_bus(addr), data, slverr, strb, prot, setup_tick);
     recent.push_back(addr);
     if (recent.size() > 8) void'(recent.pop_front());
@@ -350,7 +338,6 @@ class test_table_random extends lat_test_base;
   // Set DVFS_CTRL.ENABLE, privileged with every strobe, so that only LOCK.DVFS can refuse it
   task write_enable(bit enable);
     bit slverr;
-    if (enable) vf_frozen = 1;
     env.apb.write(12'(reg_addr("DVFS_CTRL")), 32'(enable), slverr, 4'hF, 1);
     note($sformatf("DVFS_CTRL write %0d, PSLVERR %0d", enable, slverr));
   endtask
@@ -429,7 +416,6 @@ class test_table_random extends lat_test_base;
     if (pick.chance(500)) write_entry(draw_entry(), setup);
     else read_entry(draw_entry(), setup);
     env.wait_tick(from + longint'(cycles));
-    vf_frozen = 0;
   endtask
 
   // Every fourth segment runs long enough for long-window boundaries at the reset length, and every

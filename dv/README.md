@@ -402,7 +402,7 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `reg_access` | Random writes with byte strobes, every refused transfer with no state change, shadow writes while pending, zero window lengths, VF-table writes while enabled or busy |
 | `commit_window` | `LIM_LONG_MW = 250000` with `LIM_COMMIT` switching exactly at the long boundary, short and epoch groups, a commit completing on the boundary cycle, a committed length moving the next boundary |
 | `commit_long_boundary` | `LIM_LONG_MW` committed with the access phase one cycle before the first long boundary applies on it, and one committed one cycle after the second long boundary applies at the third, with `LIM_PENDING` following the short and long groups |
-| `table_random`, `table_random_s72` | Ten segments, each after a reset of 1 to 6 cycles, of random reads and writes with random data, strobes, protection and address bits [1:0]. Every fourth segment runs two to three times as long, so that the long window reaches its boundaries. The traffic covers every LIM and CAP setting, the estimator scales, `ALLOC_MANUAL`, `CAP_GAIN`, `EST_WEIGHT`, `EST_LEAK`, the allocator domain tables, `ALLOC_TARGET`, `ALLOC_PCOEF`, `ALLOC_VSQ` and `DVFS_VF`, the first, last and next word of each, and every unmapped word between them. Window lengths are mostly 1 to 5 epochs, and some writes are a second write with partial strobes to a setting whose shadow is not yet committed. `LIM_COMMIT` is written at random, transfers (window reads among them) are placed in the cycles around every epoch boundary, some segments set lock bits, some transfers are set up in the last reset cycle or in cycle 0, and settings are written after each sweep so that the next reset finds uncommitted shadows. Privileged `DVFS_VF` writes and `DVFS_STATUS` reads are placed in the last cycle of the sequencer's start-up gap after each reset (busy in cycles 0 to 300) and in the first after it. Every third segment enables the sequencer for 500 to 2,500 cycles, and from then until the next reset a `DVFS_VF` write carries the value that the entry already holds, read just before, because a new entry can leave a locked PLL above its regulator's ceiling. The DVFS safety monitor is off, because the random tables are not safe for the plant. `dv/model/table_check.py` replays the log through its own map, taken from the register tables of the specification and compared with the header. It keeps a shadow and an active copy of every setting, merges the strobes into the shadow and clears both at reset, and it checks every read, `PSLVERR`, `LIM_PENDING`, the window boundary words (which read `T` in the two cycles after a boundary `T`) and the domain error words. It predicts `DVFS_STATUS` and the refusal of a `DVFS_VF` write from `DVFS_CTRL`, the start-up gap and the regulator and PLL ports in the log. A request or acknowledge high at a port means busy, and every port low for NF + 8 cycles means idle. In between, only the sequencer knows whether a P-state command still waits, so the design's answer to a `DVFS_VF` write is taken there and a `DVFS_STATUS` read there is not compared. It also checks that a request rises only after a cycle in which `DVFS_CTRL.ENABLE` is in force. A read returns the active copy, so every read of a setting whose shadow differs checks that rule. `ALLOC_TARGET` and `ALLOC_FLOOR_SUM_MW` are checked against the manual targets and floor sum of the epoch. A read of them set up from epoch cycle 645 to 699 may return the old or the new value, but never the old after the new. The model does not predict the target of an automatic epoch, and a second read of it is only compared with the first. The script also fails when the run drove too little of the stimulus, such as a table element never read back with a committed value other than its reset value, or too few reads of a value committed from a partial merge over an uncommitted shadow |
+| `table_random`, `table_random_s72` | Ten segments, each after a reset of 1 to 6 cycles, of random reads and writes with random data, strobes, protection and address bits [1:0]. Every fourth segment runs two to three times as long, so that the long window reaches its boundaries. The traffic covers every LIM and CAP setting, the estimator scales, `ALLOC_MANUAL`, `CAP_GAIN`, `EST_WEIGHT`, `EST_LEAK`, the allocator domain tables, `ALLOC_TARGET`, `ALLOC_PCOEF`, `ALLOC_VSQ` and `DVFS_VF`, the first, last and next word of each, and every unmapped word between them. Window lengths are mostly 1 to 5 epochs, and some writes are a second write with partial strobes to a setting whose shadow is not yet committed. `LIM_COMMIT` is written at random, transfers (window reads among them) are placed in the cycles around every epoch boundary, some segments set lock bits, some transfers are set up in the last reset cycle or in cycle 0, and settings are written after each sweep so that the next reset finds uncommitted shadows. Privileged `DVFS_VF` writes and `DVFS_STATUS` reads are placed in the last cycle of the sequencer's start-up gap after each reset (busy in cycles 0 to 300) and in the first after it. Every third segment enables the sequencer for 500 to 2,500 cycles, and random `DVFS_VF` writes go on after it, so a taken entry can leave a locked PLL above its regulator's ceiling. The DVFS safety monitor is off, because the random tables are not safe for the plant. `dv/model/table_check.py` replays the log through its own map, taken from the register tables of the specification and compared with the header. It keeps a shadow and an active copy of every setting, merges the strobes into the shadow and clears both at reset, and it checks every read, `PSLVERR`, `LIM_PENDING`, the window boundary words (which read `T` in the two cycles after a boundary `T`) and the domain error words. It predicts `DVFS_STATUS` and the refusal of a `DVFS_VF` write from `DVFS_CTRL`, the start-up gap and the regulator and PLL ports in the log. A request or acknowledge high at a port means busy, and every port low for NF + 8 cycles means idle. In between, only the sequencer knows whether a P-state command still waits, so the design's answer to a `DVFS_VF` write is taken there and a `DVFS_STATUS` read there is not compared. It also checks that a request rises only after a cycle in which `DVFS_CTRL.ENABLE` is in force. A read returns the active copy, so every read of a setting whose shadow differs checks that rule. `ALLOC_TARGET` and `ALLOC_FLOOR_SUM_MW` are checked against the manual targets and floor sum of the epoch. A read of them set up from epoch cycle 645 to 699 may return the old or the new value, but never the old after the new. The model does not predict the target of an automatic epoch, and a second read of it is only compared with the first. The script also fails when the run drove too little of the stimulus, such as a table element never read back with a committed value other than its reset value, or too few reads of a value committed from a partial merge over an uncommitted shadow |
 | `tlm_status_clear` | Missing beats of cores 3, 12, 40 and 47 and out-of-slot valids of cores 9, 20, 33 and 57 in one epoch set exactly those bits of `TLM_MISSING_LO`/`_HI` and `TLM_OOS_LO`/`_HI` and both `IRQ_STATUS` bits. Single-bit clears, writes of zeros and of ones in unstrobed lanes leave the other bits, and all ones clears the rest |
 | `build_id` | `BUILD_ID` against the pre script's word and the header entry, served with any protection, refused writes of every privilege, strobe and data with zero read data, reads set up in cycles 0 to 6 after resets placed in the access phase of a `BUILD_ID` read under DVFS and droop traffic (the droop model checks the ports) |
 | `reset_traffic` | Reset in the access phase of a write, with handshakes in flight and mid-epoch, a refused transfer whose setup phase is in reset, a transfer in cycle 0, telemetry and the request gap after reset |
