@@ -215,13 +215,15 @@ module lat_dvfs_fdom
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_code <= fhb_r);
 
   // Table rewrites that void the ceiling rule
-  // Firmware may write a table whose frequency codes decrease, or one that leaves the held lock
-  // above the new ceiling, and the design keeps the ceiling rule under neither. a_locked_fits is
-  // therefore off while the codes decrease, and from a write that lowers the ceiling below the
-  // held bound until the next lock.
+  // The register block may take a table that puts the ceiling below the held bound, or one whose
+  // frequency codes decrease, under which a regulator that raises its voltage can lower the
+  // ceiling under a PLL raised meanwhile. The design keeps the ceiling rule under neither, so
+  // either drop suspends a_locked_fits until the next lock.
   vf_entry_t [NPSTATE-1:0] vf_prev_r;
+  fcode_t                  ceiling_prev_r;
   logic                    vf_ordered;
   logic                    vf_written;
+  logic                    ceiling_fell;
   logic                    vf_unsafe;
   logic                    vf_unsafe_r;
 
@@ -235,13 +237,16 @@ module lat_dvfs_fdom
     end
   end
 
-  // Judge a write in the cycle the new table arrives
-  assign vf_written = i_vf != vf_prev_r;
-  assign vf_unsafe  = vf_unsafe_r || (vf_written && (fhb_r > i_ceiling));
+  // Judge a write or a fall of the ceiling in the cycle it arrives
+  assign vf_written   = i_vf != vf_prev_r;
+  assign ceiling_fell = i_ceiling < ceiling_prev_r;
+  assign vf_unsafe    = vf_unsafe_r
+      || ((vf_written || (ceiling_fell && !vf_ordered)) && (fhb_r > i_ceiling));
 
   // Hold the verdict until a lock, and follow the table through reset
   always_ff @(posedge i_clk) begin
-    vf_prev_r <= i_vf;
+    vf_prev_r      <= i_vf;
+    ceiling_prev_r <= i_ceiling;
     if (!i_rst_n || hs_acked) begin
       vf_unsafe_r <= 1'b0;
     end else begin
@@ -252,7 +257,7 @@ module lat_dvfs_fdom
   // Locked frequency fits a known regulator
   a_locked_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      known_r && i_vnormal && vf_ordered && !vf_unsafe |-> fhb_r <= i_ceiling);
+      known_r && i_vnormal && !vf_unsafe |-> fhb_r <= i_ceiling);
 
   // P-state command held until granted
   a_ps_held :

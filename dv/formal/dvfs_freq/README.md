@@ -62,12 +62,13 @@ across the table to compare two indices. With neighbours only, the yices
 induction step of the rail task took 449 s of process time instead of 313 s.
 
 The concurrent form of the ceiling rule that Verilator runs is `a_locked_fits`
-in `lat_dvfs_fdom`. It is held back where this proof assumes the table rule
-instead: while the frequency codes of the table decrease, and from a taken
-write that puts the ceiling below a PLL's high bound until that PLL locks
-again. Under the write rule of this proof neither case arises, so both state
-the same rule. The specification leaves the rule to firmware, and once a
-table breaks it the design no longer guarantees the ceiling.
+in `lat_dvfs_fdom`. It is held back, until the PLL locks again, from a taken
+table write that puts the ceiling of its regulator below the PLL's high bound,
+and from any fall of the ceiling below that bound while the frequency codes of
+the table decrease somewhere. Under the table rule of this proof neither case
+arises, so both state the same rule. The specification leaves the rule to
+firmware, and once a table breaks it the design no longer guarantees the
+ceiling.
 
 The wrapper's `a_locked_fits` reads only the core's ports and the table. The
 other checks and the table rule below name registers inside the core (`fhb`,
