@@ -233,7 +233,7 @@ final report step timed the same routed layout again with the present SDC.
 | `regs_limits` | both | lat_regs_limits |  | 6,767 | 990 | 61.0 | 42.6 | 0.0 | 17.5 | 0 | 0 | clean, laid out in each build with identical figures before it became a unit the same in both (write strobe and value settling at 75%, later than the present 45% and 50%) |
 | `regs_evt` | rail | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
 | `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 19,670 | 2,466 | 38.0 | 4.0 | 0.0 | 17.1 | 0 | 0 | clean, its worst path a promoted target from its flop to the port |
-| `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 21,892 | | | | | | | | not finished |
+| `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 21,892 | 2,813 | 57.8 | 225.3 | 0.0 | 18.9 | 0 | 0 | clean |
 | `alloc_ptab` | rail | lat_alloc_ptab | NMAX 4 | 4,899 | 736 | 47.1 | 123.4 | 0.0 | 16.0 | 0 | 0 | clean |
 | `alloc_rail_price` | rail | lat_alloc_rail_price |  | 36,977 | 4,374 | 55.9 | 214.3 | 0.0 | 16.5 | 0 | 0 | clean |
 | `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 20,884 |  |  |  |  |  |  |  | not finished: stopped in detailed routing with 7,616 violations after its first pass, because it could not finish before the stop |
@@ -248,7 +248,7 @@ final report step timed the same routed layout again with the present SDC.
 | `regs_alloc_price` | ivr | lat_regs_alloc_price, lat_regs_table |  | 7,228 | 1,037 | 61.1 | 210.0 | 0.0 | 16.6 | 0 | 0 | clean, with its hit and read-only flags settling at 55% |
 | `regs_direct` | ivr | lat_regs_direct |  | 7,146 | 1,022 | 47.6 | 8.1 | 0.0 | 17.9 | 0 | 0 | clean, with the write strobe at 45%, the write value at 50% and the error clears at 65% |
 | `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
-| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 34,167 | | | | | | | | not finished |
+| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 34,167 | 4,498 | 17.2 | -22.8 | -113.0 | 14.1 | 0 | 0 | not clean: its first run, at 15% utilization for its 6,663 pins, missed setup by 22.8 ps on the check flag from alloc_publish (settling at 20%) into the increment flops. A second run with setup repaired to 40 ps beyond zero was stopped after clock-tree synthesis, because its detailed route could not end before the landing |
 | `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,001 | | | | | | | | not finished |
 | `alloc_ptab` | ivr | lat_alloc_ptab | NMAX 1 | 3,232 | 489 | 65.3 | 145.6 | 0.0 | 18.4 | 0 | 0 | clean |
 | `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,700 | 1,803 | 51.9 | 77.1 | 0.0 | 16.9 | 0 | 0 | clean, at 45% utilization for its 2,430 pins. Only its simulation-only checks changed after this layout, and its synthesis gives the same 11,700 cells |
