@@ -248,7 +248,7 @@ final report step timed the same routed layout again with the present SDC.
 | `regs_alloc_price` | ivr | lat_regs_alloc_price, lat_regs_table |  | 7,228 | 1,037 | 61.1 | 210.0 | 0.0 | 16.6 | 0 | 0 | clean, with its hit and read-only flags settling at 55% |
 | `regs_direct` | ivr | lat_regs_direct |  | 7,146 | 1,022 | 47.6 | 8.1 | 0.0 | 17.9 | 0 | 0 | clean, with the write strobe at 45%, the write value at 50% and the error clears at 65% |
 | `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
-| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 34,167 | 4,498 | 17.2 | -22.8 | -113.0 | 14.1 | 0 | 0 | not clean: its first run, at 15% utilization for its 6,663 pins, missed setup by 22.8 ps on the check flag from alloc_publish (settling at 20%) into the increment flops. A second run with setup repaired to 40 ps beyond zero was stopped after clock-tree synthesis, because its detailed route could not end before the landing |
+| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 34,167 | 4,498 | 17.2 | -22.8 | -113.0 | 14.1 | 0 | 0 | not clean: its first run, at 15% utilization for its 6,663 pins, missed setup by 22.8 ps on the check flag from alloc_publish (settling at 20%) into the increment flops. A second run with setup repaired to 40 ps beyond zero was stopped in global routing to free memory for three detailed routes, because its own detailed route (about an hour at 18 GB) could not end before the landing |
 | `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,001 | | | | | | | | not finished |
 | `alloc_ptab` | ivr | lat_alloc_ptab | NMAX 1 | 3,232 | 489 | 65.3 | 145.6 | 0.0 | 18.4 | 0 | 0 | clean |
 | `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,700 | 1,803 | 51.9 | 77.1 | 0.0 | 16.9 | 0 | 0 | clean, at 45% utilization for its 2,430 pins. Only its simulation-only checks changed after this layout, and its synthesis gives the same 11,700 cells |
