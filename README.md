@@ -249,7 +249,7 @@ final report step timed the same routed layout again with the present SDC.
 | `regs_direct` | ivr | lat_regs_direct |  | 7,146 | 1,022 | 47.6 | 8.1 | 0.0 | 17.9 | 0 | 0 | clean, with the write strobe at 45%, the write value at 50% and the error clears at 65% |
 | `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
 | `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 34,167 | 4,498 | 17.2 | -22.8 | -113.0 | 14.1 | 0 | 0 | not clean: its first run, at 15% utilization for its 6,663 pins, missed setup by 22.8 ps on the check flag from alloc_publish (settling at 20%) into the increment flops. A second run with setup repaired to 40 ps beyond zero was stopped in global routing to free memory for three detailed routes, because its own detailed route (about an hour at 18 GB) could not end before the landing |
-| `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,001 | | | | | | | | not finished |
+| `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,001 | 3,737 | 49.9 | 108.6 | 0.0 | 16.1 | 0 | 0 | clean, at 45% utilization for its 3,694 pins |
 | `alloc_ptab` | ivr | lat_alloc_ptab | NMAX 1 | 3,232 | 489 | 65.3 | 145.6 | 0.0 | 18.4 | 0 | 0 | clean |
 | `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,700 | 1,803 | 51.9 | 77.1 | 0.0 | 16.9 | 0 | 0 | clean, at 45% utilization for its 2,430 pins. Only its simulation-only checks changed after this layout, and its synthesis gives the same 11,700 cells |
 | `dvfs` | ivr | lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs (lat_dvfs_ivr holds no logic) | NVD 16 of 64, FPV 1 | 37,882 | 4,496 | 56.5 | 12.0 | 0.0 | 15.9 | 0 | 0 | clean when its routed layout is timed with the error clears settling at the present 65%. It was laid out with them at 85%, where the clear into the handshake counters missed setup by 197.9 ps (TNS -41,313 ps) |
