@@ -132,7 +132,7 @@ and no power figure is measured.
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 97.7 s wall-clock time on a shared machine | `make equiv` |
 | One 400 MHz clock on ASAP7 | rail: 251,232 cells, 31,283 um2, worst setup slack +450.7 ps (a regulator's low bound into its PLL handshake counter). ivr: 400,477 cells, 48,823 um2, worst setup slack +547.4 ps (the same path). Slow corner, before placement, reset fan-out left out, on the present RTL (after this run only the simulation-only checks of lat_dvfs_hs and lat_dvfs_fdom changed, which synthesis does not read, and `make elab` gives the same cells for both builds before and after). `make synth` took 18 min 2 s and 1.0 GB (rail) on a shared machine. For ivr the flow was run to the yosys netlist and cell report only (23 min 57 s, 1.7 GB), because the flow's own step after it reads the whole netlist into OpenROAD, and the report step of `make synth` was run alone on them (38 s). The allocator's modules together: rail 83,438 cells (alloc 19,670, alloc_level 21,892, alloc_ptab 4,899, alloc_rail_price 36,977), ivr 75,100 (alloc 34,167, alloc_level 26,001, alloc_ptab 3,232, alloc_publish 11,700), each in the synthesis of its own layout partition | `make synth`, `make pnr PNR_STEP=synth` |
-| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 23 of 27 partitions routed clean on the present RTL (the eleven units shared with ivr counted here). ivr: 11 of 16 routed clean, the ivr dvfs partition only when its layout is timed with the error clears at their present 65%. regs_est_leak, the rail estimator, alloc_level and dvfs, and the ivr estimator, regs, regs_alloc_bound, alloc and alloc_level did not reach a routed layout on the present RTL (see Layout) | `make pnr` |
+| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 26 of 27 partitions routed clean on the present RTL (the eleven units shared with ivr counted here). ivr: 14 of 16 routed clean, the ivr dvfs partition only when its layout is timed with the error clears at their present 65%. The ivr allocator front (alloc) missed setup by 22.8 ps on its one complete run. The rail estimator and ivr regs did not reach a routed layout on the present RTL (see Layout). No single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model) and `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) pass on the netlist of each build, synthesized from the present RTL (rail 25,283 and ivr 41,092 flops, the same netlists as above). `make gls` took 11 min 43 s and 3.2 GB (rail) and 17 min 2 s and 5.0 GB (ivr) on a shared machine, most of it the Verilator build of the netlist bench (480 s and 654 s) | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, and an APB read set up in cycle 0 returns known data with PSLVERR low (same netlists) | `make gls` |
 | 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 1,884 of 1,884, branches 678 of 678, cover points 127 of 127. ivr: lines 1,830 of 1,830, branches 670 of 670, cover points 127 of 127. 77 (rail) and 74 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
@@ -223,7 +223,7 @@ final report step timed the same routed layout again with the present SDC.
 | `sync_vreg` | rail | lat_sync | WIDTH 4 | 16 | 7 | 10.1 | 235.7 | 0.0 | 20.3 | 0 | 0 | clean |
 | `sync_pll` | rail | lat_sync | WIDTH 16 | 67 | 23 | 7.9 | 231.4 | 0.0 | 19.4 | 0 | 0 | clean |
 | `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,318 | 400 | 63.0 | 110.6 | 0.0 | 19.1 | 0 | 0 | clean |
-| `estimator` | rail | lat_estimator |  | 31,463 |  |  |  |  |  |  |  | not finished: an earlier run was ended by the kernel in detailed routing when the machine ran out of memory, and a later run was stopped after clock-tree synthesis to free the machine for CI |
+| `estimator` | rail | lat_estimator |  | 31,463 |  |  |  |  |  |  |  | not finished: an earlier run was ended by the kernel in detailed routing when the machine ran out of memory, and later runs were stopped, one after clock-tree synthesis to free the machine for CI and one in detailed routing because it could not end before the landing |
 | `regs` | rail | lat_regs, sub-blocks cut |  | 2,942 | 538 | 20.5 | 12.9 | 0.0 | 15.2 | 0 | 0 | clean, after the write refusal moved to the setup phase. Only its simulation-only assertions changed after this layout, and its synthesis gives the same 2,942 cells |
 | `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 43.6 | 0.0 | 17.7 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | rail | lat_regs_alloc_domain, lat_regs_table |  | 2,611 | 377 | 61.7 | 37.8 | 0.0 | 19.4 | 0 | 0 | clean |
@@ -241,10 +241,10 @@ final report step timed the same routed layout again with the present SDC.
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
 | `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 651 | 23.4 | 26.4 | 0.0 | 18.4 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero (the first run missed by 12.4 ps on the P-state grant from 64 requests to o_ps_gnt) |
 | `estimator` | ivr | lat_estimator |  | 34,703 | 4,308 | 16.1 | 235.0 | 0.0 | 12.5 | 0 | 0 | clean |
-| `regs` | ivr | lat_regs, sub-blocks cut |  | 24,485 | | | | | | | | not finished |
+| `regs` | ivr | lat_regs, sub-blocks cut |  | 24,485 |  |  |  |  |  |  |  | not finished: not started, because no run of it could end before the landing |
 | `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 41.0 | 0.0 | 16.6 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | ivr | lat_regs_alloc_domain, lat_regs_table |  | 9,426 | 1,410 | 60.9 | 30.5 | 0.0 | 16.5 | 0 | 0 | clean |
-| `regs_alloc_bound` | ivr | lat_regs_alloc_bound, lat_regs_table |  | 26,762 |  |  |  |  |  |  |  | not finished |
+| `regs_alloc_bound` | ivr | lat_regs_alloc_bound, lat_regs_table |  | 26,762 | 3,749 | 60.5 | 100.8 | 0.0 | 13.7 | 0 | 0 | clean |
 | `regs_alloc_price` | ivr | lat_regs_alloc_price, lat_regs_table |  | 7,228 | 1,037 | 61.1 | 210.0 | 0.0 | 16.6 | 0 | 0 | clean, with its hit and read-only flags settling at 55% |
 | `regs_direct` | ivr | lat_regs_direct |  | 7,146 | 1,022 | 47.6 | 8.1 | 0.0 | 17.9 | 0 | 0 | clean, with the write strobe at 45%, the write value at 50% and the error clears at 65% |
 | `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
