@@ -142,19 +142,22 @@ it: from 160,000 to 120,000 mW the long window is within 2% of the limit in
 20 epochs (rail and ivr), and back up in 21 (rail) and 20 (ivr) epochs, with
 overshoots of 19.8% and 13.8% of the step in the rail build.
 
-`make test COVERAGE=1` in `.ci/run` ran 142 tests in the rail build and 134
-in the ivr build, all passing. The mutant step ran 42 rail rows (36 killed,
+`make test COVERAGE=1` in `.ci/run` ran 152 tests in the rail build and 143
+in the ivr build, all passing. The mutant step ran 46 rail rows (40 killed,
 4 proved equivalent, 2 waived) and 4 ivr rows (all killed). On a fresh clone
 with an empty HOME, measured with `/usr/bin/time` on a machine with no other
 job running, `.ci/run` took:
 
 | Cores | Wall time | CPU seconds | Tests | Proofs and equivalence | Mutants |
 |---|---|---|---|---|---|
-| 8 | 13 min 3 s | 4,560 | rail 10 min 47 s, ivr 13 min 0 s, beside the rest | 16 proofs (277 CPU s) and `make equiv` (76 CPU s), done after 4 min | 518 s wall, 1,394 CPU s |
+| 8 | 13 min 2 s | 5,279 | rail 13 min 2 s, ivr 11 min 55 s, beside the rest | 16 proofs (293 CPU s) and `make equiv` (80 CPU s), done after 4 min | 670 s wall, 1,831 CPU s |
 | 2 (`taskset -c 0,1`) | 38 min 59 s | 4,572 | rail 21 min 48 s, ivr 35 min 18 s | 313 and 96 CPU s, started after the rail tests and done 11 min later | 1,028 s wall, 1,377 CPU s, started after the rail tests |
 
-The longest single step is `long_run` under coverage (466 s on eight cores,
-486 s on two). A machine that is slower per core takes longer in proportion. The Verilator builds go through ccache when it is installed
+The two-core row was measured on an earlier version with 276 tests and 46
+mutant rows, and has not been measured again since the 19 tests and 4
+mutant rows added after it, which took 719 CPU s more on eight cores. The
+longest single step is `long_run` under coverage (611 s on eight cores in
+the latest run, 486 s on two in the earlier one). A machine that is slower per core takes longer in proportion. The Verilator builds go through ccache when it is installed
 (`.ci/run` installs it), so the mutant copies reuse the objects of the
 modules they do not change, and a unit bench that compiles to the same
 objects in both builds is compiled once.
