@@ -40,24 +40,8 @@ BELOW_PHASES = {"rise": ("Rise",), "fall": ("Fall",), "low": ("Low",),
 BELOW_MARK = "writes below the elapsed count in:"
 
 
-class Line:
-    """Value by cycle from change points, with the value before the first change."""
-
-    def __init__(self, initial):
-        self.cycles = []
-        self.values = []
-        self.initial = initial
-
-    def set(self, cycle, value):
-        if self.cycles and self.cycles[-1] == cycle:
-            self.values[-1] = value
-        else:
-            self.cycles.append(cycle)
-            self.values.append(value)
-
-    def at(self, cycle):
-        index = bisect.bisect_right(self.cycles, cycle) - 1
-        return self.values[index] if index >= 0 else self.initial
+class Line(dv.Track):
+    """Register value by cycle, with the length of a phase under the value in force."""
 
     def length(self, entry):
         """Cycles of a phase entered in a cycle, when every cycle compares the count so far with
@@ -65,7 +49,7 @@ class Line:
         index = bisect.bisect_right(self.cycles, entry) - 1
         cycle = entry
         while True:
-            value = max(self.values[index] if index >= 0 else self.initial, 1)
+            value = max(self.values[index], 1)
             stop = self.cycles[index + 1] - 1 if index + 1 < len(self.cycles) else None
             end = max(cycle, entry + value - 1)
             if stop is None or end <= stop:
