@@ -127,6 +127,8 @@ module tb_tlm_tree;
 
   // Results
   int              errors;
+  int              port_errors;
+  int              level_errors  [LATENCY];
   int              closed_epochs;
   int              full_epochs;
   int              beats_seen;
@@ -222,7 +224,8 @@ module tb_tlm_tree;
       level_checks++;
       if (seen_level[level] === want) continue;
       for (int k = 0; k < nodes; k++) begin
-        if (seen_level[level][k] !== want[k])
+        if (seen_level[level][k] !== want[k]) begin
+          level_errors[level]++;
           error($sformatf(
                 "%s[%0d] live %0b absent %0b data %08h, expected live %0b absent %0b data %08h",
                 level_name(level),
@@ -234,6 +237,7 @@ module tb_tlm_tree;
                 want[k].absent,
                 want[k].data
                 ));
+        end
       end
     end
   endtask
@@ -599,7 +603,10 @@ module tb_tlm_tree;
     tick = 0;
     tally_open = 1'b0;
     epoch_index = -1;
-    for (int k = 0; k < LATENCY; k++) level_beats[k] = 0;
+    for (int k = 0; k < LATENCY; k++) begin
+      level_beats[k]  = 0;
+      level_errors[k] = 0;
+    end
     for (int k = 0; k < HIST; k++) begin
       hist[k].known = 1'b0;
       hist[k].rst_n = 1'b1;
@@ -653,6 +660,11 @@ module tb_tlm_tree;
     $display("summary: %0d register levels compared, beats held per level %0d %0d %0d %0d %0d %0d",
              level_checks, level_beats[0], level_beats[1], level_beats[2], level_beats[3],
              level_beats[4], level_beats[5]);
+    port_errors = errors;
+    for (int k = 0; k < LATENCY; k++) port_errors -= level_errors[k];
+    $display("summary: %0d errors at the ports, register level errors per level %0d %0d %0d %0d %0d %0d",
+             port_errors, level_errors[0], level_errors[1], level_errors[2], level_errors[3],
+             level_errors[4], level_errors[5]);
 
     // Require evidence that the case reached what it was written for
     exercised = beats_seen > 0 && closed_epochs > 0;
