@@ -144,7 +144,9 @@ overshoots of 19.8% and 13.8% of the step in the rail build.
 
 `make test COVERAGE=1` in `.ci/run` ran 152 tests in the rail build and 143
 in the ivr build, all passing. The mutant step ran 46 rail rows (40 killed,
-4 proved equivalent, 2 waived) and 4 ivr rows (all killed). On a fresh clone
+4 proved equivalent, 2 waived) and 4 ivr rows (all killed). Rows M90 to M93
+were added after that run and have been run only by themselves, with the
+mutant runner's `--filter`. On a fresh clone
 with an empty HOME, measured with `/usr/bin/time` on a machine with no other
 job running, `.ci/run` took:
 

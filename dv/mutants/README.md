@@ -18,6 +18,38 @@ run in the rail build. M86 to M89 are the rows of the telemetry tree
 lat_tlm_tree.sv`. They run on `tlm_tree:random` in the rail build, the test
 that the draw names for that file.
 
+M90 to M93 were written by hand rather than drawn, each for a check that no
+drawn row showed to be needed, and the `# Highest id issued:` line was
+raised to M93 with them. Their operators follow the draw's list where one
+applies (`le-to-lt`, `sub-to-add`). `widen-enable` replaces an enable with a
+wider one, and `const-minus-one` takes one from a constant.
+
+M90 loads every stage 1 node of the telemetry tree during the slot window
+instead of only the node of the slot's cluster. The other nodes then hold
+the gating and data of their own cores with the live bit clear, but the
+stage 2 and root selects never pick them, so the root beat and the error
+pulses are unchanged. In each of the five tree tests only the bench's
+register-level checks catch it, with mismatches in the two stage 1 and the
+two stage 2 registers. The bench prints its errors at the ports apart from
+those of each register level, and against M90 it reports none at the ports.
+
+M91 hands the lowered P-states, the rail costs and the total to the rail
+walks at the decision of the fifteenth lowering round instead of one round
+later, so it takes them from before that round's lowering. This changes a
+run only when the run lowers in the fifteenth round and then has a
+remainder to promote. The total it hands over then still exceeds the
+budget, and nothing is promoted. Every allocator test of the rail build
+passes it except `rail_lowering` (its run planned for 15 rounds) and
+`reset_phases` (its runs that lower in every round and then promote). The
+`reset_phases` runs that lower in every round and promote nothing pass it,
+because their targets are the lowered P-states either way.
+
+M92 and M93 are in the candidate and increment pricing of the ivr
+quantization. M92 refuses a candidate whose raised price equals its
+ceiling. Of the ivr allocator tests only `edge` puts a raised price on a
+ceiling, so only it catches M92. M93 adds the two prices whose difference
+is the increment, and `random` catches it.
+
 Of the first 30 rows, 12 are left. M07 and M16 left the table because they
 did not build, and M31 was added as a control row in place of M07. M06, M09,
 M15, M18, M19, M23 and M30 left because their lines of `lat_regs_tables.sv`
@@ -26,10 +58,10 @@ runner reported each of them as `NO-APPLY`. M46 to M55, the rows of those
 five sub-blocks, left in turn when every table moved into
 `lat_regs_table.sv`, because their lines went with the move, and the proof
 of M55 left with them. The allocator rows that left with its rebuild are
-described below. The table now holds 50 rows, 46 of the rail build and 4 of
+described below. The table now holds 54 rows, 48 of the rail build and 6 of
 the ivr build. The `regs` unit has 15 of them (M24, M36 to M39 and M76 to
-M85), the `alloc` unit 16 (M60 to M75) and the `tlm_tree` unit 4 (M86 to
-M89).
+M85), the `alloc` unit 19 (M60 to M75 and M91 to M93) and the `tlm_tree`
+unit 5 (M86 to M90).
 
 M34 follows its statement through the rewrite of the event log's entry
 write, so the index-plus-one change it made to `code_r[k]` in `entry_nxt[e] =
