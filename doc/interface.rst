@@ -1873,7 +1873,8 @@ Checks
 ~~~~~~
 
 The allocator carries concurrent assertions that a run starts no later than
-epoch cycle 362, that ``o_valid`` comes exactly 320 cycles after a run starts
+epoch cycle 362, that every phase of the table above begins and ends at its
+cycle from ``t0``, that ``o_valid`` comes exactly 320 cycles after a run starts
 and by epoch cycle 700, that no run is in progress at an epoch boundary, that
 ``o_target`` changes only in an ``o_valid`` cycle, that every gated domain has
 target P0, and that the final total (rail-priced in the rail build) is at

@@ -405,6 +405,56 @@ module lat_alloc_ivr
   a_check_last_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check && check_beat_r == '0 |-> ##(int'(SUM_READY) - 1) row_valid_r ##1 check && !row_valid_r);
+
+  // Phase table of the specification, last cycle of each phase counted from the start
+  // These repeat the specified figures instead of the pipeline counts above, so that a phase
+  // that ends early and one that runs as much longer both fail.
+  localparam int SPEC_TABLE_END = 19;
+  localparam int SPEC_QUANT_END = LEVEL_CYCLES + 13;
+  localparam int SPEC_PROMOTE_END = SPEC_QUANT_END + 1 + 8;
+  localparam int SPEC_CHECK_END = SPEC_PROMOTE_END + 12;
+
+  // Count the cycles since the start, held at the publish cycle until the next start
+  int run_cycle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_cycle_r <= 0;
+    end else if (start) begin
+      run_cycle_r <= 1;
+    end else if (run_cycle_r != 0 && run_cycle_r < ALLOC_LATENCY) begin
+      run_cycle_r <= run_cycle_r + 1;
+    end
+  end
+
+  // Test a cycle against the first and last cycle of a phase
+  function automatic logic run_within(int cycle, int first, int last);
+    return cycle >= first && cycle <= last;
+  endfunction
+
+  a_table_at_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ptab_done == (run_cycle_r == SPEC_TABLE_END));
+
+  a_level_at_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      level_done == (run_cycle_r == LEVEL_CYCLES));
+
+  a_level_phase_at_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (phase_r == PH_LEVEL) == run_within(run_cycle_r, 1, LEVEL_CYCLES));
+
+  a_quant_phase_at_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (phase_r == PH_QUANT) == run_within(run_cycle_r, LEVEL_CYCLES + 1, SPEC_QUANT_END));
+
+  a_handover_at_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      handover == (run_cycle_r == SPEC_QUANT_END));
+
+  a_check_phase_at_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check == run_within(run_cycle_r, SPEC_PROMOTE_END + 1, SPEC_CHECK_END));
 `endif
 
 endmodule

@@ -281,6 +281,10 @@ module lat_alloc_publish
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_handover |-> int'(since_start_r) == HANDOVER_CYCLES);
 
+  // Start the promotion in the cycle after the hand-over
+  a_promote_after_handover :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_handover |=> promote_start);
+
   a_done_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       run_r == RUN_LOAD && phase_r != PH_IDLE |-> phase_r == PH_HOLD);

@@ -467,13 +467,6 @@ module lat_alloc_rail
   a_level_in_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_done |-> phase_r == PH_LEVEL);
 
-  // Enter the lowering after 4 cycles of quantization and the rail walks after 96 of lowering
-  a_back_phases :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_r == PH_LEVEL && level_done
-      |-> ##(4 + 1) phase_r == PH_LOWER && cnt_r == '0 && round_r == '0
-      ##96 phase_r == PH_STAGE && cnt_r == '0 && stage_r == '0);
-
   a_quant_row_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       quant_fire |-> cnt_r <= LAST_BEAT && int'(quant_row) < BEATS);
@@ -484,6 +477,75 @@ module lat_alloc_rail
         stage_eligible[g*PER_RAIL+:PER_RAIL]
     ));
   end
+
+  // Phase table of the specification, last cycle of each phase counted from the start
+  // These repeat the specified figures instead of the pipeline counts above, so that a phase
+  // that ends early and one that runs as much longer both fail.
+  localparam int SPEC_TABLE_END = 19;
+  localparam int SPEC_QUANT_END = LEVEL_CYCLES + 4;
+  localparam int SPEC_LOWER_END = SPEC_QUANT_END + 96;
+  localparam int SPEC_WALK_END = SPEC_LOWER_END + 20;
+  localparam int SPEC_PROMOTE_END = SPEC_WALK_END + 1 + 7;
+  localparam int SPEC_CHECK_END = SPEC_PROMOTE_END + 6;
+
+  // Count the cycles since the start, held at the publish cycle until the next start
+  int run_cycle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_cycle_r <= 0;
+    end else if (start) begin
+      run_cycle_r <= 1;
+    end else if (run_cycle_r != 0 && run_cycle_r < ALLOC_LATENCY) begin
+      run_cycle_r <= run_cycle_r + 1;
+    end
+  end
+
+  // Test a cycle against the first and last cycle of a phase
+  function automatic logic run_within(int cycle, int first, int last);
+    return cycle >= first && cycle <= last;
+  endfunction
+
+  a_table_at_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ptab_done == (run_cycle_r == SPEC_TABLE_END));
+
+  a_level_at_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      level_done == (run_cycle_r == LEVEL_CYCLES));
+
+  a_level_phase_at_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (phase_r == PH_LEVEL) == run_within(run_cycle_r, 1, LEVEL_CYCLES));
+
+  a_quant_phase_at_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (phase_r == PH_QUANT) == run_within(run_cycle_r, LEVEL_CYCLES + 1, SPEC_QUANT_END));
+
+  a_lower_phase_at_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (phase_r == PH_LOWER) == run_within(run_cycle_r, SPEC_QUANT_END + 1, SPEC_LOWER_END));
+
+  a_walk_phase_at_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (phase_r == PH_STAGE) == run_within(run_cycle_r, SPEC_LOWER_END + 1, SPEC_WALK_END));
+
+  // Start the lowering at round 0 and the walks at the first cluster
+  a_lower_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_cycle_r == SPEC_QUANT_END + 1 |-> cnt_r == '0 && round_r == '0);
+
+  a_walk_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_cycle_r == SPEC_LOWER_END + 1 |-> cnt_r == '0 && stage_r == '0);
+
+  a_handover_at_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      handover == (run_cycle_r == SPEC_WALK_END));
+
+  a_check_phase_at_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check == run_within(run_cycle_r, SPEC_PROMOTE_END + 1, SPEC_CHECK_END));
 `endif
 
 endmodule
