@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
 """Droop path reference model."""
 
-import argparse
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+import post  # noqa: E402
 from run_tests import parse_regs_header  # noqa: E402
 
 NCLUSTER = 16
@@ -275,14 +276,9 @@ def read_log(path):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--variant", choices=["rail", "ivr"], required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--case-dir", required=True)
-    parser.add_argument("--test", default="")
-    parser.add_argument("--log", default="bench.log")
-    parser.add_argument("--trace", default=None, help="print the model state in ticks FIRST:LAST")
-    args = parser.parse_args()
+    args = post.arguments(__doc__, [
+        ("--log", {"default": "bench.log"}),
+        ("--trace", {"default": None, "help": "print the model state in ticks FIRST:LAST"})])
 
     macros, registers = parse_regs_header(variant=args.variant)
     cfg = Settings(registers, macros)

@@ -13,6 +13,7 @@ import dvfs_ref as dv  # noqa: E402
 import ep_check  # noqa: E402
 import ep_log  # noqa: E402
 import lat_ref as ref  # noqa: E402
+import post  # noqa: E402
 
 EPOCH = ref.EPOCH_CYCLES
 NCORE = ref.NCORE
@@ -107,37 +108,30 @@ class DvfsChecker:
     def table(self, cycle):
         return ep_log.vf_table(self.snapshot(cycle))
 
-    def clears(self, name, domain):
-        """Access cycles of the W1C writes that clear a domain's error flag."""
-        word = f"{name}_{'LO' if domain < 32 else 'HI'}"
-        addr = self.hdr.addr(word)
-        bit = domain % 32
-        out = []
-        for write in self.log.writes:
-            if write["addr"] != addr or write["slverr"]:
-                continue
-            lane = bit // 8
-            if write["strb"] >> lane & 1 and write["data"] >> bit & 1:
-                out.append(write["cycle"])
-        return sorted(out)
+    def writes(self):
+        """(cycle, address, data, strobe) of the writes that did not answer PSLVERR."""
+        return [(w["cycle"], w["addr"], w["data"], w["strb"]) for w in self.log.writes
+                if not w["slverr"]]
 
     # Handshake engines
 
     def build_engines(self):
+        # The engines compare every cycle of a phase with the timeout or gap in force, so
+        # these come from the writes, which give their change points
+        writes = self.writes()
+        gap = post.register_line(self.hdr.regs["DVFS_REQ_GAP"], writes)
         self.vreg = []
         self.pll = []
-        for d in range(self.nv):
-            self.vreg.append(dv.Engine(
-                f"regulator {d}", dv.seen_ack(self.log.vack[d]),
-                dv.request_intervals(self.log.vreq[d]), self.clears("DVFS_VREG_ERR", d),
-                lambda c: self.reg("DVFS_VREG_TIMEOUT", c) & 0xFFFF,
-                lambda c: self.reg("DVFS_REQ_GAP", c) & 0xFFFF, self.end))
-        for f in range(self.nf):
-            self.pll.append(dv.Engine(
-                f"PLL {f}", dv.seen_ack(self.log.pack[f]),
-                dv.request_intervals(self.log.preq[f]), self.clears("DVFS_PLL_ERR", f),
-                lambda c: self.reg("DVFS_PLL_TIMEOUT", c) & 0xFFFF,
-                lambda c: self.reg("DVFS_REQ_GAP", c) & 0xFFFF, self.end))
+        for engines, count, kind, name, req, ack in (
+                (self.vreg, self.nv, "regulator", "VREG", self.log.vreq, self.log.vack),
+                (self.pll, self.nf, "PLL", "PLL", self.log.preq, self.log.pack)):
+            timeout = post.register_line(self.hdr.regs[f"DVFS_{name}_TIMEOUT"], writes)
+            for index in range(count):
+                word = self.hdr.addr(post.error_word(kind == "PLL", index))
+                clears = post.clear_cycles(writes, word, index % 32)
+                engines.append(dv.Engine(f"{kind} {index}", dv.seen_ack(ack[index]),
+                                         dv.request_intervals(req[index]), clears, timeout,
+                                         gap, self.end))
         for engine in self.vreg + self.pll:
             for text in engine.problems:
                 self.fail(text)
@@ -808,11 +802,7 @@ def verdict(name, chain, checker):
     """Print the closing lines and give the exit status."""
     failures = len(chain.failures) + len(checker.problems)
     print(f"{name}: {chain.checked} epoch-chain values compared, {failures} failures")
-    if failures:
-        print(f"{name}: FAIL")
-        return 1
-    print(f"{name}: PASS")
-    return 0
+    return post.verdict(name, failures)
 
 
 def main():

@@ -1,23 +1,16 @@
 #!/usr/bin/env python3
 """Check domain error flags, their clears and DVFS_ERR against the handshake engines (post script)."""
 
-import argparse
 import sys
 from collections import defaultdict
 from pathlib import Path
 
-HERE = Path(__file__).resolve().parent
-sys.path.insert(0, str(HERE))
-sys.path.insert(0, str(HERE.parent))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-import dvfs_ref as dv  # noqa: E402
-import lat_ref as ref  # noqa: E402
-from run_tests import parse_regs_header  # noqa: E402
+import post  # noqa: E402
 
 DVFS_ERR = 5
 IRQ_BITS = 0x7FF
-SHOW = 25
-BEFORE_ALL = -(10**9)
 
 # Phases in which the specification allows a second timeout
 PHASES = ("Rise", "Fall", "Low")
@@ -39,96 +32,20 @@ REQUIRED = [
                   "clear in the first error cycle")]
 
 
-def track(initial):
-    line = dv.Track(initial)
-    line.cycles[0] = BEFORE_ALL
-    return line
-
-
-def lanes_of(strb):
-    return sum(0xFF << (8 * lane) for lane in range(4) if strb >> lane & 1)
-
-
-class Checker:
+class Checker(post.PortChecker):
     def __init__(self, variant, path):
-        self.variant = variant
-        self.nf, self.nv, _ = ref.build_sizes(variant)
-        _, self.registers = parse_regs_header(variant=variant)
+        super().__init__(variant)
         self.vf = self.registers["DVFS_VF"]["reset"]
-        self.problems = []
         self.cases = defaultdict(int)
-        self.read_log(path)
-
-    def fail(self, text):
-        self.problems.append(text)
-        if len(self.problems) <= SHOW:
-            print(f"  MISMATCH {text}", flush=True)
-
-    def addr(self, name):
-        if name not in self.registers:
-            raise SystemExit(f"register {name} is not in the header")
-        return self.registers[name]["addr"]
-
-    def read_log(self, path):
-        """Ports, transfers and o_irq by timebase cycle, for the one reset segment of the test."""
-        lines = []
-        end = None
-        for number, raw in enumerate(open(path, errors="replace"), 1):
-            fields = raw.split()
-            if not fields:
-                continue
-            try:
-                if fields[0] == "END":
-                    end = int(fields[1])
-                elif fields[0] in ("RST", "VREG", "PLL", "WR", "RD", "IRQ"):
-                    lines.append((int(fields[1]), number, fields))
-            except (ValueError, IndexError):
-                raise SystemExit(f"bench.log:{number}: cannot parse '{raw.strip()}'")
-        if end is None:
-            raise SystemExit("bench.log has no END line, the simulation did not finish")
-        lines.sort()
-        releases = [tick for tick, _, f in lines if f[0] == "RST" and f[2] == "1"]
-        if len(releases) != 1:
-            raise SystemExit(f"the check covers one reset segment, the log has {len(releases)} releases")
-        release = releases[0]
-        self.end = end - release
-        self.vreq = defaultdict(lambda: track((0, 0)))
-        self.vack = defaultdict(lambda: track(0))
-        self.preq = defaultdict(lambda: track((0, 0)))
-        self.pack = defaultdict(lambda: track(0))
-        self.irq = None
-        self.writes = []
-        self.reads = []
-        for tick, number, f in lines:
-            cycle = tick - release
-            try:
-                if f[0] == "VREG":
-                    self.vreq[int(f[2])].set(cycle, (int(f[3]), int(f[4], 16)))
-                    self.vack[int(f[2])].set(cycle, int(f[5]))
-                elif f[0] == "PLL":
-                    self.preq[int(f[2])].set(cycle, (int(f[3]), int(f[4], 16)))
-                    self.pack[int(f[2])].set(cycle, int(f[5]))
-                elif f[0] == "WR" and int(f[6]) == 0:
-                    self.writes.append((cycle, int(f[2], 16) & ~3, int(f[3], 16), int(f[4], 16)))
-                elif f[0] == "RD":
-                    # the setup phase is the cycle before the access phase
-                    self.reads.append((cycle - 1, int(f[2], 16) & ~3, int(f[3], 16), int(f[5])))
-                elif f[0] == "IRQ":
-                    if self.irq is None:
-                        self.irq = track(0)
-                    self.irq.set(cycle, int(f[2]))
-            except (ValueError, IndexError):
-                raise SystemExit(f"bench.log:{number}: cannot parse '{' '.join(f)}'")
-
-    def register(self, name):
-        """Value of a direct register by cycle, in force from the cycle after the access phase."""
-        reg = self.registers[name]
-        line = track(reg["reset"][0])
-        for cycle, addr, data, strb in self.writes:
-            if addr == reg["addr"]:
-                mask = lanes_of(strb) & reg["bits"]
-                line.set(cycle + 1, (line.values[-1] & ~mask) | (data & mask))
-        return line
+        stretches, _ = post.read_stretches(path)
+        if len(stretches) != 1:
+            raise SystemExit(f"the check covers one reset segment, the log has "
+                             f"{len(stretches)} releases")
+        self.seg = stretches[0]
+        self.end = self.seg.end
+        self.writes = self.seg.writes
+        self.reads = self.seg.reads
+        self.irq = self.seg.irq
 
     def pstate(self, pll, code):
         """P-state of a request code in the reset table, which the test never rewrites."""
@@ -140,33 +57,10 @@ class Checker:
         codes = [code for rise, _, code in self.engines[(pll, index)].requests if rise <= cycle]
         return self.pstate(pll, codes[-1]) if codes else None
 
-    def word(self, pll, index):
-        return f"DVFS_{'PLL' if pll else 'VREG'}_ERR_{'LO' if index < 32 else 'HI'}"
-
-    def clears(self, pll, index):
-        """Access cycles of the writes that raise the engine's error clear."""
-        addr = self.addr(self.word(pll, index))
-        bit = index % 32
-        return sorted(cycle for cycle, a, data, strb in self.writes
-                      if a == addr and data >> bit & 1 and strb >> (bit // 8) & 1)
-
     def build_engines(self):
-        gap = self.register("DVFS_REQ_GAP")
-        timeouts = (self.register("DVFS_VREG_TIMEOUT"), self.register("DVFS_PLL_TIMEOUT"))
-        self.engines = {}
-        for pll, count, req, ack in ((0, self.nv, self.vreq, self.vack),
-                                     (1, self.nf, self.preq, self.pack)):
-            for index in range(count):
-                self.engines[(pll, index)] = dv.Engine(
-                    f"{'PLL' if pll else 'regulator'} {index}", dv.seen_ack(ack[index]),
-                    dv.request_intervals(req[index]), self.clears(pll, index),
-                    lambda c, t=timeouts[pll]: t.at(c) & 0xFFFF, lambda c: gap.at(c) & 0xFFFF,
-                    self.end)
-        errors = 0
-        for engine in self.engines.values():
-            for text in engine.problems:
-                self.fail(text)
-            errors += len([start for start, _ in engine.errors if start <= self.end])
+        self.engines = self.engines_of(self.seg)
+        errors = sum(len([start for start, _ in engine.errors if start <= self.end])
+                     for engine in self.engines.values())
         print(f"dvfs_clear_check: {len(self.engines)} engines replayed, {errors} errors", flush=True)
 
     def rises(self):
@@ -208,7 +102,7 @@ class Checker:
         status_addr = self.addr("IRQ_STATUS")
         clears = {cycle for cycle, addr, data, strb in self.writes
                   if addr == status_addr and strb & 1 and data >> DVFS_ERR & 1}
-        status = track(0)
+        status = post.track(0)
         value = 0
         for cycle in sorted(set(rises) | clears):
             if cycle in rises:
@@ -237,7 +131,7 @@ class Checker:
                           f"expected {status.at(cycle)}")
 
         # o_irq is the enabled status of the same cycle, with only DVFS_ERR enabled
-        enable = self.register("IRQ_ENABLE")
+        enable = self.register(self.seg, "IRQ_ENABLE")
         values = {v & IRQ_BITS for v in enable.values[1:]}
         irq_compared = 0
         if self.irq is None:
@@ -262,7 +156,7 @@ class Checker:
         rises = self.rises()
         words = defaultdict(list)
         for (pll, index) in self.engines:
-            words[self.addr(self.word(pll, index))].append((pll, index))
+            words[self.addr(post.error_word(pll, index))].append((pll, index))
         for cycle, addr, data, strb in self.writes:
             for pll, index in words.get(addr, []):
                 kind = "PLL" if pll else "regulator"
@@ -305,16 +199,8 @@ class Checker:
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--variant", choices=["rail", "ivr"], required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--case-dir", required=True)
-    parser.add_argument("--test", default="")
-    args = parser.parse_args()
-    path = Path(args.case_dir) / "bench.log"
-    if not path.exists():
-        raise SystemExit(f"{path} is missing")
-    checker = Checker(args.variant, path)
+    args = post.arguments(__doc__)
+    checker = Checker(args.variant, post.bench_log(args))
     vf = checker.addr("DVFS_VF")
     if any(vf <= addr < vf + 4 * len(checker.vf) for _, addr, _, _ in checker.writes):
         raise SystemExit("the test wrote DVFS_VF, the P-state of a code is taken from the reset table")
@@ -323,12 +209,7 @@ def main():
     checker.check_irq()
     checker.classify()
     checker.check_cases()
-    if checker.problems:
-        print(f"dvfs_clear_check: {len(checker.problems)} failures")
-        print("dvfs_clear_check: FAIL")
-        return 1
-    print("dvfs_clear_check: PASS")
-    return 0
+    return checker.verdict("dvfs_clear_check")
 
 
 if __name__ == "__main__":

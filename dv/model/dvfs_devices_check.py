@@ -11,6 +11,7 @@ import dvfs_check  # noqa: E402
 import dvfs_ref as dv  # noqa: E402
 import ep_check  # noqa: E402
 import ep_log  # noqa: E402
+import post  # noqa: E402
 
 # Landings the test must check over all its stretches in each build
 LANDING_FLOOR = {"rail": 400, "ivr": 1500}
@@ -84,7 +85,7 @@ def check_gap_write(checker, log, plan, hdr):
           f"{len(near)} engines in Gap beside it", flush=True)
     if near:
         checker.fail(f"DVFS_REQ_GAP written in cycle {cycle} beside the Gap of {near[0]}, "
-                     f"where the specification leaves open which value ends it")
+                     f"which the program places outside every Gap")
 
 
 def check_edge(checker, log, plan, seen):
@@ -302,11 +303,7 @@ def main():
         print(f"  MISMATCH only {landings} P-state landings checked, the floor is {floor}")
         failures += 1
     print(f"dvfs_devices_check: {checked} epoch-chain values compared, {failures} failures")
-    if failures:
-        print("dvfs_devices_check: FAIL")
-        return 1
-    print("dvfs_devices_check: PASS")
-    return 0
+    return post.verdict("dvfs_devices_check", failures)
 
 
 if __name__ == "__main__":

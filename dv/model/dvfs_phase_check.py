@@ -1,21 +1,16 @@
 #!/usr/bin/env python3
 """Check timeouts and the request gap written inside a phase against the handshake engines (post script)."""
 
-import argparse
 import bisect
 import sys
 from collections import defaultdict
 from pathlib import Path
 
-HERE = Path(__file__).resolve().parent
-sys.path.insert(0, str(HERE))
-sys.path.insert(0, str(HERE.parent))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import dvfs_ref as dv  # noqa: E402
-import lat_ref as ref  # noqa: E402
-from run_tests import parse_regs_header  # noqa: E402
+import post  # noqa: E402
 
-SHOW = 25
 TIMINGS = ("DVFS_REQ_GAP", "DVFS_VREG_TIMEOUT", "DVFS_PLL_TIMEOUT")
 
 # Kinds of write that the test must place in each phase, and where the end of that phase is
@@ -40,142 +35,22 @@ BELOW_PHASES = {"rise": ("Rise",), "fall": ("Fall",), "low": ("Low",),
 BELOW_MARK = "writes below the elapsed count in:"
 
 
-class Line(dv.Track):
-    """Register value by cycle, with the length of a phase under the value in force."""
-
-    def length(self, entry):
-        """Cycles of a phase entered in a cycle, when every cycle compares the count so far with
-        the value in force in it (Handshake engine: read in the cycle that uses them)."""
-        index = bisect.bisect_right(self.cycles, entry) - 1
-        cycle = entry
-        while True:
-            value = max(self.values[index], 1)
-            stop = self.cycles[index + 1] - 1 if index + 1 < len(self.cycles) else None
-            end = max(cycle, entry + value - 1)
-            if stop is None or end <= stop:
-                return end - entry + 1
-            index += 1
-            cycle = self.cycles[index]
-
-
-class Segment:
-    """Ports, writes and reads of one stretch from a reset release to the next reset."""
-
-    def __init__(self, number, release, stop):
-        self.number = number
-        self.release = release
-        self.end = stop - release
-        self.vreq = defaultdict(lambda: dv.Track((0, 0)))
-        self.preq = defaultdict(lambda: dv.Track((0, 0)))
-        self.vack = defaultdict(lambda: dv.Track(0))
-        self.pack = defaultdict(lambda: dv.Track(0))
-        self.writes = []
-
-
-class Checker:
+class Checker(post.PortChecker):
     def __init__(self, variant, path):
-        self.nf, self.nv, _ = ref.build_sizes(variant)
-        _, self.registers = parse_regs_header(variant=variant)
-        self.problems = []
+        super().__init__(variant)
         self.cases = defaultdict(int)
+        self.segments, marks = post.read_stretches(path)
         self.below = None
-        self.segments = self.read_log(path)
-
-    def fail(self, text):
-        self.problems.append(text)
-        if len(self.problems) <= SHOW:
-            print(f"  MISMATCH {text}", flush=True)
-
-    def read_log(self, path):
-        lines = []
-        end = None
-        for number, raw in enumerate(open(path, errors="replace"), 1):
-            fields = raw.split()
-            if not fields:
-                continue
-            try:
-                if fields[0] == "MARK" and BELOW_MARK in raw:
-                    self.below = raw.split(BELOW_MARK)[1].replace(",", " ").split()
-                if fields[0] == "END":
-                    end = int(fields[1])
-                elif fields[0] in ("RST", "VREG", "PLL", "WR"):
-                    lines.append((int(fields[1]), number, fields))
-            except (ValueError, IndexError):
-                raise SystemExit(f"bench.log:{number}: cannot parse '{raw.strip()}'")
-        if end is None:
-            raise SystemExit("bench.log has no END line, the simulation did not finish")
+        for mark in marks:
+            if BELOW_MARK in mark:
+                self.below = mark.split(BELOW_MARK)[1].replace(",", " ").split()
         if self.below is None:
             raise SystemExit(f"bench.log has no line '{BELOW_MARK}'")
-        lines.sort()
-        releases = [tick for tick, _, f in lines if f[0] == "RST" and f[2] == "1"]
-        falls = [tick for tick, _, f in lines if f[0] == "RST" and f[2] == "0"]
-        segments = []
-        for number, release in enumerate(releases):
-            later = [tick for tick in falls if tick > release]
-            segments.append(Segment(number, release, (later[0] - 1) if later else end))
-        if not segments:
-            raise SystemExit("bench.log has no reset release")
-
-        # An acknowledge held through reset counts from cycle 0, which the reset gap covers,
-        # and requests and writes count from cycle 0
-        for tick, number, f in lines:
-            try:
-                for seg in segments:
-                    cycle = tick - seg.release
-                    if cycle > seg.end:
-                        continue
-                    if f[0] in ("VREG", "PLL"):
-                        req, ack = (seg.vreq, seg.vack) if f[0] == "VREG" else (seg.preq, seg.pack)
-                        index = int(f[2])
-                        ack[index].set(max(cycle, 0), int(f[5]))
-                        if cycle >= 0:
-                            req[index].set(cycle, (int(f[3]), int(f[4], 16)))
-                    elif f[0] == "WR" and int(f[6]) == 0 and cycle >= 0:
-                        seg.writes.append((cycle, int(f[2], 16) & ~3, int(f[3], 16),
-                                           int(f[4], 16)))
-            except (ValueError, IndexError):
-                raise SystemExit(f"bench.log:{number}: cannot parse '{' '.join(f)}'")
-        return segments
-
-    def addr(self, name):
-        if name not in self.registers:
-            raise SystemExit(f"register {name} is not in the header")
-        return self.registers[name]["addr"]
-
-    def register(self, seg, name):
-        """A direct register of one segment, in force from the cycle after the access phase."""
-        reg = self.registers[name]
-        line = Line(reg["reset"][0])
-        for cycle, addr, data, strb in seg.writes:
-            if addr == reg["addr"]:
-                mask = sum(0xFF << (8 * lane) for lane in range(4) if strb >> lane & 1) & reg["bits"]
-                line.set(cycle + 1, (line.at(cycle + 1) & ~mask) | (data & mask))
-        return line
-
-    def clears(self, seg, pll, index):
-        addr = self.addr(f"DVFS_{'PLL' if pll else 'VREG'}_ERR_{'LO' if index < 32 else 'HI'}")
-        bit = index % 32
-        return sorted(cycle for cycle, a, data, strb in seg.writes
-                      if a == addr and data >> bit & 1 and strb >> (bit // 8) & 1)
 
     def replay(self, seg):
-        lines = {name: self.register(seg, name) for name in TIMINGS}
+        seg.lines = {name: self.register(seg, name) for name in TIMINGS}
         enable = self.register(seg, "DVFS_CTRL")
-        seg.lines = lines
-        seg.engines = {}
-        for pll, count, req, ack in ((0, self.nv, seg.vreq, seg.vack),
-                                     (1, self.nf, seg.preq, seg.pack)):
-            timeout = lines["DVFS_PLL_TIMEOUT" if pll else "DVFS_VREG_TIMEOUT"]
-            for index in range(count):
-                engine = dv.Engine(
-                    f"segment {seg.number}: {'PLL' if pll else 'regulator'} {index}",
-                    dv.seen_ack(ack[index]), dv.request_intervals(req[index]),
-                    self.clears(seg, pll, index),
-                    lambda c, t=timeout: t.length(c), lambda c: lines["DVFS_REQ_GAP"].length(c),
-                    seg.end)
-                seg.engines[(pll, index)] = engine
-                for text in engine.problems:
-                    self.fail(text)
+        seg.engines = self.engines_of(seg, f"segment {seg.number}: ")
         seg.prompt = {}
         self.check_prompt(seg, enable)
         errors = sum(len(e.errors) for e in seg.engines.values())
@@ -302,26 +177,13 @@ class Checker:
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--variant", choices=["rail", "ivr"], required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--case-dir", required=True)
-    parser.add_argument("--test", default="")
-    args = parser.parse_args()
-    path = Path(args.case_dir) / "bench.log"
-    if not path.exists():
-        raise SystemExit(f"{path} is missing")
-    checker = Checker(args.variant, path)
+    args = post.arguments(__doc__)
+    checker = Checker(args.variant, post.bench_log(args))
     for seg in checker.segments:
         checker.replay(seg)
         checker.classify(seg)
     checker.check_cases()
-    if checker.problems:
-        print(f"dvfs_phase_check: {len(checker.problems)} failures")
-        print("dvfs_phase_check: FAIL")
-        return 1
-    print("dvfs_phase_check: PASS")
-    return 0
+    return checker.verdict("dvfs_phase_check")
 
 
 if __name__ == "__main__":

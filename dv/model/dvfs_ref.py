@@ -65,24 +65,45 @@ def request_intervals(req):
     return out
 
 
+def phase_end(line, entry):
+    """Last cycle of a Gap, Low, Rise or Fall entered in a cycle, when nothing else ends it.
+
+    Every cycle compares the cycles spent in the phase, that one included,
+    with max(value, 1) of the value in force in it, so a value written at or
+    below the count already spent ends the phase in its first cycle in force.
+    """
+    index = bisect.bisect_right(line.cycles, entry) - 1
+    cycle = entry
+    while True:
+        end = max(cycle, entry + max(line.values[index], 1) - 1)
+        if index + 1 == len(line.cycles) or end < line.cycles[index + 1]:
+            return end
+        index += 1
+        cycle = line.cycles[index]
+
+
 class Engine:
     """Timed four-phase handshake engine of one port (Handshake engine).
 
     Starts are decisions of the sequencer, so a request that rises in Idle
     is taken from the log and checked separately against the start rules.
     Everything else is predicted: the fall of every request, retries after
-    a first timeout, the gap, the error and the effect of a clear.
+    a first timeout, the gap, the error and the effect of a clear. The
+    timeout and the gap are value tracks of the registers, each value in
+    force from the cycle after the access phase of its write.
     """
 
-    def __init__(self, name, ack, requests, clears, timeout_at, gap_at, end):
+    def __init__(self, name, ack, requests, clears, timeout, gap, end):
         self.name = name
         self.ack = ack
         self.requests = requests
+        self.rises = [rise for rise, _, _ in requests]
         self.clears = clears
-        self.timeout_at = timeout_at
-        self.gap_at = gap_at
+        self.timeout_line = timeout
+        self.gap_line = gap
         self.end = end
         self.states = []
+        self.state_cycles = []
         self.predicted = {}
         self.starts = []
         self.acks = []
@@ -95,14 +116,14 @@ class Engine:
 
     def enter(self, cycle, state):
         self.states.append((cycle, state))
+        self.state_cycles.append(cycle)
 
     def state_at(self, cycle):
-        index = bisect.bisect_right([c for c, _ in self.states], cycle) - 1
+        index = bisect.bisect_right(self.state_cycles, cycle) - 1
         return self.states[index][1] if index >= 0 else GAP
 
     def next_rise(self, after):
-        rises = [r for r, _, _ in self.requests]
-        index = bisect.bisect_left(rises, after)
+        index = bisect.bisect_left(self.rises, after)
         return self.requests[index] if index < len(self.requests) else None
 
     def timeout(self, cycle, count, held):
@@ -123,12 +144,12 @@ class Engine:
         while cycle <= self.end:
             self.enter(cycle, state)
             if state == GAP:
-                cycle += max(self.gap_at(cycle), 1)
+                cycle = phase_end(self.gap_line, cycle) + 1
                 state = LOW
             elif state == LOW:
-                limit = max(self.timeout_at(cycle), 1)
+                last = phase_end(self.timeout_line, cycle)
                 low = self.ack.first(cycle, 0)
-                if low is not None and low <= cycle + limit - 1:
+                if low is not None and low <= last:
                     if held is not None:
                         state, code, kind = RISE, held, "retry"
                         self.retries += 1
@@ -137,8 +158,8 @@ class Engine:
                     cycle = low + 1
                 else:
                     count += 1
-                    state, held = self.timeout(cycle + limit - 1, count, held)
-                    cycle += limit
+                    state, held = self.timeout(last, count, held)
+                    cycle = last + 1
             elif state == IDLE:
                 request = self.next_rise(cycle + 1)
                 high = self.ack.first(cycle, 1)
@@ -162,28 +183,28 @@ class Engine:
                 state, code, count, held = RISE, request[2], 0, None
                 cycle = rise
             elif state == RISE:
-                limit = max(self.timeout_at(cycle), 1)
+                last = phase_end(self.timeout_line, cycle)
                 high = self.ack.first(cycle, 1)
-                if high is not None and high <= cycle + limit - 1:
+                if high is not None and high <= last:
                     self.predicted[cycle] = (high + 1, code, kind)
                     self.acks.append((high, code, kind))
                     state = FALL
                     cycle = high + 1
                 else:
-                    self.predicted[cycle] = (cycle + limit, code, kind)
+                    self.predicted[cycle] = (last + 1, code, kind)
                     count += 1
-                    state, held = self.timeout(cycle + limit - 1, count, code)
-                    cycle += limit
+                    state, held = self.timeout(last, count, code)
+                    cycle = last + 1
             elif state == FALL:
-                limit = max(self.timeout_at(cycle), 1)
+                last = phase_end(self.timeout_line, cycle)
                 low = self.ack.first(cycle, 0)
-                if low is not None and low <= cycle + limit - 1:
+                if low is not None and low <= last:
                     state, count, held = IDLE, 0, None
                     cycle = low + 1
                 else:
                     count += 1
-                    state, held = self.timeout(cycle + limit - 1, count, code)
-                    cycle += limit
+                    state, held = self.timeout(last, count, code)
+                    cycle = last + 1
             elif state == ERROR:
                 index = bisect.bisect_left(self.clears, cycle)
                 if index >= len(self.clears):

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Check the bench log of an epoch-loop test against the model (post script)."""
 
-import argparse
 import contextlib
 import io
 import json
@@ -14,6 +13,7 @@ sys.path.insert(0, str(HERE))
 
 import ep_log  # noqa: E402
 import lat_ref as ref  # noqa: E402
+import post  # noqa: E402
 import regs_header  # noqa: E402
 
 EPOCH = ref.EPOCH_CYCLES
@@ -711,13 +711,7 @@ class Checker:
 
 def post_args(name, description):
     """Parse a post script's arguments and read the case's program and register header."""
-    parser = argparse.ArgumentParser(description=description)
-    parser.add_argument("--variant", required=True, choices=["rail", "ivr"])
-    parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--case-dir", required=True)
-    parser.add_argument("--test", required=True)
-    args = parser.parse_args()
-
+    args = post.arguments(description)
     case = Path(args.case_dir)
     meta = json.loads((case / "program.json").read_text())
     hdr = regs_header.load(args.variant)
@@ -834,11 +828,7 @@ def main():
     total = sum(len(c.failures) for c in checkers)
     where = f" in {len(checkers)} reset segments" if len(checkers) > 1 else ""
     print(f"ep_check: {checked} values compared, {total} failures{where}")
-    if total:
-        print("ep_check: FAIL")
-        return 1
-    print("ep_check: PASS")
-    return 0
+    return post.verdict("ep_check", total)
 
 
 if __name__ == "__main__":

@@ -9,6 +9,7 @@ sys.path.insert(0, str(HERE))
 
 import ep_check  # noqa: E402
 import lat_ref as ref  # noqa: E402
+import post  # noqa: E402
 
 EPOCH = ref.EPOCH_CYCLES
 STATUS_SOURCES = 0x7FC
@@ -109,11 +110,7 @@ def main():
           f"promotion, {compared} values compared, {len(failures)} failures", flush=True)
     if promoted == 0:
         fail("no allocator run promoted, so the rotation pointer was never seen")
-    if failures:
-        print("ep_reset_check: FAIL")
-        return 1
-    print("ep_reset_check: PASS")
-    return 0
+    return post.verdict("ep_reset_check", failures)
 
 
 if __name__ == "__main__":

@@ -1,10 +1,10 @@
 """Register table check against a model of the register map."""
 
-import argparse
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+import post  # noqa: E402
 import regs_header  # noqa: E402
 
 EPOCH = 1024
@@ -655,12 +655,7 @@ class Checker:
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--variant", required=True, choices=("rail", "ivr"))
-    parser.add_argument("--seed", type=int, default=0)
-    parser.add_argument("--case-dir", required=True)
-    parser.add_argument("--test", default="table_random")
-    args = parser.parse_args()
+    args = post.arguments(__doc__)
 
     checker = Checker(args.variant)
     print(f"{args.test}: checking the model's map of {len(checker.block.by_addr)} words against the header")

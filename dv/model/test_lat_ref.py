@@ -5,6 +5,7 @@ import sys
 
 import numpy as np
 
+import dvfs_ref as dv
 import lat_ref as ref
 
 CHECKS = []
@@ -336,6 +337,69 @@ def alloc_rail_sibling_ceiling():
     info = ref.Allocator("rail", rail_ceiling=False).run(4800, present, cfg)
     assert info["increment"][:4] == [1600, 0, 0, 0]
     assert info["target"][:4] == [2, 1, 2, 2]
+
+
+def engine_with(phase, register, old, new, in_force):
+    """One engine with its timeout or gap changed from old to new in a cycle.
+
+    The gap is 100 in a Gap case and 4 otherwise, and the timeout 1000,
+    unless written. Rise is entered in cycle 20 and never acknowledged, Fall
+    in cycle 31 with the acknowledge seen high from cycle 30 on, and Low in
+    cycle 4 with the acknowledge high from reset.
+    """
+    lines = {"gap": dv.Track(100 if phase == "Gap" else 4), "timeout": dv.Track(1000)}
+    lines[register] = dv.Track(old)
+    lines[register].set(in_force, new)
+    ack = {"Gap": dv.Levels([], []), "Low": dv.Levels([0], [1]),
+           "Rise": dv.Levels([], []), "Fall": dv.Levels([30], [1])}[phase]
+    requests = [] if phase in ("Gap", "Low") else [(20, None, 0x40)]
+    return dv.Engine(phase, ack, requests, [], lines["timeout"], lines["gap"], 2000)
+
+
+def phase_end_of(engine, phase):
+    """Last cycle of the engine's first Gap, or the cycle of its first timeout."""
+    if phase == "Gap":
+        assert engine.states[1][1] == dv.LOW, engine.states
+        return engine.states[1][0] - 1
+    return engine.timeouts[0] if engine.timeouts else None
+
+
+@check
+def engine_timing_in_force():
+    entries = {"Gap": 0, "Low": 4, "Rise": 20, "Fall": 31}
+    for phase, entry in entries.items():
+        spent = 40
+        in_force = entry + spent
+        own, other = ("gap", "timeout") if phase == "Gap" else ("timeout", "gap")
+        cases = [(150, entry + 149), (60, entry + 59), (spent, in_force), (spent - 30, in_force),
+                 (0, in_force)]
+        for new, end in cases:
+            engine = engine_with(phase, own, 100, new, in_force)
+            seen = phase_end_of(engine, phase)
+            assert seen == end, (phase, new, seen, end)
+            if phase != "Gap":
+                assert engine.state_at(end) == phase, (phase, new, engine.states)
+
+        # the register that does not time the phase leaves its end alone
+        fixed = 100 if phase == "Gap" else 1000
+        for new in (150, 60, spent, 0):
+            engine = engine_with(phase, other, 1000 if phase == "Gap" else 4, new, in_force)
+            seen = phase_end_of(engine, phase)
+            assert seen == entry + fixed - 1, (phase, other, new, seen)
+
+    # a raise in force in the last cycle of the old value, and the value at entry without a write
+    engine = engine_with("Rise", "timeout", 100, 150, 119)
+    assert engine.timeouts[0] == 169 and engine.predicted[20] == (170, 0x40, "start")
+    engine = engine_with("Rise", "timeout", 100, 100, 60)
+    assert engine.timeouts[0] == 119 and engine.predicted[20] == (120, 0x40, "start")
+    engine = engine_with("Fall", "timeout", 100, 100, 60)
+    assert engine.acks == [(30, 0x40, "start")] and engine.timeouts[0] == 130
+
+    # a gap written inside Rise times the Gap after its timeout
+    engine = engine_with("Rise", "gap", 4, 30, 60)
+    gaps = [cycle for cycle, state in engine.states if state == dv.GAP]
+    assert engine.timeouts[0] == 1019 and gaps[1] == 1020, (engine.timeouts, engine.states)
+    assert [state for cycle, state in engine.states if cycle == 1050] == [dv.LOW], engine.states
 
 
 def reset_segment_lines(variant, hdr, release_tick, leak, next_reset):

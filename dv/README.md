@@ -415,7 +415,7 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `cur_limit` | Throttle 4 cycles after the Nth over-limit sample, release through the ramp, a droop on a held rail |
 | `dvfs_normal`, `dvfs_reg_timeout_twice`, `dvfs_reg_ack_after_withdraw`, `dvfs_reg_held_through_reset`, `dvfs_reg_stuck_high`, `dvfs_pll_lock_timeout`, `dvfs_pll_stuck_high`, `dvfs_late_ack_after_reset`, `dvfs_vf_write_busy` | Normal operation with a droop during a voltage ramp, both timeouts then error, interrupt, clear and recovery, acknowledges after each withdrawal, held through reset, stuck high, PLL lock timeout, a late acknowledge after reset, a VF-table write while busy |
 | `dvfs_err_clear` | Regulators 1 and 2 never acknowledge, so each fails at its second timeout in Rise, and regulator 0 holds its acknowledge, so after a clear it fails at its second timeout in Low. The domain of regulator 3 and the last PLL are committed to P-state 2. The last PLL locks its boot request and then never acknowledges, so its raise fails in Rise. Regulator 3 and its first PLL keep their acknowledge up for 150 cycles after each request falls, inside the abort time, so they fail at their second timeout in Fall with the P2 codes, and that PLL then holds its acknowledge and fails in Low. In 27 rounds a clear of the failing engine has its access phase one cycle before the second timeout or in it, where it has no effect and the flag rises, or in the first error cycle, where the flag is high for one cycle and still sets `DVFS_ERR`, for regulators and PLLs in Rise, Fall and Low. A zero and a one in a lane without strobe are written in the first error cycle, `DVFS_ERR` is cleared in its set cycle (it stays set) and in the cycle after (it clears while the flag stays high), and one engine is cleared in the cycle in which another fails. Each result is read in the next cycle. `dvfs_clear_check.py` replays every handshake through the engines of `dvfs_ref.py` and compares every error-word and `IRQ_STATUS` read with them, and `o_irq` in every cycle. It fails when a clear case is missing in a phase, or when no clear in a timeout cycle meets a regulator and a PLL whose last request is above P-state 0 |
-| `dvfs_phase_writes` | `DVFS_VREG_TIMEOUT`, `DVFS_PLL_TIMEOUT` and `DVFS_REQ_GAP` written inside a phase, in four stretches from reset: the Rise and the Gaps of a regulator that never acknowledges, the Fall of a PLL that drops its acknowledge 150 cycles late, the Low of a PLL that holds its acknowledge through reset, and the reset gap. A value is raised, lowered above the cycles already spent, lowered to or below them, raised in force in the last cycle of the old value, or written with its access phase in that last cycle. `+BELOW` names the phases (`rise`, `gap`, `fall`, `low` and `reset`) that take the writes below the cycles already spent, and in the others such a write is placed at half its value instead. `dvfs_phase_check.py` replays every engine with each phase ending in the first cycle whose count reaches the value in force in that cycle, compares every request rise and fall with it, and checks that every boot request of a PLL and every first request after a clear rises in the first Idle cycle. It fails unless each case is placed and its phase end is seen at a port |
+| `dvfs_phase_writes` | `DVFS_VREG_TIMEOUT`, `DVFS_PLL_TIMEOUT` and `DVFS_REQ_GAP` written inside a phase, in four stretches from reset: the Rise and the Gaps of a regulator that never acknowledges, the Fall of a PLL that drops its acknowledge 150 cycles late, the Low of a PLL that holds its acknowledge through reset, and the reset gap. A value is raised, lowered above the cycles already spent, lowered to or below them, raised in force in the last cycle of the old value, or written with its access phase in that last cycle. `+BELOW` names the phases (`rise`, `gap`, `fall`, `low` and `reset`) that take the writes below the cycles already spent, and in the others such a write is placed at half its value instead. `dvfs_phase_check.py` replays every engine of `dvfs_ref.py`, which ends each phase in the first cycle whose count reaches the value in force in that cycle, compares every request rise and fall with it, and checks that every boot request of a PLL and every first request after a clear rises in the first Idle cycle. It fails unless each case is placed and its phase end is seen at a port |
 | `dvfs_phase_writes_rise_below` | The same with `rise` added to `+BELOW`, so the regulator timeout is also lowered below the cycles already spent in Rise and the request must fall at the end of the first cycle of the new value |
 | `long_run` | 10,000 seeded droops in 10^7 cycles with traffic, every window boundary on its computed cycle, the event log drained at random boundaries and the PLL ports logged (rail only, about 25 minutes) |
 | `evt_log_single` | One crossing at a time on every cluster, a pop in the third cycle after the crossing and an empty read in the second |

@@ -20,11 +20,12 @@ results with it on every epoch.
 | `pi_check.py` | SciPy check of the shipped PI gains against the plant |
 | `droop_model.py` | Droop path model, kept with the bench |
 | `dvfs_ref.py` | Sequencer rules of the DVFS tests: the handshake engine, the safe bounds and the domain modes, with every code resolved to its P-state |
+| `post.py` | Arguments and closing verdict of the post scripts, and the stretches of a bench log with the direct registers and error clears that the DVFS checks replay |
 | `dvfs_program.py`, `dvfs_check.py` | Pre and post scripts of `dvfs_traffic`, and the pre script of `dvfs_devices` |
 | `dvfs_devices_check.py` | Post script of `dvfs_devices`, which cuts the log into stretches as `ep_check.py` does and runs the checks of `dvfs_traffic` on every stretch |
 | `dvfs_yield_program.py`, `dvfs_yield_check.py` | Pre and post scripts of `dvfs_pll_yield`, which reuse those of `dvfs_traffic` |
 | `dvfs_clear_check.py` | Post script of `dvfs_err_clear`, which replays every handshake of the log through the engines of `dvfs_ref.py` and checks the error flags and `IRQ_STATUS.DVFS_ERR` in the setup cycle of every read and `o_irq` in every cycle |
-| `dvfs_phase_check.py` | Post script of `dvfs_phase_writes`, which replays every handshake of each stretch through the engines of `dvfs_ref.py` with timeouts and gaps compared in every cycle, and checks the timing writes that the test places inside each phase |
+| `dvfs_phase_check.py` | Post script of `dvfs_phase_writes`, which replays every handshake of each stretch through the engines of `dvfs_ref.py` and checks the timing writes that the test places inside each phase |
 | `ep_reset_program.py`, `ep_reset_check.py` | Pre and post scripts of `ep_alloc_reset`, which plan the resets from the model's schedule and check each segment and the grant and publish cycles |
 | `table_check.py` | Post script of `table_random`, which replays the register writes, commits, locks and resets of the log through its own map of the estimator and allocator tables, written from the register tables of the specification and compared with the software header, and checks every read and `PSLVERR` |
 | `build_id.py` | Pre script of `build_id`, packs the `BUILD_ID` fields from the model's domain counts |
@@ -114,7 +115,12 @@ which ties the sampled cycles to the timebase.
 
 The DVFS tests replay every handshake of the log through the engine of
 `dvfs_ref.py` and rebuild the safe bounds and modes of every domain from
-its starts, acknowledges and errors. A port carries only a code, and the VF
+its starts, acknowledges and errors. The engine reads `DVFS_VREG_TIMEOUT`,
+`DVFS_PLL_TIMEOUT` and `DVFS_REQ_GAP` by cycle from the writes of the log,
+each value in force from the cycle after its access phase, and ends a Gap,
+Low, Rise or Fall phase in the first cycle in which the count of cycles
+spent reaches the value in force in that cycle. A value written inside a
+phase is therefore compared with the cycles already spent. A port carries only a code, and the VF
 table may give neighbouring P-states the same code. The code of a start is
 resolved to the one P-state that the start rule of the domain's mode names:
 the boot P-state, the fresh choice or the target, and in normal mode never
