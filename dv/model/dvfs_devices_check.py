@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Check the DVFS device and reset test against the models (post script)."""
 
+import bisect
 import sys
 from pathlib import Path
 
@@ -15,6 +16,11 @@ import post  # noqa: E402
 
 # Landings the test must check over all its stretches in each build
 LANDING_FLOOR = {"rail": 400, "ivr": 1500}
+
+# How a timing write inside a phase meets the cycles already spent there
+KIND_RAISED = "raised"
+KIND_ABOVE = "lowered above the cycles spent"
+KIND_BELOW = "lowered to or below the cycles spent"
 
 # Cycles from the device raising its acknowledge to the sequencer seeing it (Device rules)
 SEEN_CYCLES = 3
@@ -71,11 +77,14 @@ def handshakes(engine, ack):
 
 
 def check_gap_write(checker, log, plan, hdr):
-    """The request gap is written once, with every engine out of Gap around the write."""
+    """The request gap is first written with every engine out of Gap around the write, and
+    later only by the writes inside a phase."""
     addr = hdr.addr("DVFS_REQ_GAP")
     writes = [w for w in log.writes if w["addr"] == addr and not w["slverr"]]
-    if len(writes) != 1 or writes[0]["data"] & 0xFFFF != plan["gap"]:
-        checker.fail(f"DVFS_REQ_GAP was not written once with {plan['gap']}: "
+    allowed = 1 + (4 if plan.get("phase_writes") is not None else 0)
+    if len(writes) != allowed or writes[0]["data"] & 0xFFFF != plan["gap"]:
+        checker.fail(f"DVFS_REQ_GAP was not written first with {plan['gap']} and then "
+                     f"{allowed - 1} times inside a Gap: "
                      f"{[(w['cycle'], w['data']) for w in writes]}")
         return
     cycle = writes[0]["cycle"]
@@ -86,6 +95,48 @@ def check_gap_write(checker, log, plan, hdr):
     if near:
         checker.fail(f"DVFS_REQ_GAP written in cycle {cycle} beside the Gap of {near[0]}, "
                      f"which the program places outside every Gap")
+
+
+def check_phase_writes(checker, log, plan, hdr):
+    """Timeouts and the gap written inside the phases that they time, by how the new value
+    meets the cycles already spent. The engines end every phase on the value in force, and
+    each end is compared at the ports through the request's fall or the next rise."""
+    if plan.get("phase_writes") is None:
+        return {}
+    writes = checker.writes()
+    first = (plan["phase_writes"] - 2) * dvfs_check.EPOCH
+    timed = (dv.LOW, dv.RISE, dv.FALL)
+    found = {}
+    for name, engines, phases in (("DVFS_VREG_TIMEOUT", checker.vreg, timed),
+                                  ("DVFS_PLL_TIMEOUT", checker.pll, timed),
+                                  ("DVFS_REQ_GAP", checker.vreg + checker.pll, (dv.GAP,))):
+        reg = hdr.regs[name]
+        line = post.register_line(reg, writes)
+        counts = {KIND_RAISED: 0, KIND_ABOVE: 0, KIND_BELOW: 0}
+        for cycle, addr, _, _ in writes:
+            old, new = line.at(cycle), line.at(cycle + 1)
+            if addr != reg["addr"] or cycle < first or old == new:
+                continue
+
+            # engines in a phase entered before the value is in force and still in it then
+            for engine in engines:
+                index = bisect.bisect_right(engine.state_cycles, cycle) - 1
+                if index < 0 or engine.states[index][1] not in phases:
+                    continue
+                if index + 1 < len(engine.states) and engine.state_cycles[index + 1] <= cycle + 1:
+                    continue
+                spent = cycle + 2 - engine.state_cycles[index]
+                if new > old:
+                    counts[KIND_RAISED] += 1
+                elif spent >= max(new, 1):
+                    counts[KIND_BELOW] += 1
+                else:
+                    counts[KIND_ABOVE] += 1
+        found[name] = counts
+    print(f"dvfs_devices_check: timing writes inside a phase from epoch "
+          f"{plan['phase_writes'] - 2} to {plan['phase_writes'] + 1}, engines met by kind "
+          f"{found}", flush=True)
+    return found
 
 
 def check_edge(checker, log, plan, seen):
@@ -184,6 +235,7 @@ def check_stretch(number, lines, log, case, plan, meta, hdr, variant, last):
     seen, _ = dvfs_check.check_sequencer(checker, plan, settled=last)
     end = checker.end
     check_gap_write(checker, log, plan, hdr)
+    checker.phase_writes = check_phase_writes(checker, log, plan, hdr)
 
     # Boot P-state above 0
     if plan["boot"] > 0:
@@ -283,6 +335,7 @@ def main():
     failures = 0
     landings = 0
     checked = 0
+    met = {}
     if len(segments) != len(plans):
         print(f"  MISMATCH {len(segments)} stretches between resets in the log, the program "
               f"has {len(plans)}")
@@ -293,9 +346,21 @@ def main():
         failures += len(chain.failures) + len(checker.problems)
         landings += checker.counts.get("landings", 0)
         checked += chain.checked
+        for name, counts in checker.phase_writes.items():
+            for kind, count in counts.items():
+                met[(name, kind)] = met.get((name, kind), 0) + count
         print(f"dvfs_devices_check: stretch {number}: {chain.checked} epoch-chain values, "
               f"{checker.counts.get('landings', 0)} landings, "
               f"{len(chain.failures) + len(checker.problems)} failures", flush=True)
+
+    # Every kind of timing write inside a phase must meet an engine in some stretch
+    for name in ("DVFS_VREG_TIMEOUT", "DVFS_PLL_TIMEOUT", "DVFS_REQ_GAP"):
+        for kind in (KIND_RAISED, KIND_ABOVE, KIND_BELOW):
+            count = met.get((name, kind), 0)
+            print(f"dvfs_devices_check: {name} {kind} inside a phase: {count} engines")
+            if not count:
+                print(f"  MISMATCH no {name} write {kind} met an engine in a phase that it times")
+                failures += 1
 
     floor = LANDING_FLOOR[args.variant]
     print(f"dvfs_devices_check: {landings} P-state landings checked, floor {floor}")

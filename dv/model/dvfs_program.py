@@ -358,6 +358,38 @@ def hold_length(rng, rounds, timeout, gap, drop, reset_gap):
     return seen - SEEN_CYCLES - drop
 
 
+def phase_writes(p, plan, epoch):
+    """Timeouts and the gap written inside the phases that they time, up to the hook of the
+    epoch after this one.
+
+    Regulator moves run mostly early in an epoch and PLL moves also from the first use of new
+    targets, so both timeouts are raised and lowered back early, and the PLL timeout again
+    before the results read, in this epoch and the two before it, because a domain may have no
+    move in flight in one of them. Before the results read of this epoch the PLL timeout is
+    set to 1 for one write, which times out every PLL in Low, Rise or Fall. In the next epoch
+    the regulator timeout is set to 1 for one write, and the gap is raised, lowered back and
+    set to 1 inside the Gap that follows. Each engine meets one such timeout at most, so none
+    goes into error.
+    """
+    base = epoch * EPOCH
+    vreg = {"DVFS_VREG_TIMEOUT": plan["vreg_timeout"]}
+    pll = {"DVFS_PLL_TIMEOUT": plan["pll_timeout"]}
+    gap = {"DVFS_REQ_GAP": plan["gap"]}
+    steps = []
+    for back in (-2, -1, 0):
+        steps += [(back * EPOCH + 40, vreg | pll, 300), (back * EPOCH + 80, vreg | pll, 0),
+                  (back * EPOCH + 650, pll, 300), (back * EPOCH + 670, pll, 0)]
+    steps += [(690, pll, None), (EPOCH + 24, vreg, None), (EPOCH + 120, gap, 300),
+              (EPOCH + 160, gap, 0), (EPOCH + 200, gap, None)]
+    for cycle, names, extra in steps:
+        p.at(base + cycle)
+        for name, value in names.items():
+            p.write(name, 1 if extra is None else value + extra)
+        if extra is None:
+            for name, value in names.items():
+                p.write(name, value)
+
+
 def device_traffic(p, epoch, kind=None):
     """Budget, limits or manual targets of one epoch, and two activity steps."""
     rng = p.rng
@@ -399,8 +431,8 @@ def device_segment(prog, plan, following):
     prog.write("IRQ_ENABLE", IRQ_DVFS_ERR)
     plant(prog, plan["plant"])
 
-    # The gap is written once every engine has left its reset gap, because a change inside
-    # a gap would leave open which value ends it
+    # The gap is first written once every engine has left its reset gap, so that the hold
+    # cases through reset keep their planned edges
     reset_gap = hdr.reset("DVFS_REQ_GAP")
     resume = prog.cursor
     prog.at(reset_gap + 4)
@@ -421,6 +453,8 @@ def device_segment(prog, plan, following):
             p.at(epoch * EPOCH + ep_program.HOOK_CYCLE - 40)
             clear_errors(p)
             p.add("ERRS")
+        if plan.get("phase_writes") == epoch:
+            phase_writes(p, plan, epoch)
         if plan["timing"] == "random":
             # no redraw before the acknowledges held through the reset have dropped
             cycle = epoch * EPOCH + rng.randrange(EPOCH)
@@ -523,6 +557,10 @@ def prog_dvfs_devices(make_program):
         wanted.append(("VFAULT", vregs[1], 2))
     end = plan_holds(rng, hdr, plans[1], plans[2], wanted)
     plans[2]["repair"] = max(3, (end + 64) // EPOCH + 1)
+
+    # Timing writes inside phases, clear of the repair, the reset and the settle epochs
+    plans[2]["phase_writes"] = min(plans[2]["repair"] + 2, plans[2]["epochs"] - 4)
+    plans[4]["phase_writes"] = plans[4]["settle_from"] - 3
 
     segments = []
     for number, plan in enumerate(plans):
