@@ -20,11 +20,12 @@ results with it on every epoch.
 | `pi_check.py` | SciPy check of the shipped PI gains against the plant |
 | `droop_model.py` | Droop path model, kept with the bench |
 | `dvfs_ref.py` | Sequencer rules of the DVFS tests: the handshake engine, the safe bounds and the domain modes, with every code resolved to its P-state |
+| `post.py` | Arguments and closing verdict of the post scripts, and the stretches of a bench log with the direct registers and error clears that the DVFS checks replay |
 | `dvfs_program.py`, `dvfs_check.py` | Pre and post scripts of `dvfs_traffic`, and the pre script of `dvfs_devices` |
 | `dvfs_devices_check.py` | Post script of `dvfs_devices`, which cuts the log into stretches as `ep_check.py` does and runs the checks of `dvfs_traffic` on every stretch |
 | `dvfs_yield_program.py`, `dvfs_yield_check.py` | Pre and post scripts of `dvfs_pll_yield`, which reuse those of `dvfs_traffic` |
 | `dvfs_clear_check.py` | Post script of `dvfs_err_clear`, which replays every handshake of the log through the engines of `dvfs_ref.py` and checks the error flags and `IRQ_STATUS.DVFS_ERR` in the setup cycle of every read and `o_irq` in every cycle |
-| `dvfs_phase_check.py` | Post script of `dvfs_phase_writes`, which replays every handshake of each stretch through the engines of `dvfs_ref.py` with timeouts and gaps compared in every cycle, and checks the timing writes that the test places inside each phase |
+| `dvfs_phase_check.py` | Post script of `dvfs_phase_writes`, which replays every handshake of each stretch through the engines of `dvfs_ref.py` and checks the timing writes that the test places inside each phase |
 | `ep_reset_program.py`, `ep_reset_check.py` | Pre and post scripts of `ep_alloc_reset`, which plan the resets from the model's schedule and check each segment and the grant and publish cycles |
 | `table_check.py` | Post script of `table_random`, which replays the register writes, commits, locks and resets of the log through its own map of the estimator and allocator tables, written from the register tables of the specification and compared with the software header, and checks every read and `PSLVERR` |
 | `build_id.py` | Pre script of `build_id`, packs the `BUILD_ID` fields from the model's domain counts |
@@ -56,7 +57,7 @@ unless the line says otherwise.
 | `ep_rail_sibling_ceiling` | Rail build only. A pinned grant at which promotion raises a rail past a sibling's ceiling. No design target may lift a sibling over its ceiling |
 | `dvfs_traffic` | 60 epochs of budget, limit, activity and gating changes with device faults and VF-table writes. Every handshake is replayed through the specification's engine, every start is checked against the start rules and the model's targets, and every landing against its lock. The test fails below 600 (rail) or 2,000 (ivr) landings |
 | `dvfs_pll_yield` | A VF table in which P-states 2k and 2k+1 share the frequency code of 2k, and manual targets that jump to an even P-state and then move up and back down inside the pair. The first jump, from the boot P-state, is held for one more epoch, because its regulator raises are acknowledged after the next boundary and would block the regulators of the first pair epoch. Each pair move makes a regulator start and a PLL start due in the same cycle, so the PLL must start one cycle after its regulator. The checks of `dvfs_traffic` run unchanged, and they resolve every shared code as described under DVFS checks. A PLL raise inside a pair may start before the new voltage is acknowledged, because the acknowledged voltage already carries its frequency. One regulator and one PLL are made to time out twice, then repaired and cleared, so their fresh starts meet the shared codes as well. The test fails when an epoch with pair moves has no such yield, or when the faults leave no error and no fresh start |
-| `dvfs_devices` | Five stretches, each from its own reset, with boot P-states 0, 8 to 15, 1 to 7, the low P-state of the edge stretch, and 1 to 15. Each stretch draws its regulator timeout (483 to 1,200 cycles), PLL timeout (40 to 600) and request gap (259 to 700, written once every engine has left the reset gap). Latencies are 0 in the first stretch, at the device-rule limits in the second, and random in the third and fifth. In the edge stretch every domain swings across 2 to 11 P-states at a slowed slew, so regulator acknowledges land in the last cycle before the timeout and one cycle after it in both directions (a timeout and a retry, no error), and PLL locks one cycle late put every PLL in error before a clear. The gap there is 259 with 256-cycle drops. Acknowledges held through two resets end in the reset gap, in the first Low phase, after one Low timeout and after two. Each reset comes with a request up. The test fails when a stretch misses the latency limits, an edge case, a boot start, a hold outcome, a fresh start after the clear, a clean gap write or a handshake in flight at its reset, or checks fewer than 400 (rail) or 1,500 (ivr) landings |
+| `dvfs_devices` | Five stretches, each from its own reset, with boot P-states 0, 8 to 15, 1 to 7, the low P-state of the edge stretch, and 1 to 15. Each stretch draws its regulator timeout (483 to 1,200 cycles), PLL timeout (40 to 600) and request gap (259 to 700, first written once every engine has left the reset gap). Latencies are 0 in the first stretch, at the device-rule limits in the second, and random in the third and fifth. In the third and fifth stretches both timeouts are raised and lowered back at epoch cycles 40 and 80, and the PLL timeout again at 650 and 670, in three epochs. The PLL timeout is then set to 1 for one write at epoch cycle 690 of the third epoch and the regulator timeout at epoch cycle 24 of the next, which times out every engine in Low, Rise or Fall, and the gap is raised, lowered back and set to 1 inside the Gap that follows. In the edge stretch every domain swings across 2 to 11 P-states at a slowed slew, so regulator acknowledges land in the last cycle before the timeout and one cycle after it in both directions (a timeout and a retry, no error), and PLL locks one cycle late put every PLL in error before a clear. The gap there is 259 with 256-cycle drops. Acknowledges held through two resets end in the reset gap, in the first Low phase, after one Low timeout and after two. Each reset comes with a request up. The test fails when a stretch misses the latency limits, an edge case, a boot start, a hold outcome, a fresh start after the clear, a clean first gap write or a handshake in flight at its reset, when no stretch has a timing write raised, lowered above the cycles spent or lowered to or below them that meets an engine in a phase it times, for each timeout and the gap, or when it checks fewer than 400 (rail) or 1,500 (ivr) landings |
 
 Every test reads every result and status word at epoch cycle 1000 of epoch
 0, before the first estimate, and compares each with the model's reset
@@ -114,7 +115,12 @@ which ties the sampled cycles to the timebase.
 
 The DVFS tests replay every handshake of the log through the engine of
 `dvfs_ref.py` and rebuild the safe bounds and modes of every domain from
-its starts, acknowledges and errors. A port carries only a code, and the VF
+its starts, acknowledges and errors. The engine reads `DVFS_VREG_TIMEOUT`,
+`DVFS_PLL_TIMEOUT` and `DVFS_REQ_GAP` by cycle from the writes of the log,
+each value in force from the cycle after its access phase, and ends a Gap,
+Low, Rise or Fall phase in the first cycle in which the count of cycles
+spent reaches the value in force in that cycle. A value written inside a
+phase is therefore compared with the cycles already spent. A port carries only a code, and the VF
 table may give neighbouring P-states the same code. The code of a start is
 resolved to the one P-state that the start rule of the domain's mode names:
 the boot P-state, the fresh choice or the target, and in normal mode never
