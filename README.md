@@ -119,7 +119,7 @@ and no power figure is measured.
 
 | Target (specification) | Measured | Where |
 |---|---|---|
-| Droop latency exactly 6 cycles from the crossing to the throttle at every affected port, all ports on the same cycle, over 10,000 droops with traffic | 10,000 droops over 10^7 cycles gave 27,821 crossings and 33,947 throttle changes, every one at its expected cycle at every port, with DVFS, telemetry, settings writes and event-log reads running | `make test VARIANT=rail`, `long_run` |
+| Droop latency exactly 6 cycles from the crossing to the throttle at every affected port, all ports on the same cycle, over 10,000 droops with traffic | Proved from the detector codes to every core port on the front end, sequencer and throttle tree as the top level wires them, both builds, k-induction depth 7 (smtbmc yices), 20.2 s CPU (rail) and 21.3 s CPU (ivr), with codes, current trips and reset free and the settings free under the register rule. In simulation, 10,000 droops over 10^7 cycles gave 27,821 crossings and 33,947 throttle changes, every one at its expected cycle at every port, with DVFS, telemetry, settings writes and event-log reads running | `make formal`, `droop_latency`. `make test VARIANT=rail`, `long_run` |
 | Every window boundary on its computed cycle over 10^7 cycles | 7,465 boundaries, all on their cycles, with window lengths recommitted during the run | `make test VARIANT=rail`, `long_run` |
 | Estimator bit-exact against the reference model on every epoch | 466 epochs (rail) and 424 epochs (ivr) compared in the `ep_*` tests before `ep_alloc_reset` was added, and 85 more in each build in `dvfs_traffic` and `dvfs_pll_yield`, no mismatch. The epochs of `ep_alloc_reset` are compared as well but not counted here | `make test`, `ep_*` tests, `dvfs_traffic`, `dvfs_pll_yield` |
 | Long-window average within 2% of the limit inside 40 epochs after a 50 to 100% activity step | 22 epochs in both builds | `make test`, `ep_closed_loop` |

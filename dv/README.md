@@ -466,6 +466,11 @@ logged and no interrupt but the overflow is enabled, `o_irq` is compared in
 every cycle. Use it as a post script. It skips cycles in which
 nothing can change, so long runs replay quickly.
 
+`make formal` also proves the droop path from the detector codes to the core
+ports against a model written from the same sections of the specification,
+for every input sequence under the register rule
+(`dv/formal/droop_latency/README.md`).
+
 ## Unit benches
 
 A unit bench lives in `dv/unit/<unit>/` with top module `tb_<unit>` in
