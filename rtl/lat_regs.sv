@@ -226,6 +226,7 @@ module lat_regs
   logic domain_error;
   logic write_refused;
   logic read_refused;
+  logic write_nonvf;
   logic write_ok;
   logic read_ok;
 
@@ -291,7 +292,7 @@ module lat_regs
       .o_lock        (tables_lock),
       .o_value       (tables_value),
       .o_base        (tables_base),
-      .i_write       (write_ok),
+      .i_write       (write_nonvf),
       .i_write_value (write_value[15:0]),
       .i_load        (i_epoch_start && pending_r[PEND_EPOCH]),
       .o_est_cfg     (o_est_cfg),
@@ -313,7 +314,7 @@ module lat_regs
       .o_length     (limits_length),
       .o_value      (limits_value),
       .o_base       (limits_base),
-      .i_write      (write_ok),
+      .i_write      (write_nonvf),
       .i_write_value(write_value),
       .i_load       (group_boundary & pending_r),
       .o_cap_cfg    (o_cap_cfg),
@@ -330,7 +331,7 @@ module lat_regs
       .o_hit           (evt_hit),
       .o_read_only     (evt_read_only),
       .o_value         (evt_value),
-      .i_write         (write_ok),
+      .i_write         (write_nonvf),
       .i_set_mask      (clear_mask[NLOCK-1:0]),
       .o_lock          (lock),
       .o_evt_pop       (o_evt_pop),
@@ -524,6 +525,10 @@ module lat_regs
   assign write_refused = read_refused || write_blocked_r || vf_locked;
 
   assign write_ok = i_rst_n && access && i_pwrite && !write_refused;
+
+  // Strobe the sub-blocks that hold no VF entry without the VF lock, which
+  // takes the sequencer's busy late in the cycle and every domain's error.
+  assign write_nonvf = i_rst_n && access && i_pwrite && !read_refused && !write_blocked_r;
   assign read_ok = i_rst_n && access && !i_pwrite && !read_refused;
 
   // Drive the APB response
@@ -650,6 +655,10 @@ module lat_regs
   a_error_no_write :
   assert property (@(posedge i_clk) o_pslverr |-> !write_ok);
 
+  // The sub-blocks strobed without the VF lock must never decode a VF entry
+  a_vf_entry_direct_only :
+  assert property (@(posedge i_clk) direct_vf_entry |-> !(tables_hit || limits_hit || evt_hit));
+
   a_error_no_clear :
   assert property (@(posedge i_clk) o_pslverr |-> !(|o_vreg_err_clr) && !(|o_pll_err_clr));
 
@@ -676,7 +685,7 @@ module lat_regs
   // lat_regs_table asserts, so a table write refused here keeps them.
   a_pending_tables_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pending_r[PEND_EPOCH] |-> !(write_ok && tables_hit));
+      pending_r[PEND_EPOCH] |-> !(write_nonvf && tables_hit));
 
   a_pending_shadow_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r[PEND_EPOCH] |=> $stable(
