@@ -453,6 +453,19 @@ tests are listed in `dv/tests/top/corner.tests`.
 | Rail promotion against sibling ceilings (rail build) | `ep_rail_sibling_ceiling` | The grant is pinned with `CAP_MIN_MW = CAP_MAX_MW` to a budget at which promoting one cluster raises its rail voltage past a sibling's ceiling. No target may put a cluster that was inside its ceiling at the old rail voltage over it at the new one |
 | Handshake engine corners | `dvfs_engine_corners` | A regulator acknowledge held high from reset through two gaps and two timeouts puts the domain in error with no request raised and no other flag set. A clear of every regulator and PLL error bit then clears that one flag and leaves every other engine as it was, and the domains reach new targets. A regulator that stays acknowledged past the Fall timeout and is repaired in the gap retries with the same code and ends with no error |
 
+## Interrupt and status tests
+
+These tests are listed in `dv/tests/top/status.tests`. Their expected
+values come from the interrupt, register and DVFS rules of the
+specification, and each cycle is counted from an event that the bench
+drives or sees at a port.
+
+| Test | Checks |
+|---|---|
+| `irq_sources` | `DRP_CROSS`, `CUR_TRIP` and `THERM_OVER`: the status bit is clear in a read set up in the event cycle (the crossing pulse two cycles after the sample, the tripping current sample, the cycle after the first thermal code above the limit) and set from the next one, and `o_irq` rises one cycle after the event. A clear in the event cycle loses to the set and a clear one cycle later wins. `o_irq` falls one cycle after a clearing or disabling write and rises one cycle after an enabling write, and other enables leave it low. An over sample during a current hold, a thermal level held through the next code and clusters held tripped set nothing. A thermal limit write moves the level from the cycle after it completes. `DRP_TRIPPED`, `DRP_GROUP_LEVEL` (levels 4 and 2 in groups 1 and 3, then 4 in every group), `CT_CUR_HOLD`, `CT_THERM_LATEST` and `CT_THERM_OVER` are read in steady holds |
+| `dvfs_index_timing` | Every domain moved P0, P3, P6, P1, P0 by manual targets. `DVFS_VIDX[0]` and `DVFS_FIDX[0]` are read with the setup phase two cycles after the acknowledge of regulator 0 or PLL 0 rises at its port (the old index) in one move of each direction and three cycles after it (the new index) in the other |
+| `irq_epoch_flags` | `IRQ_STATUS.CAP_SAT_HI`, `CAP_SAT_LO` and `FLOOR_LIMIT`, cleared at epoch cycle 100 and read at 900, with `CAP_STATUS`, `ALLOC_STATUS` and `ALLOC_FLOOR_SUM_MW`, over seven epochs: the first run unsaturated at exactly the fast limit, high saturation from the second, floors of 320,000 mW above every grant, then a thermal slot at gain 0xFFFF binding below `CAP_MIN_MW` |
+
 ## Droop model
 
 `dv/model/droop_model.py` replays a `bench.log` through a cycle model of the
