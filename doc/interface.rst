@@ -2615,8 +2615,8 @@ When the crossings exceed the free space, the lowest-numbered clusters are
 written, up to the free space, and the rest are dropped. Every dropped
 crossing adds one to ``DRP_EVENT_DROPPED`` at the end of the write cycle, and
 the count saturates at 0xFFFF. A write cycle with at least one drop sets
-``IRQ_STATUS.EVT_OVERFLOW`` at its end, so the bit reads 1 from ``T + 4`` and
-``o_irq`` can rise in ``T + 5``.
+``IRQ_STATUS.EVT_OVERFLOW`` at its end, so the bit reads 1 and ``o_irq`` can
+rise from ``T + 4``.
 
 Reading the log:
 

@@ -228,8 +228,8 @@ final report step timed the same routed layout again with the present SDC.
 | `sync_vreg` | rail | lat_sync | WIDTH 4 | 16 | 7 | 10.1 | 235.7 | 0.0 | 20.3 | 0 | 0 | clean |
 | `sync_pll` | rail | lat_sync | WIDTH 16 | 67 | 23 | 7.9 | 231.4 | 0.0 | 19.4 | 0 | 0 | clean |
 | `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,318 | 400 | 63.0 | 110.6 | 0.0 | 19.1 | 0 | 0 | clean |
-| `estimator` | rail | lat_estimator |  | 31,463 |  |  |  |  |  |  |  | not finished: an earlier run was ended by the kernel in detailed routing when the machine ran out of memory, and later runs were stopped, one after clock-tree synthesis to free the machine for CI and one in detailed routing because it could not end before the landing |
-| `regs` | rail | lat_regs, sub-blocks cut |  | 2,942 | 538 | 20.5 | 12.9 | 0.0 | 15.2 | 0 | 0 | clean, after the write refusal moved to the setup phase. Only its simulation-only assertions changed after this layout, and its synthesis gives the same 2,942 cells |
+| `estimator` | rail | lat_estimator |  | 31,463 | 3,848 | 27.6 | 230.2 | 0.0 | 13.7 | 0 | 0 | clean |
+| `regs` | rail | lat_regs, sub-blocks cut |  | 3,020 | 548 | 20.7 | 8.4 | 0.0 | 18.3 | 0 | 0 | clean, with the sub-blocks other than regs_direct strobed without the VF lock. Its worst path is the short-window boundary to the limits load (settling at 60%) |
 | `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 43.6 | 0.0 | 17.7 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | rail | lat_regs_alloc_domain, lat_regs_table |  | 2,611 | 377 | 61.7 | 37.8 | 0.0 | 19.4 | 0 | 0 | clean |
 | `regs_alloc_bound` | rail | lat_regs_alloc_bound, lat_regs_table |  | 6,927 | 982 | 61.1 | 101.6 | 0.0 | 19.1 | 0 | 0 | clean |
