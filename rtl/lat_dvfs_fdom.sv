@@ -220,33 +220,38 @@ module lat_dvfs_fdom
   // ceiling under a PLL raised meanwhile. The design keeps the ceiling rule under neither, so
   // either drop suspends a_locked_fits until the next lock.
   vf_entry_t [NPSTATE-1:0] vf_prev_r;
+  logic                    vf_prev_ordered_r;
   fcode_t                  ceiling_prev_r;
-  logic                    vf_ordered;
   logic                    vf_written;
   logic                    ceiling_fell;
   logic                    vf_unsafe;
   logic                    vf_unsafe_r;
 
   // Look for a decreasing frequency code
-  always_comb begin
-    vf_ordered = 1'b1;
+  function automatic logic vf_ordered(vf_entry_t [NPSTATE-1:0] vf);
     for (int q = 1; q < NPSTATE; q++) begin
-      if (i_vf[q].fcode < i_vf[q-1].fcode) begin
-        vf_ordered = 1'b0;
+      if (vf[q].fcode < vf[q-1].fcode) begin
+        return 1'b0;
       end
     end
-  end
+    return 1'b1;
+  endfunction
 
   // Judge a write or a fall of the ceiling in the cycle it arrives
+  // The order is read only in a cycle without a write, when the table equals the one held from
+  // the cycle before, so it is worked out at a write or in reset rather than in every cycle.
   assign vf_written   = i_vf != vf_prev_r;
   assign ceiling_fell = i_ceiling < ceiling_prev_r;
   assign vf_unsafe    = vf_unsafe_r
-      || ((vf_written || (ceiling_fell && !vf_ordered)) && (fhb_r > i_ceiling));
+      || ((vf_written || (ceiling_fell && !vf_prev_ordered_r)) && (fhb_r > i_ceiling));
 
   // Hold the verdict until a lock, and follow the table through reset
   always_ff @(posedge i_clk) begin
     vf_prev_r      <= i_vf;
     ceiling_prev_r <= i_ceiling;
+    if (!i_rst_n || vf_written) begin
+      vf_prev_ordered_r <= vf_ordered(i_vf);
+    end
     if (!i_rst_n || hs_acked) begin
       vf_unsafe_r <= 1'b0;
     end else begin
