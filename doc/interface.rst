@@ -1327,8 +1327,10 @@ Reset clears both states, every output and ``o_valid``. A pulse of
 Assertions
 ~~~~~~~~~~
 
-The module asserts that ``o_valid`` is high exactly in the cycle after each
-``i_est_valid``, and that each state stays within ``[0, M]``.
+The module asserts that its three outputs match a model of the update rule
+in every cycle, and that each state stays within ``[0, M]``. The ``o_valid``
+pulse has no assertion of its own, because its rule is the flop that
+delays ``i_est_valid``.
 
 Capping controller
 ------------------

@@ -152,19 +152,66 @@ module lat_cur_therm
     end
   end
 
-  for (genvar r = 0; r < NRAIL; r++) begin : g_rail_check
-    a_trip_on_sample :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cur_trip[r] |-> (i_cur_valid[r] && !o_cur_hold[r] && over[r]));
+  // Model each rail by the rail update table
+  logic [NRAIL-1:0] hold_model_r;
+  logic [NRAIL-1:0] trip_model;
+  int               over_model_r [NRAIL];
+  int               under_model_r[NRAIL];
+  int               trip_samples;
+  int               release_samples;
 
+  assign trip_samples = (i_cfg.trip_count == '0) ? 1 : int'(i_cfg.trip_count);
+  assign release_samples = (i_cfg.release_count == '0) ? 1 : int'(i_cfg.release_count);
+
+  always_comb begin
+    for (int r = 0; r < NRAIL; r++) begin
+      trip_model[r] = i_rst_n && i_cur_valid[r] && !hold_model_r[r]
+          && (i_cur_sample[r] > i_cfg.cur_limit[r]) && (over_model_r[r] + 1 >= trip_samples);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_model_r  <= '0;
+      over_model_r  <= '{default: 0};
+      under_model_r <= '{default: 0};
+    end else begin
+      for (int r = 0; r < NRAIL; r++) begin
+        if (i_cur_valid[r] && !hold_model_r[r]) begin
+          if (trip_model[r]) begin
+            hold_model_r[r]  <= 1'b1;
+            over_model_r[r]  <= 0;
+            under_model_r[r] <= 0;
+          end else if (i_cur_sample[r] > i_cfg.cur_limit[r]) begin
+            over_model_r[r] <= over_model_r[r] + 1;
+          end else begin
+            over_model_r[r] <= 0;
+          end
+        end else if (i_cur_valid[r]) begin
+          if (i_cur_sample[r] > i_cfg.cur_limit[r]) begin
+            under_model_r[r] <= 0;
+          end else if (under_model_r[r] + 1 >= release_samples) begin
+            hold_model_r[r]  <= 1'b0;
+            under_model_r[r] <= 0;
+          end else begin
+            under_model_r[r] <= under_model_r[r] + 1;
+          end
+        end
+      end
+    end
+  end
+
+  a_trip_model :
+  assert property (@(posedge i_clk) o_cur_trip == trip_model);
+
+  a_hold_model :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cur_hold == hold_model_r);
+
+  for (genvar r = 0; r < NRAIL; r++) begin : g_rail_check
     a_hold_rise :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (history_r && o_cur_hold[r] != hold_prev_r[r]) |->
         (o_cur_hold[r] ? trip_prev_r[r] : under_prev_r[r]));
-
-    a_hold_after_trip :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (history_r && trip_prev_r[r]) |-> o_cur_hold[r]);
 
     a_under_count_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -175,6 +175,7 @@ module lat_estimator
     end
   end
 
+  // Stage data has no reset, because it reaches the sum only under its valid flag
   always_ff @(posedge i_clk) begin
     s1_domain_r <= i_beat.slot[CORE_W+BEAT_W-1:BEAT_W+VSHIFT];
     s1_beat_r <= i_beat.slot[BEAT_W-1:0];
@@ -198,6 +199,7 @@ module lat_estimator
     end
   end
 
+  // Stage data, no reset
   always_ff @(posedge i_clk) begin
     s2_beat_r <= s1_beat_r;
     s2_count_r <= s1_count_r;
@@ -215,6 +217,7 @@ module lat_estimator
     end
   end
 
+  // Stage data, no reset
   always_ff @(posedge i_clk) begin
     s3_count_r <= s2_count_r;
     s3_span_r  <= s2_span_r;
@@ -233,6 +236,7 @@ module lat_estimator
     end
   end
 
+  // Stage data, no reset
   always_ff @(posedge i_clk) begin
     s4_count_r <= s3_count_r;
     s4_span_r  <= s3_span_r;
@@ -251,6 +255,7 @@ module lat_estimator
     end
   end
 
+  // Stage data, no reset
   always_ff @(posedge i_clk) begin
     s5_count_r <= s4_count_r;
     s5_w_new_r <= s4_w_new_r;
@@ -276,6 +281,7 @@ module lat_estimator
     end
   end
 
+  // Stage data, no reset
   always_ff @(posedge i_clk) begin
     s6_count_r <= s5_count_r;
     for (int k = 0; k < 2; k++) begin
@@ -292,6 +298,7 @@ module lat_estimator
     end
   end
 
+  // Stage data, no reset
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < 2; k++) begin
       s7_term_r[k] <= term_t'(s6_count_r[k]) * term_t'(s6_weight_r[k]);
@@ -307,6 +314,7 @@ module lat_estimator
     end
   end
 
+  // Stage data, no reset
   always_ff @(posedge i_clk) begin
     s8_pair_r <= {1'b0, s7_term_r[0]} + {1'b0, s7_term_r[1]};
   end
@@ -323,6 +331,8 @@ module lat_estimator
   end
 
   // Scale the dynamic sum with three partial products
+  // The scaling stages have no reset. They follow the reset sums within three
+  // cycles, long before the first result loads.
   always_ff @(posedge i_clk) begin
     dyn_pp0_r <= dyn_acc_r[SCALE_W-1:0] * i_cfg.dyn_scale;
     dyn_pp1_r <= dyn_acc_r[2*SCALE_W-1:SCALE_W] * i_cfg.dyn_scale;
@@ -335,6 +345,7 @@ module lat_estimator
   assign dyn_low_sum = (2 * SCALE_W - 23)'(({1'b0, dyn_pp0_r}
       + {1'b0, dyn_pp1_r[SCALE_W-1:0], {SCALE_W{1'b0}}}) >> 24);
 
+  // Stage data, no reset
   always_ff @(posedge i_clk) begin
     dyn_low_r  <= dyn_low_sum;
     dyn_high_r <= {1'b0, dyn_pp2_r} + (DYN_ACC_W - SCALE_W + 1)'(dyn_pp1_r[2*SCALE_W-1:SCALE_W]);
@@ -344,6 +355,7 @@ module lat_estimator
   logic [DYN_ACC_W-SCALE_W+8:0] dyn_shifted;
   assign dyn_shifted = {dyn_high_r, 8'd0} + (DYN_ACC_W - SCALE_W + 9)'(dyn_low_r);
 
+  // Saturated result, no reset
   always_ff @(posedge i_clk) begin
     if (|dyn_shifted[DYN_ACC_W-SCALE_W+8:MW_W]) begin
       dyn_mw_r <= MW_MAX;
@@ -384,6 +396,7 @@ module lat_estimator
     end
   end
 
+  // Stage data, no reset
   always_ff @(posedge i_clk) begin
     l1_present_r <= !pg_snap_r[leak_core];
     l1_vcode_r   <= i_vrep[leak_domain].vcode;
@@ -408,6 +421,7 @@ module lat_estimator
     end
   end
 
+  // Stage data, no reset
   always_ff @(posedge i_clk) begin
     l2_present_r <= l1_present_r;
     l2_entry_r[0][0] <= i_cfg.leak[l1_row][l1_col];
@@ -432,6 +446,7 @@ module lat_estimator
     end
   end
 
+  // Stage data, no reset
   always_ff @(posedge i_clk) begin
     l3_present_r <= l2_present_r;
     l3_ft_r <= l2_ft_r;
@@ -455,6 +470,7 @@ module lat_estimator
     end
   end
 
+  // Stage data, no reset
   always_ff @(posedge i_clk) begin
     l4_present_r <= l3_present_r;
     l4_term_r[0] <= leak_mix_t'(l3_row_r[0]) * l3_ft_low;
@@ -470,6 +486,7 @@ module lat_estimator
     end
   end
 
+  // Stage data, no reset
   always_ff @(posedge i_clk) begin
     l5_present_r <= l4_present_r;
     l5_leak_r <= leak_entry_t'((l4_term_r[0] + l4_term_r[1]) >> 11);
@@ -491,6 +508,7 @@ module lat_estimator
   assign leak_pp_low = SCALE_W'(((2 * SCALE_W)'(leak_sum_r[SCALE_W-1:0])
       * (2 * SCALE_W)'(i_cfg.leak_scale)) >> SCALE_W);
 
+  // Stage data, no reset
   always_ff @(posedge i_clk) begin
     leak_pp_low_r <= leak_pp_low;
     leak_pp_high_r <= LEAK_SUM_W'(leak_sum_r[LEAK_SUM_W-1:SCALE_W]) * LEAK_SUM_W'(i_cfg.leak_scale);
@@ -499,6 +517,7 @@ module lat_estimator
   logic [LEAK_SUM_W:0] leak_shifted;
   assign leak_shifted = {1'b0, leak_pp_high_r} + (LEAK_SUM_W + 1)'(leak_pp_low_r);
 
+  // Saturated result, no reset
   always_ff @(posedge i_clk) begin
     if (|leak_shifted[LEAK_SUM_W:MW_W]) begin
       leak_mw_r <= MW_MAX;

@@ -178,11 +178,26 @@ module lat_evt_log
 
   // Assertions
 `ifndef SYNTHESIS
-  timebase_t next_stamp;
-  cluster_t  next_cluster;
+  // Model the counts from the crossings that reached the log a cycle ago
+  localparam int DROP_MAX = (1 << EVT_DROP_W) - 1;
 
-  assign next_stamp   = entry_r[head_r+ptr_t'(1)].stamp;
-  assign next_cluster = entry_r[head_r+ptr_t'(1)].cluster;
+  int        crossings_r;
+  int        fitted;
+  int        drop_total;
+  evt_fill_t fill_expect;
+  drop_t     drop_expect;
+
+  always_ff @(posedge i_clk) begin
+    crossings_r <= i_rst_n ? $countones(i_cross) : 0;
+  end
+
+  always_comb begin
+    fitted = EVT_LOG_DEPTH - int'(fill_r);
+    if (crossings_r < fitted) fitted = crossings_r;
+    fill_expect = evt_fill_t'(int'(fill_r) + fitted - int'(i_pop));
+    drop_total  = (i_drop_clear ? 0 : int'(o_dropped)) + crossings_r - fitted;
+    drop_expect = drop_t'((drop_total > DROP_MAX) ? DROP_MAX : drop_total);
+  end
 
   a_fill_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= evt_fill_t'(EVT_LOG_DEPTH));
@@ -194,25 +209,29 @@ module lat_evt_log
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_overflow |-> fill_r + written == evt_fill_t'(EVT_LOG_DEPTH));
 
+  a_fill_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> o_fill == $past(fill_expect));
+
   a_drop_count_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      evt_fill_t'(total) == written + evt_fill_t'(dropped));
+      1'b1 |=> o_dropped == $past(drop_expect));
 
   a_ring_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ptr_t'(fill_r) == tail_r - head_r);
 
-  a_order_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fill_r >= evt_fill_t'(2) |->
-      {o_head.stamp, o_head.cluster} < {next_stamp, next_cluster});
-
-  a_clear_keeps_drops :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_drop_clear |=> o_dropped == drop_t'($past(dropped)));
-
   a_drop_count_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_drop_clear |=> o_dropped >= $past(o_dropped));
+
+  // Every held entry is older than the one behind it, or from the same cycle
+  // and a lower cluster.
+  for (genvar d = 0; d < EVT_LOG_DEPTH - 1; d++) begin : g_order_check
+    a_order_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fill_r > evt_fill_t'(d + 1) |->
+        {entry_r[head_r+ptr_t'(d)].stamp, entry_r[head_r+ptr_t'(d)].cluster}
+        < {entry_r[head_r+ptr_t'(d+1)].stamp, entry_r[head_r+ptr_t'(d+1)].cluster});
+  end
 
   // Accepted crossings have distinct ranks below the depth, so the AND-OR
   // select of cluster and code sees at most one match per entry.

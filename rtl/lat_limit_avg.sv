@@ -76,11 +76,31 @@ module lat_limit_avg
 
   // Assertions
 `ifndef SYNTHESIS
-  a_valid_after_input :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_est_valid |=> o_valid);
+  // Model both windows by the update rule, in 64-bit arithmetic
+  longint short_model_r;
+  longint long_model_r;
+  mw_t    fast_model_r;
 
-  a_valid_only_after_input :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(i_est_valid));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      short_model_r <= 0;
+      long_model_r  <= 0;
+      fast_model_r  <= '0;
+    end else begin
+      if (i_est_valid) begin
+        fast_model_r  <= i_est_mw;
+        short_model_r <= short_model_r + (((longint'(i_est_mw) << 8) - short_model_r)
+            >>> i_cfg.short_shift);
+        long_model_r  <= long_model_r + (((longint'(i_est_mw) << 8) - long_model_r)
+            >>> i_cfg.long_shift);
+      end
+    end
+  end
+
+  a_window_model :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fast_mw == fast_model_r
+      && longint'(o_short_mw) == (short_model_r >>> 8)
+      && longint'(o_long_mw) == (long_model_r >>> 8));
 
   a_short_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) short_r <= STATE_MAX);

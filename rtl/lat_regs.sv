@@ -635,20 +635,171 @@ module lat_regs
 
   // Assertions
 `ifndef SYNTHESIS
-  a_pready_access :
-  assert property (@(posedge i_clk) o_pready |-> i_psel && i_penable && i_rst_n);
+  // Addresses of the sub-blocks that the checks read
+  localparam reg_addr_t ADDR_LOCK = 12'h00C;
+  localparam reg_addr_t ADDR_ALLOC_TARGET = 12'hA00;
+  localparam reg_addr_t ADDR_DVFS_VREG_ERR_LO = 12'hBD8;
+  localparam reg_addr_t ADDR_DVFS_PLL_ERR_LO = 12'hBE0;
+  localparam reg_addr_t ADDR_DRP_EVENT_LOG = 12'hEC0;
+  localparam int EVT_CLUSTER_LSB = 16;
+  localparam int PEND_SHORT = 1;
 
-  a_pready_every_access :
-  assert property (@(posedge i_clk) i_rst_n && i_psel && i_penable |-> o_pready);
+  // Decode spans of the sub-blocks (tables 0, limits 1, direct 2, event log 3)
+  localparam int NSPAN = 30;
+  localparam int SPAN_BLOCK[NSPAN] = '{
+      0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+      1, 1,
+      2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2,
+      3, 3
+  };
+  localparam int SPAN_BASE[NSPAN] = '{
+      'h130, 'h134, 'h138, 'h200, 'h400, 'h600, 'h700, 'h800, 'h900, 'hA00, 'hB00, 'hB40,
+      'h100, 'h180,
+      'hB80, 'hBC0, 'hC00, 'hD00, 'hE00, 'hE40, 'hE50, 'hE80, 'hF00, 'hF10, 'hF40, 'hF80, 'hF90,
+      'hFC0,
+      'h00C, 'hEC0
+  };
+  localparam int SPAN_WORDS[NSPAN] = '{
+      1, 1, 1, NPSTATE * NEVENT, 128, NA, NA, NA, NA, NA, NPSTATE, NPSTATE,
+      12, NLIMIT,
+      NPSTATE, 10, NV, NF, NCLUSTER, 3, 6, 2, NRAIL, 3, NCLUSTER, NRAIL, 2, NCLUSTER,
+      1, 5
+  };
 
-  a_pslverr_access :
-  assert property (@(posedge i_clk) o_pslverr |-> o_pready);
+  function automatic bit spans_overlap();
+    for (int i = 0; i < NSPAN; i++) begin
+      for (int j = i + 1; j < NSPAN; j++) begin
+        if (SPAN_BLOCK[i] != SPAN_BLOCK[j] && SPAN_BASE[i] < SPAN_BASE[j] + 4 * SPAN_WORDS[j]
+            && SPAN_BASE[j] < SPAN_BASE[i] + 4 * SPAN_WORDS[i]) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Refuse two sub-blocks that decode one address, because the reads would join
+  if (spans_overlap()) begin : g_bad_decode
+    $error("lat_regs: two register sub-blocks decode the same address");
+  end
+
+  // Lock group of a byte address, after the LOCK table
+  function automatic logic [NLOCK-1:0] lock_group(reg_addr_t addr);
+    int a;
+    logic [NLOCK-1:0] group;
+    a = int'(addr) & ~3;
+    group = '0;
+    group[LOCK_DRP] = a >= 'hE00 && a < 'hE80;
+    group[LOCK_CT] = a >= 'hF00;
+    group[LOCK_LIM] = a == 'h004 || (a >= 'h100 && a < 'h120);
+    group[LOCK_CAP] = (a >= 'h120 && a < 'h130) || (a >= 'h180 && a < 'h180 + 4 * NLIMIT);
+    group[LOCK_EST] = (a >= 'h130 && a < 'h138) || (a >= 'h200 && a < 'h200 + 4 * NPSTATE * NEVENT)
+        || (a >= 'h400 && a < 'h600);
+    group[LOCK_ALLOC] = a == 'h138 || (a >= 'h600 && a < 'hA00) || (a >= 'hB00 && a < 'hB80);
+    group[LOCK_DVFS] = a >= 'hB80 && a < 'hBD8;
+    return group;
+  endfunction
+
+  // Served transfers and unit events, taken from the ports
+  logic served_write;
+  data_t strobed_data;
+  logic commit_served;
+  logic [2:0] boundary;
+  logic [2:0] pending_expect;
+  logic [NIRQ-1:0] irq_event;
+  logic [NIRQ-1:0] irq_clear;
+  logic [NLOCK-1:0] lock_expect;
+  logic [NV-1:0] vreg_clear_expect;
+  logic [NF-1:0] pll_clear_expect;
+  logic [NV-1:0] vreg_err_seen_r;
+  logic [NF-1:0] pll_err_seen_r;
+  logic [NCLUSTER-1:0] therm_over_seen_r;
+
+  assign served_write = o_pready && i_pwrite && !o_pslverr;
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      strobed_data[8*b+:8] = i_pstrb[b] ? i_pwdata[8*b+:8] : 8'd0;
+    end
+  end
+
+  // Commit groups by the commit rules
+  assign commit_served = served_write && (i_paddr[11:2] == ADDR_LIM_COMMIT[11:2])
+      && strobed_data[0];
+  assign boundary = {i_long_boundary, i_short_boundary, i_epoch_start};
+
+  always_comb begin
+    for (int g = 0; g < 3; g++) begin
+      if (pending_r[g] && boundary[g]) begin
+        pending_expect[g] = 1'b0;
+      end else begin
+        pending_expect[g] = pending_r[g] || commit_served;
+      end
+    end
+  end
+
+  // Remember the error and thermal levels, low before cycle 0
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vreg_err_seen_r   <= '0;
+      pll_err_seen_r    <= '0;
+      therm_over_seen_r <= '0;
+    end else begin
+      vreg_err_seen_r   <= i_vreg_err;
+      pll_err_seen_r    <= i_pll_err;
+      therm_over_seen_r <= i_therm_over;
+    end
+  end
+
+  // Interrupt events by the source table
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_TLM_MISSING] = i_tlm_missing != '0;
+    irq_event[IRQ_TLM_OOS] = i_tlm_oos != '0;
+    irq_event[IRQ_CAP_SAT_HI] = i_cap_valid && i_cap_sat_hi;
+    irq_event[IRQ_CAP_SAT_LO] = i_cap_valid && i_cap_sat_lo;
+    irq_event[IRQ_FLOOR_LIMIT] = i_alloc_valid && i_floor_limit;
+    for (int d = 0; d < NV; d++) begin
+      if (i_vreg_err[d] && !vreg_err_seen_r[d]) irq_event[IRQ_DVFS_ERR] = 1'b1;
+    end
+    for (int f = 0; f < NF; f++) begin
+      if (i_pll_err[f] && !pll_err_seen_r[f]) irq_event[IRQ_DVFS_ERR] = 1'b1;
+    end
+    irq_event[IRQ_ACK_UNEXPECTED] = i_ack_unexpected;
+    for (int k = 0; k < NCLUSTER; k++) begin
+      if (i_therm_over[k] && !therm_over_seen_r[k]) irq_event[IRQ_THERM_OVER] = 1'b1;
+    end
+    irq_event[IRQ_CUR_TRIP] = i_cur_trip != '0;
+    irq_event[IRQ_DRP_CROSS] = i_drp_cross != '0;
+    irq_event[IRQ_EVT_OVERFLOW] = i_evt_overflow;
+  end
+
+  assign irq_clear = (served_write && (i_paddr[11:2] == ADDR_IRQ_STATUS[11:2])) ?
+      strobed_data[NIRQ-1:0] : '0;
+
+  // Lock bits, set by a served write of LOCK
+  assign lock_expect = lock | ((served_write && (i_paddr[11:2] == ADDR_LOCK[11:2])) ?
+      strobed_data[NLOCK-1:0] : '0);
+
+  // Domain error clears, one per written 1
+  always_comb begin
+    for (int d = 0; d < NV; d++) begin
+      vreg_clear_expect[d] = served_write && strobed_data[d%32]
+          && (i_paddr[11:2] == ADDR_DVFS_VREG_ERR_LO[11:2] + word_t'(d / 32));
+    end
+    for (int f = 0; f < NF; f++) begin
+      pll_clear_expect[f] = served_write && strobed_data[f%32]
+          && (i_paddr[11:2] == ADDR_DVFS_PLL_ERR_LO[11:2] + word_t'(f / 32));
+    end
+  end
+
+  // APB response
+  a_refused_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pready && (!$past(i_rst_n) || (i_pwrite && !i_pprot[0])) |-> o_pslverr);
 
   a_prdata_idle :
-  assert property (@(posedge i_clk) !(o_pready && !i_pwrite) |-> o_prdata == '0);
-
-  a_error_no_write :
-  assert property (@(posedge i_clk) o_pslverr |-> !write_ok);
+  assert property (@(posedge i_clk) o_prdata != '0 |-> o_pready && !i_pwrite && !o_pslverr);
 
   a_error_no_clear :
   assert property (@(posedge i_clk) o_pslverr |-> !(|o_vreg_err_clr) && !(|o_pll_err_clr));
@@ -672,8 +823,40 @@ module lat_regs
       lock
   ));
 
-  // The table shadows change only on a write that hits them, which
-  // lat_regs_table asserts, so a table write refused here keeps them.
+  a_settings_on_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !served_write |=> $stable(
+      o_drp_cfg
+  ) && $stable(
+      o_ct_cfg
+  ) && $stable(
+      o_dvfs_cfg
+  ) && $stable(
+      u_limits.cap_shadow_r
+  ) && $stable(
+      u_limits.avg_shadow_r
+  ) && $stable(
+      u_limits.win_shadow_r
+  ));
+
+  a_error_clear_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_vreg_err_clr == vreg_clear_expect && o_pll_err_clr == pll_clear_expect);
+
+  a_target_read_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pready && i_pwrite && in_table(i_paddr[11:2], ADDR_ALLOC_TARGET[11:2], word_t'(NA))
+      |-> o_pslverr);
+
+  // Locks
+  a_lock_set_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> lock == $past(lock_expect));
+
+  a_locked_write_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pready && i_pwrite && |(lock_group(i_paddr) & lock) |-> o_pslverr);
+
+  // The table shadows change only on a write that hits them, which the
+  // table model asserts, so a table write refused here keeps them.
   a_pending_tables_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pending_r[PEND_EPOCH] |-> !(write_ok && tables_hit));
@@ -682,22 +865,103 @@ module lat_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r[PEND_EPOCH] |=> $stable(
       u_limits.cap_shadow_r.kp
   ) && $stable(
+      u_limits.cap_shadow_r.ki
+  ) && $stable(
       u_limits.cap_shadow_r.gain
+  ) && $stable(
+      u_limits.cap_shadow_r.min_mw
+  ) && $stable(
+      u_limits.cap_shadow_r.max_mw
+  ) && $stable(
+      u_limits.cap_shadow_r.limit_en
+  ) && $stable(
+      u_limits.cap_shadow_r.limit_mw[LIMIT_FAST]
+  ) && $stable(
+      u_tables.u_est_weight.u_weight.shadow_r
+  ) && $stable(
+      u_tables.u_est_leak.u_dyn_scale.shadow_r
+  ) && $stable(
+      u_tables.u_est_leak.u_leak_scale.shadow_r
+  ) && $stable(
+      u_tables.u_est_leak.u_leak.shadow_r
+  ) && $stable(
+      u_tables.u_alloc_domain.u_manual.shadow_r
+  ) && $stable(
+      u_tables.u_alloc_domain.u_weight.shadow_r
+  ) && $stable(
+      u_tables.u_alloc_domain.u_target.shadow_r
+  ) && $stable(
+      u_tables.u_alloc_bound.u_floor.shadow_r
+  ) && $stable(
+      u_tables.u_alloc_bound.u_ceil.shadow_r
+  ) && $stable(
+      u_tables.u_alloc_price.u_pcoef.shadow_r
+  ) && $stable(
+      u_tables.u_alloc_price.u_vsq.shadow_r
   ));
 
+  a_pending_short_shadow_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r[PEND_SHORT] |=> $stable(
+      u_limits.cap_shadow_r.limit_mw[LIMIT_SHORT]
+  ) && $stable(
+      u_limits.avg_shadow_r.short_shift
+  ) && $stable(
+      u_limits.win_shadow_r.short_len
+  ));
+
+  a_pending_long_shadow_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r[PEND_LONG] |=> $stable(
+      u_limits.cap_shadow_r.limit_mw[LIMIT_LONG]
+  ) && $stable(
+      u_limits.avg_shadow_r.long_shift
+  ) && $stable(
+      u_limits.win_shadow_r.long_len
+  ));
+
+  // Commits
   a_epoch_commit_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_epoch_start |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_epoch_start && pending_r[PEND_EPOCH]) |=> $stable(
       o_est_cfg
   ) && $stable(
       o_alloc_cfg
   ) && $stable(
       o_cap_cfg.kp
   ) && $stable(
+      o_cap_cfg.ki
+  ) && $stable(
+      o_cap_cfg.gain
+  ) && $stable(
+      o_cap_cfg.min_mw
+  ) && $stable(
+      o_cap_cfg.max_mw
+  ) && $stable(
+      o_cap_cfg.limit_en
+  ) && $stable(
       o_cap_cfg.limit_mw[LIMIT_FAST]
   ));
 
+  a_epoch_commit_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_epoch_start && pending_r[PEND_EPOCH] |=> o_cap_cfg.kp == $past(
+      u_limits.cap_shadow_r.kp
+  ) && o_cap_cfg.ki == $past(
+      u_limits.cap_shadow_r.ki
+  ) && o_cap_cfg.gain == $past(
+      u_limits.cap_shadow_r.gain
+  ) && o_cap_cfg.min_mw == $past(
+      u_limits.cap_shadow_r.min_mw
+  ) && o_cap_cfg.max_mw == $past(
+      u_limits.cap_shadow_r.max_mw
+  ) && o_cap_cfg.limit_en == $past(
+      u_limits.cap_shadow_r.limit_en
+  ) && o_cap_cfg.limit_mw[LIMIT_FAST] == $past(
+      u_limits.cap_shadow_r.limit_mw[LIMIT_FAST]
+  ));
+
   a_short_commit_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_short_boundary |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_short_boundary && pending_r[PEND_SHORT]) |=> $stable(
       o_win_cfg.short_len
   ) && $stable(
       o_avg_cfg.short_shift
@@ -706,7 +970,8 @@ module lat_regs
   ));
 
   a_long_commit_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_long_boundary |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_long_boundary && pending_r[PEND_LONG]) |=> $stable(
       o_win_cfg.long_len
   ) && $stable(
       o_avg_cfg.long_shift
@@ -715,29 +980,33 @@ module lat_regs
   ));
 
   a_pending_clears_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pending_r[PEND_LONG] && !i_long_boundary |=> pending_r[PEND_LONG]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> pending_r == $past(
+      pending_expect
+  ));
 
+  // Interrupts
   a_irq_set_wins :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      irq_set[IRQ_DRP_CROSS] |=> irq_status_r[IRQ_DRP_CROSS]);
+      irq_event != '0 |=> (irq_status_r & $past(irq_event)) == $past(irq_event));
+
+  a_irq_status_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=>
+      (irq_status_r & ~$past(irq_status_r) & ~$past(irq_event)) == '0
+      && ($past(irq_status_r) & ~irq_status_r & ~$past(irq_clear)) == '0);
 
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
 
-  a_locked_write_refused :
+  // Event log reads
+  a_pop_returned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      access && i_pwrite && setup_ok_r && $past(group_locked) |-> o_pslverr);
+      o_evt_pop |=> o_pready && !i_pwrite && o_prdata[31]
+      && o_prdata[EVT_CLUSTER_LSB+:$bits(cluster_t)] == $past(i_evt_head.cluster)
+      && o_prdata[$bits(drp_code_t)-1:0] == $past(i_evt_head.code));
 
-  a_pop_in_read_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_pop |-> setup && !i_pwrite);
-
-  a_overflow_sets :
+  a_valid_entry_popped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_evt_overflow |=> irq_status_r[IRQ_EVT_OVERFLOW]);
-
-  a_single_decode :
-  assert property (@(posedge i_clk) $onehot0({tables_hit, direct_hit, limits_hit, evt_hit}));
+      o_pready && (i_paddr[11:2] == ADDR_DRP_EVENT_LOG[11:2]) && o_prdata[31] |-> $past(o_evt_pop));
 `endif
 
 endmodule

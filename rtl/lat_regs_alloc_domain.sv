@@ -105,8 +105,16 @@ module lat_regs_alloc_domain
 
   // Assertions
 `ifndef SYNTHESIS
-  a_one_hit :
-  assert property (@(posedge i_clk) $onehot0({manual_hit, weight_hit, target_hit}));
+  function automatic bit overlap(reg_addr_t base_a, int words_a, reg_addr_t base_b, int words_b);
+    return int'(base_a) < int'(base_b) + 4 * words_b && int'(base_b) < int'(base_a) + 4 * words_a;
+  endfunction
+
+  // Refuse tables that share an address, because their reads would join
+  if (overlap(ADDR_ALLOC_MANUAL, 1, ADDR_ALLOC_WEIGHT, NA)
+      || overlap(ADDR_ALLOC_MANUAL, 1, ADDR_ALLOC_MANUAL_TARGET, NA)
+      || overlap(ADDR_ALLOC_WEIGHT, NA, ADDR_ALLOC_MANUAL_TARGET, NA)) begin : g_bad_map
+    $error("lat_regs_alloc_domain: two tables decode the same address");
+  end
 `endif
 
 endmodule

@@ -104,15 +104,33 @@ module lat_regs_alloc_price
 
   // Assertions
 `ifndef SYNTHESIS
-  a_one_hit :
-  assert property (@(posedge i_clk) $onehot0({target_hit, pcoef_hit, vsq_hit}));
+  function automatic bit overlap(reg_addr_t base_a, int words_a, reg_addr_t base_b, int words_b);
+    return int'(base_a) < int'(base_b) + 4 * words_b && int'(base_b) < int'(base_a) + 4 * words_a;
+  endfunction
 
-  a_target_no_base :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_setup && target_hit |=> o_base == '0);
+  // Refuse tables that share an address, because their reads would join
+  if (overlap(ADDR_ALLOC_TARGET, NA, ADDR_ALLOC_PCOEF, NPSTATE)
+      || overlap(ADDR_ALLOC_TARGET, NA, ADDR_ALLOC_VSQ, NPSTATE)
+      || overlap(ADDR_ALLOC_PCOEF, NPSTATE, ADDR_ALLOC_VSQ, NPSTATE)) begin : g_bad_map
+    $error("lat_regs_alloc_price: two tables decode the same address");
+  end
 
-  a_idle_read_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_setup && !o_hit |=> o_value == '0 && o_base == '0);
+  // Model the target read, zero when it missed
+  pstate_t target_model_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      target_model_r <= '0;
+    end else if (i_setup) begin
+      target_model_r <= '0;
+      for (int d = 0; d < NA; d++) begin
+        if (i_addr == ADDR_ALLOC_TARGET[11:2] + word_t'(d)) target_model_r <= i_alloc_target[d];
+      end
+    end
+  end
+
+  a_target_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) target_value_r == target_model_r);
 `endif
 
 endmodule

@@ -333,19 +333,6 @@ module lat_regs_direct
 
   // Assertions
 `ifndef SYNTHESIS
-  a_settings_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_write |=> $stable(
-      drp_r
-  ) && $stable(
-      ct_r
-  ) && $stable(
-      dvfs_r
-  ));
-
-  a_clear_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_write |-> !(|o_vreg_err_clr) && !(|o_pll_err_clr));
-
   a_vf_table_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
       dvfs_r.vf
@@ -353,6 +340,8 @@ module lat_regs_direct
       dvfs_r.enable
   ) && !$past(
       i_dvfs_busy
+  ) && !$past(
+      |i_vreg_err || |i_pll_err
   ));
 `endif
 

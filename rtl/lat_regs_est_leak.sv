@@ -109,8 +109,16 @@ module lat_regs_est_leak
 
   // Assertions
 `ifndef SYNTHESIS
-  a_one_hit :
-  assert property (@(posedge i_clk) $onehot0({dyn_scale_hit, leak_scale_hit, leak_hit}));
+  function automatic bit overlap(reg_addr_t base_a, int words_a, reg_addr_t base_b, int words_b);
+    return int'(base_a) < int'(base_b) + 4 * words_b && int'(base_b) < int'(base_a) + 4 * words_a;
+  endfunction
+
+  // Refuse tables that share an address, because their reads would join
+  if (overlap(ADDR_EST_DYN_SCALE, 1, ADDR_EST_LEAK_SCALE, 1)
+      || overlap(ADDR_EST_DYN_SCALE, 1, ADDR_EST_LEAK, NLEAK)
+      || overlap(ADDR_EST_LEAK_SCALE, 1, ADDR_EST_LEAK, NLEAK)) begin : g_bad_map
+    $error("lat_regs_est_leak: two tables decode the same address");
+  end
 `endif
 
 endmodule

@@ -97,17 +97,4 @@ module lat_regs_evt
 
   assign o_lock = lock_r;
 
-  // Assertions
-`ifndef SYNTHESIS
-  a_lock_set_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) |-> ($past(
-      lock_r
-  ) & ~lock_r) == '0);
-
-  a_pop_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_pop |-> evt_held);
-`endif
-
 endmodule

@@ -271,42 +271,6 @@ module lat_regs_limits
 
   // Assertions
 `ifndef SYNTHESIS
-  a_shadow_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_write |=> $stable(
-      cap_shadow_r
-  ) && $stable(
-      avg_shadow_r
-  ) && $stable(
-      win_shadow_r
-  ));
-
-  a_epoch_commit_at_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_load[PEND_EPOCH] |=> $stable(
-      cap_r.kp
-  ) && $stable(
-      cap_r.gain
-  ) && $stable(
-      cap_r.limit_mw[LIMIT_FAST]
-  ));
-
-  a_short_commit_at_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_load[PEND_SHORT] |=> $stable(
-      win_r.short_len
-  ) && $stable(
-      avg_r.short_shift
-  ) && $stable(
-      cap_r.limit_mw[LIMIT_SHORT]
-  ));
-
-  a_long_commit_at_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_load[PEND_LONG] |=> $stable(
-      win_r.long_len
-  ) && $stable(
-      avg_r.long_shift
-  ) && $stable(
-      cap_r.limit_mw[LIMIT_LONG]
-  ));
-
   a_window_length_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       win_r.short_len != '0 && win_r.long_len != '0);

@@ -97,35 +97,45 @@ module lat_regs_table
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [DEPTH-1:0] entry_written;
+  // Model both copies by the access rules, finding the entry by its address
+  table_t shadow_model_r;
+  table_t active_model_r;
+  entry_t value_model_r;
+  entry_t base_model_r;
 
-  always_comb begin
-    for (int k = 0; k < DEPTH; k++) begin
-      entry_written[k] = shadow_nxt[k] != shadow_r[k];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_model_r <= TABLE_RESET;
+      active_model_r <= TABLE_RESET;
+      value_model_r  <= '0;
+      base_model_r   <= '0;
+    end else begin
+      if (i_setup) begin
+        value_model_r <= '0;
+        base_model_r  <= '0;
+      end
+      for (int k = 0; k < DEPTH; k++) begin
+        if (i_addr == BASE[11:2] + word_t'(k)) begin
+          if (i_write) shadow_model_r[k] <= i_write_value;
+          if (i_setup) begin
+            value_model_r <= active_model_r[k];
+            base_model_r  <= shadow_model_r[k];
+          end
+        end
+      end
+      if (i_load) active_model_r <= shadow_model_r;
     end
   end
 
-  a_active_at_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_load |=> $stable(active_r));
+  a_shadow_model :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_r == shadow_model_r);
 
-  a_load_takes_shadow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |=> active_r == $past(shadow_r));
+  a_active_model :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_table == active_model_r);
 
-  a_shadow_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && o_hit) |=> $stable(
-      shadow_r
-  ));
-
-  a_one_entry_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(entry_written));
-
-  a_write_lands :
+  a_read_model :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_write && o_hit |=> shadow_r[$past(index)] == $past(i_write_value));
-
-  a_idle_read_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_setup && !o_hit |=> o_value == '0 && o_base == '0);
+      o_value == value_model_r && o_base == base_model_r);
 `endif
 
 endmodule

@@ -150,22 +150,34 @@ module lat_regs_tables
 
   // Assertions
 `ifndef SYNTHESIS
-  a_one_table_hit :
-  assert property (@(posedge i_clk) $onehot0(
-      {est_weight_hit, est_leak_hit, alloc_domain_hit, alloc_bound_hit, alloc_price_hit}
-  ));
+  // Decode spans of the sub-blocks (estimator weights 0, leakage 1, allocator
+  // domains 2, bounds 3, prices 4)
+  localparam int NSPAN = 12;
+  localparam int SPAN_BLOCK[NSPAN] = '{0, 1, 1, 1, 2, 2, 2, 3, 3, 4, 4, 4};
+  localparam int SPAN_BASE[NSPAN] = '{
+      'h200, 'h130, 'h134, 'h400, 'h138, 'h600, 'h900, 'h700, 'h800,
+      int'(ADDR_ALLOC_TARGET), 'hB00, 'hB40
+  };
+  localparam int SPAN_WORDS[NSPAN] = '{
+      NPSTATE * NEVENT, 1, 1, 128, 1, NA, NA, NA, NA, NA, NPSTATE, NPSTATE
+  };
 
-  a_target_read_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_table(
-      i_addr, ADDR_ALLOC_TARGET[11:2], word_t'(NA)
-  ) |-> o_read_only);
+  function automatic bit spans_overlap();
+    for (int i = 0; i < NSPAN; i++) begin
+      for (int j = i + 1; j < NSPAN; j++) begin
+        if (SPAN_BLOCK[i] != SPAN_BLOCK[j] && SPAN_BASE[i] < SPAN_BASE[j] + 4 * SPAN_WORDS[j]
+            && SPAN_BASE[j] < SPAN_BASE[i] + 4 * SPAN_WORDS[i]) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
 
-  a_miss_no_lock :
-  assert property (@(posedge i_clk) !o_hit |-> o_lock == '0);
-
-  a_miss_reads_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_setup && !o_hit |=> o_value == '0 && o_base == '0);
+  // Refuse two sub-blocks that decode one address, because their reads would join
+  if (spans_overlap()) begin : g_bad_map
+    $error("lat_regs_tables: two table sub-blocks decode the same address");
+  end
 `endif
 
 endmodule

@@ -131,7 +131,7 @@ and no power figure is measured.
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 97.7 s wall-clock time on a shared machine | `make equiv` |
-| One 400 MHz clock on ASAP7 | rail: 251,232 cells, 31,283 um2, worst setup slack +450.7 ps (a regulator's low bound into its PLL handshake counter). ivr: 400,477 cells, 48,823 um2, worst setup slack +547.4 ps (the same path). Slow corner, before placement, reset fan-out left out, on the present RTL (after this run only the simulation-only checks of lat_dvfs_hs and lat_dvfs_fdom changed, which synthesis does not read, and `make elab` gives the same cells for both builds before and after). `make synth` took 18 min 2 s and 1.0 GB (rail) on a shared machine. For ivr the flow was run to the yosys netlist and cell report only (23 min 57 s, 1.7 GB), because the flow's own step after it reads the whole netlist into OpenROAD, and the report step of `make synth` was run alone on them (38 s). The allocator's modules together: rail 83,438 cells (alloc 19,670, alloc_level 21,892, alloc_ptab 4,899, alloc_rail_price 36,977), ivr 75,100 (alloc 34,167, alloc_level 26,001, alloc_ptab 3,232, alloc_publish 11,700), each in the synthesis of its own layout partition | `make synth`, `make pnr PNR_STEP=synth` |
+| One 400 MHz clock on ASAP7 | rail: 251,232 cells, 31,283 um2, worst setup slack +450.7 ps (a regulator's low bound into its PLL handshake counter). ivr: 400,477 cells, 48,823 um2, worst setup slack +547.4 ps (the same path). Slow corner, before placement, reset fan-out left out, on the present RTL (after this run only the simulation-only checks of lat_dvfs_hs, lat_dvfs_fdom, the register block, the event log, the current limiter and the limit averager changed, with comments of the estimator, which synthesis does not read, and `make elab` gives the same cells for both builds before and after). `make synth` took 18 min 2 s and 1.0 GB (rail) on a shared machine. For ivr the flow was run to the yosys netlist and cell report only (23 min 57 s, 1.7 GB), because the flow's own step after it reads the whole netlist into OpenROAD, and the report step of `make synth` was run alone on them (38 s). The allocator's modules together: rail 83,438 cells (alloc 19,670, alloc_level 21,892, alloc_ptab 4,899, alloc_rail_price 36,977), ivr 75,100 (alloc 34,167, alloc_level 26,001, alloc_ptab 3,232, alloc_publish 11,700), each in the synthesis of its own layout partition | `make synth`, `make pnr PNR_STEP=synth` |
 | Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 26 of 27 partitions routed clean on the present RTL (the eleven units shared with ivr counted here). ivr: 14 of 16 routed clean, the ivr dvfs partition only when its layout is timed with the error clears at their present 65%. The ivr allocator front (alloc) missed setup by 22.8 ps on its one complete run. The rail estimator and ivr regs did not reach a routed layout on the present RTL (see Layout). No single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model) and `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) pass on the netlist of each build, synthesized from the present RTL (rail 25,283 and ivr 41,092 flops, the same netlists as above). `make gls` took 11 min 43 s and 3.2 GB (rail) and 17 min 2 s and 5.0 GB (ivr) on a shared machine, most of it the Verilator build of the netlist bench (480 s and 654 s) | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, and an APB read set up in cycle 0 returns known data with PSLVERR low (same netlists) | `make gls` |
