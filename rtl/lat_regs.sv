@@ -351,7 +351,7 @@ module lat_regs
       .o_vf_entry    (direct_vf_entry),
       .o_lock        (direct_lock),
       .o_value       (direct_value),
-      .i_write       (write_ok),
+      .i_write       (write_nonvf),
       .i_write_value (write_value[15:0]),
       .i_clear_mask  (clear_mask),
       .o_drp_cfg     (o_drp_cfg),
@@ -526,8 +526,9 @@ module lat_regs
 
   assign write_ok = i_rst_n && access && i_pwrite && !write_refused;
 
-  // Strobe the sub-blocks that hold no VF entry without the VF lock, which
-  // takes the sequencer's busy late in the cycle and every domain's error.
+  // Strobe the sub-blocks without the VF lock, which takes the sequencer's
+  // busy late in the cycle and every domain's error. lat_regs_direct applies
+  // the lock to its VF entries itself.
   assign write_nonvf = i_rst_n && access && i_pwrite && !read_refused && !write_blocked_r;
   assign read_ok = i_rst_n && access && !i_pwrite && !read_refused;
 

@@ -144,6 +144,7 @@ module lat_regs_direct
   logic      [63:0] vreg_err_wide;
   logic      [63:0] pll_err_wide;
   logic             error_word;
+  logic             vf_locked;
 
   // Widen the error flags to two words
   always_comb begin
@@ -255,6 +256,11 @@ module lat_regs_direct
     end
   end
 
+  // Refuse a VF entry while the sequencer runs or any domain is in error
+  // The lock is applied here at the table rather than in the write strobe,
+  // because busy and the error flags arrive too late for the strobe's budget.
+  assign vf_locked = dvfs_r.enable || i_dvfs_busy || |i_vreg_err || |i_pll_err;
+
   // Write the settings
   always_comb begin
     logic [3:0] index;
@@ -276,7 +282,7 @@ module lat_regs_direct
         ADDR_CT_RELEASE_COUNT[11:2]: ct_nxt.release_count = i_write_value[3:0];
         ADDR_CT_CUR_LEVEL[11:2]: ct_nxt.cur_level = i_write_value[2:0];
         default: begin
-          if (in_table(i_addr, ADDR_DVFS_VF[11:2], word_t'(NPSTATE))) begin
+          if (in_table(i_addr, ADDR_DVFS_VF[11:2], word_t'(NPSTATE)) && !vf_locked) begin
             index = 4'(table_index(i_addr, ADDR_DVFS_VF[11:2]));
             dvfs_nxt.vf[index[3:0]] = i_write_value;
           end
