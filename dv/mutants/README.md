@@ -63,6 +63,10 @@ the ivr build. The `regs` unit has 15 of them (M24, M36 to M39 and M76 to
 M85), the `alloc` unit 19 (M60 to M75 and M91 to M93) and the `tlm_tree`
 unit 5 (M86 to M90).
 
+M17, M20 and M27 moved to new lines of `lat_estimator.sv`, with their text
+unchanged, when comments were added above the estimator's data flops, and
+M36 moved one line down in `lat_regs_direct.sv` with the VF lock.
+
 M34 follows its statement through the rewrite of the event log's entry
 write, so the index-plus-one change it made to `code_r[k]` in `entry_nxt[e] =
 '{stamp: time_r, cluster: cluster_t'(k), code: code_r[k]};` is now made to
