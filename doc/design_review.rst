@@ -177,7 +177,8 @@ prefix, unit tests as ``<bench>:<test>``) and proofs are those of
      - ``DVFS_VF`` writes are refused with ``PSLVERR`` while any regulator
        or PLL domain error flag is set.
      - ``vf_write_domain_error``, ``lock_vf_domain_error``,
-       ``regs:errors``, proof ``dvfs_freq`` and its cover
+       ``regs:errors``. The proof ``dvfs_freq`` holds with and without the
+       refusal, so it does not check this fix
    * - 19
      - In the rail build a promotion that raises a rail's voltage was checked
        only against the promoted cluster's ceiling, so a sibling on the same

@@ -83,11 +83,11 @@ Only the allocator and the DVFS sequencer differ. Both build lists name
 | `make lint VARIANT=rail` | Verilator `-Wall` and slang `-Weverything` on the whole build |
 | `make elab VARIANT=rail` | Yosys reads the whole build and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal VARIANT=ivr` | Runs the SymbiYosys proofs of the build, `JOBS` at a time. `VARIANT=all` runs those of both builds, and a proof that does not depend on the build only once |
-| `make equiv` | Proves the droop event log equivalent to the log before its write rewrite, which it extracts from git (`dv/formal/evt_log_equiv/README.md`). It runs the unbounded proof only, and the bounded check from reset runs when you name it |
+| `make equiv` | Proves the droop event log equivalent to the log before its write rewrite, which it extracts from git (see Event log write equivalence). It runs the unbounded proof only, and the bounded check from reset runs when you name it |
 | `make mutants VARIANT=rail UNITS="droop dvfs"` | Applies each mutant row of the build, or of the named units (`dv/mutants/mutants.tsv`), to a copy of the RTL and runs its test or its eqy proof. `SKIP="ID ..."` leaves rows out and lists them |
 | `make synth VARIANT=rail` | Synthesizes the full build with the OpenROAD flow on ASAP7 (`syn/config.mk`, `syn/lat_pmc.sdc`) and prints cells, area, worst setup slack and the ten worst paths at the slow corner |
 | `make pnr VARIANT=rail` | Lays out every partition of the build with the OpenROAD flow on ASAP7 and checks the figures of each (see Layout). `PART=name` runs one partition |
-| `make gls VARIANT=rail` | Runs the gate-level checks on the netlist of `make synth`: top-level tests under Verilator and a reset from X in Icarus (`dv/README.md`, Gate-level checks) |
+| `make gls VARIANT=rail` | Runs the gate-level checks on the netlist of `make synth`: top-level tests under Verilator and a reset from X in Icarus (Latina-PMC verification, Gate-level checks) |
 
 `.ci/run` installs SciPy and runs lint, elab, formal and `make equiv`, `make
 test COVERAGE=1` for both builds (the instrumented run is the test run) and
@@ -104,11 +104,11 @@ builds past their 30-minute limit. Each step writes its log to
 `build/ci_*.log`, and `.ci/run` prints the logs when the steps end.
 The flows expect Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
 SymbiYosys and eqy with yices, OpenROAD-flow-scripts with the ASAP7 platform
-and Python 3.11 with NumPy and SciPy. The testbench and the reference model
-are described in `dv/README.md` and `dv/model/README.md`, and the mutants in
-`dv/mutants/README.md`. The ports and registers are specified in
-`doc/interface.rst`, and `doc/design_review.rst` lists the cases found in
-the reviews of the plan and the tests that cover them.
+and Python 3.11 with NumPy and SciPy. The testbench, the reference model and the
+mutants are described in Latina-PMC verification, Epoch-loop reference model
+and Latina-PMC mutants. The ports and registers are specified in the
+interface specification, and Design review lists the cases found in the
+reviews of the plan and the tests that check each fix.
 
 ## Measured results
 
@@ -138,7 +138,7 @@ and no power figure is measured.
 | 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 1,884 of 1,884, branches 678 of 678, cover points 127 of 127. ivr: lines 1,830 of 1,830, branches 670 of 670, cover points 127 of 127. 77 (rail) and 74 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
 
 The step of the long limit itself has no target. `ep_limit_step` measures
-it: from 160,000 to 120,000 mW the long window is within 2% of the limit in
+it. From 160,000 to 120,000 mW the long window is within 2% of the limit in
 20 epochs (rail and ivr), and back up in 21 (rail) and 20 (ivr) epochs, with
 overshoots of 19.8% and 13.8% of the step in the rail build.
 
@@ -203,15 +203,16 @@ the false path from the regulator and PLL acknowledges into their
 synchronizers. The flow repairs hold at the fast corner to 20 ps above zero
 (`HOLD_SLACK_MARGIN`), so that the wire the router adds to a repaired path
 cannot take it below zero. The ivr throttle tree, whose P-state grant is decoded
-from 64 requests between two port budgets, also has its setup repaired to
-40 ps beyond zero (`SETUP_SLACK_MARGIN`), for the same reason.
+from 64 requests between two port budgets, and the ivr allocator front
+(`alloc`) also have their setup repaired to 40 ps beyond zero
+(`SETUP_SLACK_MARGIN`), for the same reason.
 
 The table lists every partition with the figures of `make pnr` as far as it
 ran. Cells are those of the partition's own synthesis. Area, utilization and
 slacks (ps) are those of the routed layout, setup at WC and hold at BC. A
 partition marked not finished was not run to a routed layout, and the
-known-issues list says why. A row that was re-timed says so: the flow's
-final report step timed the same routed layout again with the present SDC.
+known-issues list says why. In a row that says re-timed, the flow's final
+report step timed the same routed layout again with the present SDC.
 
 | Partition | Build | Modules | Parameters | Cells | Area (um2) | Utilization (%) | Setup WC | TNS WC | Hold BC | Unrouted | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -253,7 +254,7 @@ final report step timed the same routed layout again with the present SDC.
 | `regs_alloc_price` | ivr | lat_regs_alloc_price, lat_regs_table |  | 7,228 | 1,037 | 61.1 | 210.0 | 0.0 | 16.6 | 0 | 0 | clean, with its hit and read-only flags settling at 55% |
 | `regs_direct` | ivr | lat_regs_direct |  | 7,146 | 1,022 | 47.6 | 8.1 | 0.0 | 17.9 | 0 | 0 | clean, with the write strobe at 45%, the write value at 50% and the error clears at 65% |
 | `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
-| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 34,167 | 4,498 | 17.2 | -22.8 | -113.0 | 14.1 | 0 | 0 | not clean: its first run, at 15% utilization for its 6,663 pins, missed setup by 22.8 ps on the check flag from alloc_publish (settling at 20%) into the increment flops. A second run with setup repaired to 40 ps beyond zero was stopped in global routing to free memory for three detailed routes, because its own detailed route (about an hour at 18 GB) could not end before the landing |
+| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 34,167 | 4,506 | 17.3 | 11.0 | 0.0 | 9.7 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero, at 15% utilization for its 6,663 pins. Its first run missed setup by 22.8 ps (TNS -113.0) on the check flag from alloc_publish (settling at 20%) into the increment flops. Its worst path is now the grant into the publish start (settling at 30%) |
 | `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,001 | 3,737 | 49.9 | 108.6 | 0.0 | 16.1 | 0 | 0 | clean, at 45% utilization for its 3,694 pins |
 | `alloc_ptab` | ivr | lat_alloc_ptab | NMAX 1 | 3,232 | 489 | 65.3 | 145.6 | 0.0 | 18.4 | 0 | 0 | clean |
 | `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,700 | 1,803 | 51.9 | 77.1 | 0.0 | 16.9 | 0 | 0 | clean, at 45% utilization for its 2,430 pins. Only its simulation-only checks changed after this layout, and its synthesis gives the same 11,700 cells |

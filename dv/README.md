@@ -417,7 +417,7 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `dvfs_err_clear` | Regulators 1 and 2 never acknowledge, so each fails at its second timeout in Rise, and regulator 0 holds its acknowledge, so after a clear it fails at its second timeout in Low. The domain of regulator 3 and the last PLL are committed to P-state 2. The last PLL locks its boot request and then never acknowledges, so its raise fails in Rise. Regulator 3 and its first PLL keep their acknowledge up for 150 cycles after each request falls, inside the abort time, so they fail at their second timeout in Fall with the P2 codes, and that PLL then holds its acknowledge and fails in Low. In 27 rounds a clear of the failing engine has its access phase one cycle before the second timeout or in it, where it has no effect and the flag rises, or in the first error cycle, where the flag is high for one cycle and still sets `DVFS_ERR`, for regulators and PLLs in Rise, Fall and Low. A zero and a one in a lane without strobe are written in the first error cycle, `DVFS_ERR` is cleared in its set cycle (it stays set) and in the cycle after (it clears while the flag stays high), and one engine is cleared in the cycle in which another fails. Each result is read in the next cycle. `dvfs_clear_check.py` replays every handshake through the engines of `dvfs_ref.py` and compares every error-word and `IRQ_STATUS` read with them, and `o_irq` in every cycle. It fails when a clear case is missing in a phase, or when no clear in a timeout cycle meets a regulator and a PLL whose last request is above P-state 0 |
 | `dvfs_phase_writes` | `DVFS_VREG_TIMEOUT`, `DVFS_PLL_TIMEOUT` and `DVFS_REQ_GAP` written inside a phase, in four stretches from reset: the Rise and the Gaps of a regulator that never acknowledges, the Fall of a PLL that drops its acknowledge 150 cycles late, the Low of a PLL that holds its acknowledge through reset, and the reset gap. A value is raised, lowered above the cycles already spent, lowered to or below them, raised in force in the last cycle of the old value, or written with its access phase in that last cycle. `+BELOW` names the phases (`rise`, `gap`, `fall`, `low` and `reset`) that take the writes below the cycles already spent, and in the others such a write is placed at half its value instead. `dvfs_phase_check.py` replays every engine of `dvfs_ref.py`, which ends each phase in the first cycle whose count reaches the value in force in that cycle, compares every request rise and fall with it, and checks that every boot request of a PLL and every first request after a clear rises in the first Idle cycle. It fails unless each case is placed and its phase end is seen at a port |
 | `dvfs_phase_writes_rise_below` | The same with `rise` added to `+BELOW`, so the regulator timeout is also lowered below the cycles already spent in Rise and the request must fall at the end of the first cycle of the new value |
-| `long_run` | 10,000 seeded droops in 10^7 cycles with traffic, every window boundary on its computed cycle, the event log drained at random boundaries and the PLL ports logged (rail only, about 25 minutes) |
+| `long_run` | 10,000 seeded droops in 10^7 cycles with traffic, every window boundary on its computed cycle, the event log drained at random boundaries and the PLL ports logged (rail only, 611 s under coverage in the latest eight-core `.ci/run`) |
 | `evt_log_single` | One crossing at a time on every cluster, a pop in the third cycle after the crossing and an empty read in the second |
 | `evt_log_burst_ringing` | All 16 clusters crossing in one cycle and re-tripping two and four cycles later, with no pop, a pop in the third cycle and a drain as the burst arrives |
 | `evt_log_overflow` | 40 crossings with slow pops, the exact drop count and one overflow interrupt, a drop in the cycle of a drop-count clear or of an `IRQ_STATUS` clear, and the count saturating at 0xFFFF |
@@ -431,10 +431,16 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `lock_status_usable` | `IRQ_ENABLE`, every W1C register, `LOCK` and the event log usable while all 7 bits are set |
 | `lock_reset` | Reset clears every bit, with a locked-group write and a `LOCK` read in cycle 0 and a `LOCK` write set up in reset |
 | `lock_vf_domain_error` | `DVFS_VF` writes refused while a regulator is in error with DVFS disabled and idle, and served after the clear |
+| `result_timing` | Every epoch result register read one cycle either side of its update cycle in alternate epochs, against the values read at epoch cycle 900 of the same and the previous epoch, with the fast limit binding alone and the activity moved every epoch. Each value must change in its update cycle and hold until the next one |
+| `reset_io` | Every output is 0 in every reset cycle after the first reset edge, with throttle levels, P-states, requests and `o_irq` raised before the reset. Detector codes, current and thermal samples and telemetry sent during reset load nothing. A code held through the release is the sample of cycle 0 and reaches the ports in cycle 6, and the droop model checks every port |
+| `ct_timing` | `CT_CUR_LATEST` and `CT_THERM_LATEST` from the cycle after their sample, trip and release counts of 0 taken as 1, a sample equal to the limit not over, a trip count lowered below the count already reached, an over sample that restarts a release, a current trip at `CT_CUR_LEVEL` 0 and `CT_THERM_OVER` after limit writes and new codes. The droop model checks every port |
+| `win_live` | The short and long boundary words read with setup phases two cycles apart around each boundary T. The next boundary still reads T in T + 1 and T + 2 and moves in T + 3, and a length committed before a boundary sets the distance to the next one |
+| `droop_ramp_writes` | `DRP_RELEASE_DWELL` lowered below the count already reached in a level, a `DRP_SCOPE` write that brings a tripped cluster into scope during a ramp, and a trip code of 63 with re-arm 0, each written in the tick before the first sample it applies to. The droop model checks every port |
 
 Every test with `post=dv/model/droop_model.py` has each throttle event at
-the ports checked by the droop model, and every test runs the DVFS safety
-monitor and the handshake checks.
+the ports checked by the droop model. Every test runs the handshake checks,
+and every test except `table_random` and `table_random_s72`, whose random
+tables are not safe for the plant, runs the DVFS safety monitor.
 
 ## Corner-case tests
 
@@ -482,7 +488,7 @@ nothing can change, so long runs replay quickly.
 `make formal` also proves the droop path from the detector codes to the core
 ports against a model written from the same sections of the specification,
 for every input sequence under the register rule
-(`dv/formal/droop_latency/README.md`).
+(see Droop latency proof).
 
 ## Unit benches
 
@@ -564,8 +570,8 @@ The tests of the other unit benches are these.
 | `alloc:equal` | Equal weights and one budget, so only the rotating pointer moves the promoted set |
 | `alloc:floors`, `gated`, `manual`, `limits` | Budgets below the floor sum (with a saturated floor sum), random and complete gating, manual targets with a gated domain, weight 0, ceilings below floors and the floor limit |
 | `alloc:reset` | A run cut by reset at a later cycle in each trial, and a clean run after it |
-| `alloc:edge`, `ties`, `final_bit` | Ceilings, remainders and the final level bit placed exactly on their limits |
-| `alloc:rotation`, `rail_raise` (rail) | Promotion walks with candidates around every row boundary and pointer, over every pointer position |
+| `alloc:edge`, `final_bit`, `ties` (rail) | Ceilings, remainders and the final level bit placed exactly on their limits |
+| `alloc:rotation`, `rail_raise` (rail) | Promotion walks with candidates around every row boundary and pointer, over every pointer position (`rotation` in both builds) |
 | `alloc:mixed_rail`, `rail_ceiling` (rail) | One cluster per rail at P12 and three at P4, and promotions that raise a rail against its siblings' ceilings |
 | `alloc:rail_lowering` (rail) | 15 runs that lower in 1 to 15 rounds and then promote a prefix of the candidates, each failing the test unless it lowers in exactly its planned rounds and promotes |
 | `alloc:reset_phases` | A reset in every cycle of a run, described above |

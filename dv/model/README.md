@@ -25,7 +25,7 @@ results with it on every epoch.
 | `dvfs_devices_check.py` | Post script of `dvfs_devices`, which cuts the log into stretches as `ep_check.py` does and runs the checks of `dvfs_traffic` on every stretch |
 | `dvfs_yield_program.py`, `dvfs_yield_check.py` | Pre and post scripts of `dvfs_pll_yield`, which reuse those of `dvfs_traffic` |
 | `dvfs_clear_check.py` | Post script of `dvfs_err_clear`, which replays every handshake of the log through the engines of `dvfs_ref.py` and checks the error flags and `IRQ_STATUS.DVFS_ERR` in the setup cycle of every read and `o_irq` in every cycle |
-| `dvfs_phase_check.py` | Post script of `dvfs_phase_writes`, which replays every handshake of each stretch through the engines of `dvfs_ref.py` and checks the timing writes that the test places inside each phase |
+| `dvfs_phase_check.py` | Post script of `dvfs_phase_writes` and `dvfs_phase_writes_rise_below`, which replays every handshake of each stretch through the engines of `dvfs_ref.py` and checks the timing writes that the test places inside each phase |
 | `ep_reset_program.py`, `ep_reset_check.py` | Pre and post scripts of `ep_alloc_reset`, which plan the resets from the model's schedule and check each segment and the grant and publish cycles |
 | `table_check.py` | Post script of `table_random`, which replays the register writes, commits, locks and resets of the log through its own map of the estimator and allocator tables, written from the register tables of the specification and compared with the software header, and checks every read and `PSLVERR` |
 | `build_id.py` | Pre script of `build_id`, packs the `BUILD_ID` fields from the model's domain counts |

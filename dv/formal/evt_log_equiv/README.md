@@ -30,8 +30,8 @@ python3 dv/formal/evt_log_equiv/run_equiv.py [--build-dir DIR] [--old-rev REV] [
 
 The script renames the module of the old file to `lat_evt_log_old`, fills in
 `evt_log_miter.sby.in` and `evt_log_equiv.eqy.in`, and runs the tasks one
-after the other. `make equiv` runs the `prove` task only. The `bmc` and
-`eqy` tasks run only when you name them. The `eqy` task is a slower
+after the other. `make equiv` runs the `prove` task only. Run alone, the
+script runs `prove` and `bmc`, and `eqy` runs only when you name it. The `eqy` task is a slower
 cross-check under a stronger assumption. The script prints each task's
 verdict with its wall-clock and CPU time, and ends with
 `equiv: N of M tasks passed`. The exit status is
