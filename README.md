@@ -131,8 +131,8 @@ and no power figure is measured.
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 97.7 s wall-clock time on a shared machine | `make equiv` |
-| One 400 MHz clock on ASAP7 | rail: 251,232 cells, 31,283 um2, worst setup slack +450.7 ps (a regulator's low bound into its PLL handshake counter). ivr: 400,477 cells, 48,823 um2, worst setup slack +547.4 ps (the same path). Slow corner, before placement, reset fan-out left out, on the present RTL (after this run only the simulation-only checks of lat_dvfs_hs, lat_dvfs_fdom, the register block, the event log, the current limiter and the limit averager changed, with comments of the estimator, which synthesis does not read, and `make elab` gives the same cells for both builds before and after). `make synth` took 18 min 2 s and 1.0 GB (rail) on a shared machine. For ivr the flow was run to the yosys netlist and cell report only (23 min 57 s, 1.7 GB), because the flow's own step after it reads the whole netlist into OpenROAD, and the report step of `make synth` was run alone on them (38 s). The allocator's modules together: rail 83,438 cells (alloc 19,670, alloc_level 21,892, alloc_ptab 4,899, alloc_rail_price 36,977), ivr 75,100 (alloc 34,167, alloc_level 26,001, alloc_ptab 3,232, alloc_publish 11,700), each in the synthesis of its own layout partition | `make synth`, `make pnr PNR_STEP=synth` |
-| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 26 of 27 partitions routed clean on the present RTL (the eleven units shared with ivr counted here). ivr: 14 of 16 routed clean, the ivr dvfs partition only when its layout is timed with the error clears at their present 65%. The ivr allocator front (alloc) missed setup by 22.8 ps on its one complete run. The rail estimator and ivr regs did not reach a routed layout on the present RTL (see Layout). No single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build | `make pnr PART=name` |
+| One 400 MHz clock on ASAP7 | rail: 251,696 cells, 31,340 um2, worst setup slack +468.7 ps (a DVFS setting of the register block into a PLL handshake counter). ivr: 402,839 cells, 49,002 um2, worst setup slack +519.8 ps (a regulator's low bound into its PLL handshake counter). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 15 min 48 s and 1.0 GB (rail) on a machine running layouts beside it. For ivr the flow was run to the yosys netlist and cell report only (21 min 15 s, 1.7 GB), because the flow's own step after it reads the whole netlist into OpenROAD, and the report step of `make synth` was run alone on them (37 s). The allocator's modules together: rail 83,438 cells (alloc 19,670, alloc_level 21,892, alloc_ptab 4,899, alloc_rail_price 36,977), ivr 75,100 (alloc 34,167, alloc_level 26,001, alloc_ptab 3,232, alloc_publish 11,700), each in the synthesis of its own layout partition | `make synth`, `make pnr PNR_STEP=synth` |
+| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 27 of 27 partitions routed clean (the eleven units shared with ivr counted here). ivr: 16 of 16 routed clean, the ivr dvfs partition at 16 of its 64 regulator and PLL domains and only when its routed layout is timed with the error clears at their present 65%. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model) and `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) pass on the netlist of each build, synthesized from the present RTL (rail 25,283 and ivr 41,092 flops, the same netlists as above). `make gls` took 11 min 43 s and 3.2 GB (rail) and 17 min 2 s and 5.0 GB (ivr) on a shared machine, most of it the Verilator build of the netlist bench (480 s and 654 s) | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, and an APB read set up in cycle 0 returns known data with PSLVERR low (same netlists) | `make gls` |
 | 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 1,884 of 1,884, branches 678 of 678, cover points 127 of 127. ivr: lines 1,830 of 1,830, branches 670 of 670, cover points 127 of 127. 77 (rail) and 74 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
@@ -177,7 +177,7 @@ the fast corner (BC), unrouted nets and router DRC count. It fails on a
 missing report, an unparsed line or any violation. `make pnr` runs outside
 CI.
 
-Neither build fits the flow whole (rail 250,270 and ivr 397,278 cells in
+Neither build fits the flow whole (rail 251,696 and ivr 402,839 cells in
 `make synth`, against 40,000), so the flow takes the block unit by unit from
 one `syn/config.mk` and one `syn/lat_pmc.sdc`. A partition is the module at
 one instance of the build, with the build's parameters, and with its child
@@ -213,6 +213,9 @@ slacks (ps) are those of the routed layout, setup at WC and hold at BC. A
 partition marked not finished was not run to a routed layout, and the
 known-issues list says why. In a row that says re-timed, the flow's final
 report step timed the same routed layout again with the present SDC.
+Outside the register block, the synthesizable code of every unit is the
+code that was laid out. Several units' simulation-only checks and comments
+changed after their layout, which synthesis does not read.
 
 | Partition | Build | Modules | Parameters | Cells | Area (um2) | Utilization (%) | Setup WC | TNS WC | Hold BC | Unrouted | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -230,12 +233,12 @@ report step timed the same routed layout again with the present SDC.
 | `sync_pll` | rail | lat_sync | WIDTH 16 | 67 | 23 | 7.9 | 231.4 | 0.0 | 19.4 | 0 | 0 | clean |
 | `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,318 | 400 | 63.0 | 110.6 | 0.0 | 19.1 | 0 | 0 | clean |
 | `estimator` | rail | lat_estimator |  | 31,463 | 3,848 | 27.6 | 230.2 | 0.0 | 13.7 | 0 | 0 | clean |
-| `regs` | rail | lat_regs, sub-blocks cut |  | 3,020 | 548 | 20.7 | 8.4 | 0.0 | 18.3 | 0 | 0 | clean, with the sub-blocks other than regs_direct strobed without the VF lock. Its worst path is the short-window boundary to the limits load (settling at 60%) |
+| `regs` | rail | lat_regs, sub-blocks cut |  | 2,953 | 542 | 20.7 | 10.4 | 0.0 | 14.8 | 0 | 0 | clean, with every register sub-block strobed without the VF lock. Its worst path is the short-window boundary (settling at 50%) to the limits load (60%) |
 | `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 43.6 | 0.0 | 17.7 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | rail | lat_regs_alloc_domain, lat_regs_table |  | 2,611 | 377 | 61.7 | 37.8 | 0.0 | 19.4 | 0 | 0 | clean |
 | `regs_alloc_bound` | rail | lat_regs_alloc_bound, lat_regs_table |  | 6,927 | 982 | 61.1 | 101.6 | 0.0 | 19.1 | 0 | 0 | clean |
 | `regs_alloc_price` | rail | lat_regs_alloc_price, lat_regs_table |  | 6,621 | 992 | 61.0 | 172.2 | 0.0 | 16.1 | 0 | 0 | clean, with its hit and read-only flags settling at 55% |
-| `regs_direct` | rail | lat_regs_direct |  | 5,839 | 853 | 65.9 | 12.8 | 0.0 | 16.2 | 0 | 0 | clean, with the write strobe at 45%, the write value at 50% and the error clears at 65% |
+| `regs_direct` | rail | lat_regs_direct |  | 5,390 | 831 | 67.0 | 31.2 | 0.0 | 16.7 | 0 | 0 | clean, with the VF lock at its VF table, the write strobe at 45%, the write value at 50% and the error clears at 65%. Its worst path is the address to the read value (settling at 70%) |
 | `regs_limits` | both | lat_regs_limits |  | 6,767 | 990 | 61.0 | 42.6 | 0.0 | 17.5 | 0 | 0 | clean, laid out in each build with identical figures before it became a unit the same in both (write strobe and value settling at 75%, later than the present 45% and 50%) |
 | `regs_evt` | rail | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
 | `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 19,670 | 2,466 | 38.0 | 4.0 | 0.0 | 17.1 | 0 | 0 | clean, its worst path a promoted target from its flop to the port |
@@ -247,18 +250,18 @@ report step timed the same routed layout again with the present SDC.
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
 | `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 651 | 23.4 | 26.4 | 0.0 | 18.4 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero (the first run missed by 12.4 ps on the P-state grant from 64 requests to o_ps_gnt) |
 | `estimator` | ivr | lat_estimator |  | 34,703 | 4,308 | 16.1 | 235.0 | 0.0 | 12.5 | 0 | 0 | clean |
-| `regs` | ivr | lat_regs, sub-blocks cut |  | 24,485 |  |  |  |  |  |  |  | not finished: not started, because no run of it could end before the landing |
+| `regs` | ivr | lat_regs, sub-blocks cut |  | 3,478 | 650 | 13.9 | 17.1 | 0.0 | 14.2 | 0 | 0 | clean on its third run, at 10% utilization for its 2,685 pins, after the VF lock moved to the VF table in regs_direct. The first run missed setup by 83.8 ps on the sequencer's busy (settling at 30%) through the VF lock into the tables' write strobe (45%), and the second, with only the other sub-blocks' strobes freed of the lock, by 78.5 ps on the same path into the regs_direct strobe. Its worst path is now the long-window boundary to the limits load |
 | `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 41.0 | 0.0 | 16.6 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | ivr | lat_regs_alloc_domain, lat_regs_table |  | 9,426 | 1,410 | 60.9 | 30.5 | 0.0 | 16.5 | 0 | 0 | clean |
 | `regs_alloc_bound` | ivr | lat_regs_alloc_bound, lat_regs_table |  | 26,762 | 3,749 | 60.5 | 100.8 | 0.0 | 13.7 | 0 | 0 | clean |
 | `regs_alloc_price` | ivr | lat_regs_alloc_price, lat_regs_table |  | 7,228 | 1,037 | 61.1 | 210.0 | 0.0 | 16.6 | 0 | 0 | clean, with its hit and read-only flags settling at 55% |
-| `regs_direct` | ivr | lat_regs_direct |  | 7,146 | 1,022 | 47.6 | 8.1 | 0.0 | 17.9 | 0 | 0 | clean, with the write strobe at 45%, the write value at 50% and the error clears at 65% |
+| `regs_direct` | ivr | lat_regs_direct |  | 7,095 | 1,007 | 46.9 | 2.1 | 0.0 | 16.6 | 0 | 0 | clean, with the VF lock at its VF table, the write strobe at 45%, the write value at 50% and the error clears at 65%. Its worst path is the address to the read value (settling at 70%), with 2.1 ps to spare |
 | `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
 | `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 34,167 | 4,506 | 17.3 | 11.0 | 0.0 | 9.7 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero, at 15% utilization for its 6,663 pins. Its first run missed setup by 22.8 ps (TNS -113.0) on the check flag from alloc_publish (settling at 20%) into the increment flops. Its worst path is now the grant into the publish start (settling at 30%) |
 | `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,001 | 3,737 | 49.9 | 108.6 | 0.0 | 16.1 | 0 | 0 | clean, at 45% utilization for its 3,694 pins |
 | `alloc_ptab` | ivr | lat_alloc_ptab | NMAX 1 | 3,232 | 489 | 65.3 | 145.6 | 0.0 | 18.4 | 0 | 0 | clean |
 | `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,700 | 1,803 | 51.9 | 77.1 | 0.0 | 16.9 | 0 | 0 | clean, at 45% utilization for its 2,430 pins. Only its simulation-only checks changed after this layout, and its synthesis gives the same 11,700 cells |
-| `dvfs` | ivr | lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs (lat_dvfs_ivr holds no logic) | NVD 16 of 64, FPV 1 | 37,882 | 4,496 | 56.5 | 12.0 | 0.0 | 15.9 | 0 | 0 | clean when its routed layout is timed with the error clears settling at the present 65%. It was laid out with them at 85%, where the clear into the handshake counters missed setup by 197.9 ps (TNS -41,313 ps) |
+| `dvfs` | ivr | lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs (lat_dvfs_ivr holds no logic) | NVD 16 of 64, FPV 1 | 37,882 | 4,497 | 56.5 | 12.3 | 0.0 | 15.4 | 0 | 0 | clean on its second run, with the error clears settling at 65%. The first run, with them at 85%, missed setup by 197.9 ps (TNS -41,313 ps) on the clear into the handshake counters |
 
 ## Known issues
 
