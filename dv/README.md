@@ -777,23 +777,24 @@ net in `build/gls/<variant>/reset/x_flops_<run>.txt`.
 
 ### Figures
 
-These figures were measured with `make gls VARIANT=rail` and `make gls
-VARIANT=ivr` (four build jobs) on a machine shared with layout runs and
-test runs. The netlists are those of `make synth` on the present RTL. Every
-flop of both netlists is a `DFFHQx4`.
+These figures were measured with `make gls VARIANT=rail BUILD_JOBS=2` and
+`make gls VARIANT=ivr BUILD_JOBS=2`, the two builds side by side on an
+otherwise idle machine, after `make synth` of each build on the same commit.
+The RTL is the released RTL. Every flop of both netlists is a `DFFHQx4`.
 
 | Step | rail | ivr |
 |---|---|---|
-| Netlist | 250,270 cells of 57 types, 25,141 flops | 397,278 cells of 49 types, 40,950 flops |
-| yosys cell flattening | 596,941 gates and flops, 126 s, 2.58 GB | 924,717 gates and flops, 212 s, 4.16 GB |
-| Verilator build of the flattened netlist bench | 1,116 s, 3.07 GB | 1,084 s, 4.75 GB |
-| `droop_during_vramp` | Passed, 5.7 s | Passed, 6.1 s |
-| `ep_random_a` | Passed, 8.0 s | Passed, 9.4 s |
-| Icarus compile of the reset bench | 28 s, 2.60 GB | 36 s, 4.13 GB |
-| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 6,803 still X after the reset edge, 2,368 at the end (`u_evt_log.entry_r` only), 146 s | Passed. 7,248 X after the reset edge, 2,368 at the end (`u_evt_log.entry_r` only), 190 s |
-| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 36 s | Passed, the same read, 34 s |
-| Whole `make gls` | 24 min 30 s, 3.2 GB peak | 26 min 15 s, 5.0 GB peak |
+| `make synth` | 251,696 cells, 8 min 56 s, 1.0 GB | 402,839 cells, 12 min 56 s, 1.7 GB |
+| Netlist | 54 cell types, 25,283 flops | 53 cell types, 41,092 flops |
+| yosys cell flattening | 599,013 gates and flops, 56 s, 2.61 GB | 932,156 gates and flops, 108 s, 4.18 GB |
+| Verilator build of the flattened netlist bench | 418 s, 3.09 GB | 608 s, 4.79 GB |
+| `droop_during_vramp` | Passed | Passed, 5.5 s |
+| `ep_random_a` | Passed | Passed, 6.7 s |
+| Icarus compile of the reset bench | 20 s, 2.62 GB | 28 s, 4.17 GB |
+| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 6,803 still X after the reset edges, 2,368 at the end (`u_evt_log` entries only), 68 s | Passed. 7,248 X after the reset edges, 7,150 at the end (2,368 `u_evt_log` entries, the rest data flops of the allocator's level search, front and promotion walk), 142 s |
+| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 3,968 X at the end, 16 s | Passed, the same read, 4,724 X at the end, 26 s |
+| Whole `make gls` | 9 min 47 s, 3.2 GB peak | 15 min 28 s, 5.0 GB peak |
 
-The netlists could not be built with the cell models. That build of the
+The two netlist tests of rail ran in 8 s together. The netlists could not be built with the cell models. That build of the
 older rail netlist was stopped after 32 minutes with `verilator_bin` at
 6.4 GB and two compilers at 3.8 GB each.
