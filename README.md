@@ -150,7 +150,7 @@ clone with an empty HOME, measured with `/usr/bin/time`, `.ci/run` took:
 
 | Cores | Wall time | CPU seconds | Tests | Proofs and equivalence | Mutants |
 |---|---|---|---|---|---|
-| 8 | 14 min 9 s | 5,777 | rail and ivr beside the rest, `long_run` 580 s | 20 proofs (441 CPU s) and `make equiv` (89 CPU s) | 847 s wall, 2,003 CPU s |
+| 8 | 11 min 57 s | 4,899 | rail and ivr beside the rest, `long_run` 488 s | 20 proofs (333 CPU s) and `make equiv` (72 CPU s) | 711 s wall, 1,726 CPU s |
 | 2 (`taskset -c 0,1`) | 38 min 59 s | 4,572 | rail 21 min 48 s, ivr 35 min 18 s | 313 and 96 CPU s, started after the rail tests and done 11 min later | 1,028 s wall, 1,377 CPU s, started after the rail tests |
 
 The two-core row was measured on an earlier version with 276 tests and 46
