@@ -780,7 +780,8 @@ net in `build/gls/<variant>/reset/x_flops_<run>.txt`.
 These figures were measured with `make gls VARIANT=rail BUILD_JOBS=2` and
 `make gls VARIANT=ivr BUILD_JOBS=2`, the two builds side by side on an
 otherwise idle machine, after `make synth` of each build on the same commit.
-The RTL is the released RTL. Every flop of both netlists is a `DFFHQx4`.
+The netlists are those of the present RTL. Every flop of both netlists is a
+`DFFHQx4`.
 
 | Step | rail | ivr |
 |---|---|---|
@@ -795,6 +796,6 @@ The RTL is the released RTL. Every flop of both netlists is a `DFFHQx4`.
 | Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 3,968 X at the end, 16 s | Passed, the same read, 4,724 X at the end, 26 s |
 | Whole `make gls` | 9 min 47 s, 3.2 GB peak | 15 min 28 s, 5.0 GB peak |
 
-The two netlist tests of rail ran in 8 s together. The netlists could not be built with the cell models. That build of the
-older rail netlist was stopped after 32 minutes with `verilator_bin` at
+The two netlist tests of rail ran in 8 s together. The netlists could not
+be built with the cell models. That build of the older rail netlist was stopped after 32 minutes with `verilator_bin` at
 6.4 GB and two compilers at 3.8 GB each.
