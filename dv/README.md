@@ -797,5 +797,5 @@ The netlists are those of the present RTL. Every flop of both netlists is a
 | Whole `make gls` | 9 min 47 s, 3.2 GB peak | 15 min 28 s, 5.0 GB peak |
 
 The two netlist tests of rail ran in 8 s together. The netlists could not
-be built with the cell models. That build of the older rail netlist was stopped after 32 minutes with `verilator_bin` at
-6.4 GB and two compilers at 3.8 GB each.
+be built with the cell models. That build of the older rail netlist was
+stopped after 32 minutes with `verilator_bin` at 6.4 GB and two compilers at 3.8 GB each.
