@@ -281,6 +281,8 @@ module lat_alloc_ivr
     end
   end
 
+  // Lane prices and sums have no reset, because each stage loads only under its fire or valid
+  // term, both from reset state, and the first row of each pricing clears the accumulator.
   always_ff @(posedge i_clk) begin
     if (price_fire) begin
       price_r <= lane_price;

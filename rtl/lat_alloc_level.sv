@@ -154,6 +154,7 @@ module lat_alloc_level
   if (BEATS > 1) begin : g_weight_row
     logic [LANES-1:0][7:0] weight_row_r;
 
+    // The weight row has no reset, because a pass keeps its total only from the rows it selected
     always_ff @(posedge i_clk) begin
       weight_row_r <= weight_rows[select_row];
     end
@@ -165,7 +166,7 @@ module lat_alloc_level
 
   // Scale the trial level by each weight
   // Keep the low 16 bits and a flag for the bits above them, because every bound is a 16-bit
-  // value.
+  // value. The products have no reset, because a pass keeps its total only from its own rows.
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < LANES; i++) begin
       level_t scaled;
@@ -202,11 +203,14 @@ module lat_alloc_level
     end
   end
 
+  // Lane data, no reset
   always_ff @(posedge i_clk) begin
     lane_alloc_r <= lane_alloc;
   end
 
   // Write the final allocations one row a beat
+  // They have no reset, because the final pass writes every row before o_done and the
+  // allocator reads them only after o_done.
   always_ff @(posedge i_clk) begin
     if (busy_r && final_pass && clamp_valid) begin
       alloc_r[clamp_row] <= lane_alloc;
@@ -229,6 +233,7 @@ module lat_alloc_level
   assign keep = (total <= sum_t'(i_budget));
   assign level_nxt = keep ? trial_r : level_r;
 
+  // The running sum has no reset, because the first beat of each pass replaces it
   always_ff @(posedge i_clk) begin
     acc_r <= total;
   end

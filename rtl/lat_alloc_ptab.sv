@@ -77,6 +77,8 @@ module lat_alloc_ptab
   end
 
   // Register the operands, then the product, on the shared multiplier
+  // They have no reset, because a price is stored only from the third cycle of a run, when they
+  // hold the run's own P-states.
   always_ff @(posedge i_clk) begin
     pcoef_r   <= i_pcoef[select_pstate];
     vsq_r     <= i_vsq[select_pstate];
@@ -84,6 +86,8 @@ module lat_alloc_ptab
   end
 
   // Store the price and its triple
+  // The tables have no reset, because a run stores every P-state by o_done and the allocator
+  // reads them only after its level search.
   always_ff @(posedge i_clk) begin
     if (store_valid) begin
       price_r[store_pstate]  <= product_r;

@@ -50,6 +50,8 @@ module lat_alloc_rail_price
   end
 
   // Select the coefficient of each cluster and the voltage term of each rail
+  // The pipeline has no reset. Its inputs are reset flops, so it holds known values five cycles
+  // after reset, and the allocator takes a result only after holding its inputs for that depth.
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NCLUSTER; k++) begin
       coef_r[k]     <= i_pcoef[i_pstate[k]];
@@ -60,7 +62,7 @@ module lat_alloc_rail_price
     end
   end
 
-  // Multiply to the per-core price
+  // Multiply to the per-core price, no reset
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NCLUSTER; k++) begin
       unit_r[k] <= PRICE_W'((PRODUCT_W'(coef_r[k]) * PRODUCT_W'(volt_r[k/PER_RAIL])) >> PRICE_W);
@@ -68,14 +70,14 @@ module lat_alloc_rail_price
     end
   end
 
-  // Scale by the present cores
+  // Scale by the present cores, no reset
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NCLUSTER; k++) begin
       price_r[k] <= domain_price_t'(unit_r[k]) * domain_price_t'(count_d2_r[k]);
     end
   end
 
-  // Sum each rail, then the four rails
+  // Sum each rail, then the four rails, no reset
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < NRAIL; g++) begin
       rail_cost_t acc;

@@ -50,6 +50,8 @@ module lat_alloc_sum #(
   logic [NODES-1:0][OW-1:0] node_r;
 
   // Add groups of four, one stage a cycle
+  // The nodes have no reset, because every user takes the sum exactly the tree's depth after
+  // feeding it known lanes.
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < STAGES; s++) begin
       for (int g = 0; g < stage_count(s); g++) begin
