@@ -159,24 +159,29 @@ module lat_alloc_promote
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_valid_r <= '0;
+      stage_last_r  <= '0;
+      stage_row_r   <= '0;
+      stage_on_r    <= '0;
     end else begin
       stage_valid_r[0] <= reading_r;
+      stage_last_r[0]  <= (beat_r == LAST_BEAT);
+      stage_row_r[0]   <= row_r;
+      stage_on_r[0]    <= lane_on;
       for (int s = 1; s < STAGES; s++) begin
         stage_valid_r[s] <= stage_valid_r[s-1];
+        stage_last_r[s]  <= stage_last_r[s-1];
+        stage_row_r[s]   <= stage_row_r[s-1];
+        stage_on_r[s]    <= stage_on_r[s-1];
       end
     end
   end
 
+  // Candidates and prefix sums have no reset, because they reach the slack and the flags only
+  // under the stage valid.
   always_ff @(posedge i_clk) begin
-    stage_last_r[0] <= (beat_r == LAST_BEAT);
-    stage_row_r[0]  <= row_r;
-    stage_on_r[0]   <= lane_on;
     stage_cand_r[0] <= lane_cand;
     stage_sum_r[0]  <= add_levels(lane_inc, 0);
     for (int s = 1; s < STAGES; s++) begin
-      stage_last_r[s] <= stage_last_r[s-1];
-      stage_row_r[s]  <= stage_row_r[s-1];
-      stage_on_r[s]   <= stage_on_r[s-1];
       stage_cand_r[s] <= stage_cand_r[s-1];
       stage_sum_r[s]  <= add_levels(stage_sum_r[s-1], 2 * s);
     end
@@ -277,6 +282,11 @@ module lat_alloc_promote
 
   a_every_lane_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> &written_r);
+
+  // The staged row and last flag of the final beat point back at the first row
+  a_tail_last_first_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tail_valid && tail_last |-> tail_row == first_row_r);
 `endif
 
 endmodule
