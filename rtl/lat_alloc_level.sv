@@ -203,7 +203,7 @@ module lat_alloc_level
     end
   end
 
-  // Lane data, no reset
+  // The clamped lanes have no reset, because the sum of a pass starts from its own first row
   always_ff @(posedge i_clk) begin
     lane_alloc_r <= lane_alloc;
   end
