@@ -15,8 +15,10 @@ Every port is synchronous to ``i_clk`` except ``i_vreg_ack`` and
 (two cycles of latency) before any logic reads them. There is one clock
 domain, so a reset always resets the whole block. While ``i_rst_n`` is low
 every output holds its reset value, ``o_pready`` is low and every input valid
-is ignored. The first rising edge with ``i_rst_n`` high is cycle 0 of the
-timebase, and an APB access that starts in that cycle is served normally.
+is ignored. Cycle 0 is the first cycle in which ``i_rst_n`` is high, and the
+timebase reads 0 in it. Cycle ``t`` is the cycle ``t`` cycles after cycle 0,
+and the first cycle after reset always means cycle 0. An APB access whose
+setup phase is cycle 0 is served normally.
 
 Cores are numbered 0 to 63. Cluster ``k`` holds cores ``4k`` to ``4k+3``.
 Throttle group ``g`` holds clusters ``4g`` to ``4g+3`` (cores ``16g`` to
@@ -116,8 +118,8 @@ Timebase and epochs
 
 A 64-bit timebase counts cycles from reset, starting at 0. An epoch is 1,024
 cycles and starts where ``timebase[9:0]`` is zero. The epoch cycle is
-``timebase[9:0]``. Every per-epoch result below is produced at a fixed epoch
-cycle or earlier.
+``timebase[9:0]``. Every per-epoch result below is produced at the epoch
+cycle shown, in every epoch after the first.
 
 .. list-table:: Epoch schedule
    :header-rows: 1
@@ -132,14 +134,14 @@ cycle or earlier.
      - Telemetry beats at the core ports (core ``c``, beat ``b`` at ``16 + 4c + b``)
    * - 22 to 277
      - Beats leave the telemetry tree into the estimator
-   * - by 300
+   * - 292
      - Epoch power of the previous epoch ready
-   * - by 330
-     - Window averages updated
-   * - by 362
-     - Capping controller done, grant ready
-   * - by 700
-     - Allocator done, DVFS targets updated
+   * - 293
+     - Window averages updated, capping controller starts
+   * - 325
+     - Capping controller done, grant ready, allocator starts
+   * - 645
+     - Allocator done, targets and floor sum ready
    * - 1023
      - The epoch chain is idle
 
@@ -154,31 +156,8 @@ the next one is set to ``T`` plus 1,024 times the length in force after
 boundary is the cycle in which the timebase equals it. A boundary therefore
 never drifts.
 
-Settings fall into four classes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Class
-     - Takes effect
-   * - Direct (droop, current and thermal limiter, DVFS control, interrupt enable)
-     - From the cycle after the write completes
-   * - Epoch group (fast limit, capping gains and clamps, estimator and allocator tables)
-     - At the first epoch boundary strictly after the completing ``LIM_COMMIT`` write
-   * - Short group (short limit, shift, length)
-     - At the first short-window boundary strictly after the completing ``LIM_COMMIT`` write
-   * - Long group (long limit, shift, length)
-     - At the first long-window boundary strictly after the completing ``LIM_COMMIT`` write
-
-A write to a shadowed register changes only its shadow copy. Writing 1 to
-``LIM_COMMIT`` bit 0 marks all three groups pending. At each group's next
-boundary its shadow copies are loaded into the active copies and its pending
-bit clears. While a group is pending, a write to any of its shadow registers
-is refused with ``PSLVERR`` and changes nothing, so the set that applies is
-exactly the set committed. A commit whose write completes in a boundary
-cycle applies at the following boundary of that window. A commit while a
-group is already pending keeps it pending and has no other effect. A window
-length of zero is refused with ``PSLVERR``.
+A window length and every other setting take effect according to their
+commit class (see Commit classes).
 
 Timebase and window boundaries
 ------------------------------
@@ -271,10 +250,10 @@ raises it on droop and rail-current trips, holds it while a source holds and
 ramps it down one level per dwell afterwards. Its level feeds the throttle
 distribution tree, three stages from the core ports.
 
-In this section cycle ``t`` is the cycle in which the timebase reads ``t``,
-and the sample of cycle ``t`` is the code on ``i_drp_code`` in that cycle. A
-sample is taken at the end of every cycle in which ``i_rst_n`` is high. The
-first sample after reset is the code of cycle 0.
+In this section cycle ``t`` is counted from cycle 0, and the sample of cycle
+``t`` is the code on ``i_drp_code`` in that cycle. A sample is taken at the
+end of every cycle in which ``i_rst_n`` is high. The first sample after reset
+is the code of cycle 0.
 
 .. list-table:: Droop pipeline
    :header-rows: 1
@@ -1299,10 +1278,10 @@ cycle, and the outputs show
      - ``S_long[27:8]``
 
 The short window uses ``short_shift`` and the long window ``long_shift``.
-With ``k = 0`` the state becomes ``P << 8`` exactly. The estimator raises
-``i_est_valid`` once an epoch at no later than epoch cycle 300, so the
-averager is updated by epoch cycle 301, inside the budget of cycle 330.
-Nothing else changes the outputs, and ``o_valid`` is high in no other cycle.
+With ``k = 0`` the state becomes ``P << 8`` exactly. In the full design
+``i_est_valid`` is the estimator's ``o_valid`` at epoch cycle 292, so the
+averager is updated in epoch cycle 293. Nothing else changes the outputs,
+and ``o_valid`` is high in no other cycle.
 
 Range
 ~~~~~
@@ -1413,8 +1392,13 @@ every setting the controller uses is sampled in cycle ``A`` only. In cycle
 ``A + 32`` ``o_valid`` is high for one cycle and all six outputs change
 together. They hold until the next run. The controller is busy from ``A + 1``
 to ``A + 31``, and a strobe of ``i_avg_valid`` in that time is ignored. In
-the full design ``A`` is at most epoch cycle 330, so the grant is ready by
-epoch cycle 362 and the controller is idle long before the next boundary.
+the full design ``A`` is epoch cycle 293, so the grant is ready in epoch
+cycle 325 and the controller is idle long before the next boundary.
+
+In the full design ``i_floor_sum`` is the allocator's ``o_floor_sum`` as it
+stands in cycle ``A``. That is the floor sum of the allocator run of the
+previous epoch, with the floors and present cores of that run, or 0 before
+the first allocator run after reset.
 
 Reset sets ``I``, ``o_grant_mw``, ``o_headroom``, ``o_sat_hi``,
 ``o_sat_lo`` and ``o_valid`` to 0 and ``o_bind`` to 31.
@@ -1577,9 +1561,9 @@ Timing
 
 A run starts in the cycle ``t0`` in which ``i_grant_valid`` is high, and
 ``o_valid`` is high in cycle ``t0 + 320`` in both builds, whatever the data.
-The capping controller delivers its grant by epoch cycle 362, so the targets
-are ready by epoch cycle 682. An ``i_grant_valid`` pulse that arrives while a
-run is in progress (from ``t0 + 1`` to ``t0 + 320`` inclusive) is ignored.
+In the full design ``t0`` is epoch cycle 325, so the targets are ready in
+epoch cycle 645. An ``i_grant_valid`` pulse that arrives while a run is in
+progress (from ``t0 + 1`` to ``t0 + 320`` inclusive) is ignored.
 The schedule never produces one, and the checks flag it.
 
 A reset abandons a run in progress. No ``o_valid`` comes for it, the outputs
@@ -2003,8 +1987,9 @@ Verification models follow them unless a test injects a fault.
 ``req_gap`` must be at least 259 cycles (the abort time plus the two
 synchronizer cycles plus one), so a late acknowledge of an abandoned request
 has always fallen before the next request rises. Its reset value is 300. Each
-timeout must cover the device's worst move or lock time plus the three
-cycles from the device raising its acknowledge to the sequencer seeing it.
+timeout must cover the device's worst move or lock time plus three cycles,
+because an acknowledge that is high at the port in cycle ``p`` is seen in
+cycle ``p + 2``, the third cycle counted from ``p``.
 
 Handshake engine
 ~~~~~~~~~~~~~~~~
@@ -2289,11 +2274,11 @@ When ``i_cfg.enable`` is 0 no request starts. Handshakes in flight,
 including their retries, complete, and waiting P-state commands are sent.
 ``o_busy`` is high while any engine is in Gap, Low, Rise or Fall, or any
 ``o_ps_req`` is high. It is therefore high for the first ``G + 1`` cycles
-after reset when the acknowledges are low. The register block refuses VF
-table writes while the sequencer is enabled or busy, so a table change never
-meets a handshake in flight. Bounds are indices and codes and survive a
-table change, so rewrite the table only while every domain holds values that
-are safe under both tables.
+after reset when the acknowledges are low, that is in cycles 0 to ``G``.
+The register block refuses VF table writes under the conditions given in
+Refused transfers, so a table change never meets a handshake in flight.
+Bounds are indices and codes and survive a table change, so rewrite the
+table only while every domain holds values that are safe under both tables.
 
 A domain in error keeps its bounds, so a regulator in error still limits the
 PLLs on it, and a PLL in error still blocks a lowering of its regulator.
@@ -2382,7 +2367,7 @@ high), each one cycle long.
   setting (see below) reaches its unit in that cycle.
 * ``PSTRB`` is honoured on writes. A byte lane whose strobe is low keeps its
   value. For a shadowed register the lanes merge into the shadow copy, not the
-  active copy. ``PSTRB`` is ignored on reads.
+  active copy. ``PSTRB`` is ignored on reads and by a WC register.
 * Bits that a register does not implement read as zero and ignore writes.
 * A transfer whose setup phase fell in a reset cycle answers ``PSLVERR`` in its
   access phase and changes nothing. A transfer whose setup phase is cycle 0
@@ -2409,8 +2394,9 @@ clear strobe).
    * - Register is read-only (access RO)
      - served
      - ``PSLVERR``
-   * - ``DVFS_VF`` while ``DVFS_CTRL.ENABLE`` is 1, ``i_dvfs_busy`` is high or
-       any regulator or PLL domain error flag is set in the access phase
+   * - ``DVFS_VF`` while, in the access phase, ``DVFS_CTRL.ENABLE`` is 1, the
+       DVFS sequencer's ``o_busy`` (``DVFS_STATUS`` bit 0) is high, or any
+       regulator or PLL domain error flag is set
      - served
      - ``PSLVERR``
    * - Shadow register of a commit group whose pending flag is set in the
@@ -2450,6 +2436,18 @@ Access types
    * - WO
      - Returns zero with no error
      - Performs the action
+   * - W1S
+     - Returns the bits
+     - A 1 in a strobed byte lane sets that bit, a 0 leaves it. Only a reset
+       clears it
+   * - WC
+     - Returns the value
+     - Any write clears the register, whatever its data and ``PSTRB``
+
+Two reads change state. A served read of ``DRP_EVENT_LOG`` pops an entry (see
+Droop event log), and a read of the low word of a 64-bit value loads that
+value's holding register (see 64-bit values). A script that reads every
+register must allow for both.
 
 Where a unit event sets a W1C bit in the same cycle as a write clears it, the
 set wins and the bit reads 1 afterwards.
@@ -2458,6 +2456,9 @@ Commit classes
 ~~~~~~~~~~~~~~
 
 Every writable setting belongs to one class, shown in the register tables.
+``LIM_COMMIT``, the W1C words and ``DRP_EVENT_DROPPED`` are actions rather
+than settings and have no class. They act at the rising edge that ends the
+access phase.
 
 .. list-table::
    :header-rows: 1
@@ -2467,7 +2468,7 @@ Every writable setting belongs to one class, shown in the register tables.
      - Takes effect
    * - Direct
      - Droop, current and thermal limiter, DVFS control and VF table,
-       interrupt enable, W1C registers
+       interrupt enable, ``LOCK``
      - At the rising edge that ends the access phase
    * - Epoch
      - ``LIM_FAST_MW``, ``LIM_ENABLE``, ``CAP_*``, ``EST_*``, ``ALLOC_*``
@@ -2516,7 +2517,9 @@ rising edge that ends the cycle in which the event is seen. ``IRQ_ENABLE``
 selects the bits that drive ``o_irq``. ``o_irq`` comes from a flop and equals
 the OR of ``IRQ_STATUS & IRQ_ENABLE`` as both read in the same cycle, so it
 rises in the cycle after the event and falls in the cycle after the
-clearing write or the disabling write completes.
+clearing write or the disabling write completes. The last column of the
+table gives the first cycle in which a read (by its setup phase) returns the
+bit set, which is also the cycle in which ``o_irq`` can rise.
 
 .. list-table:: IRQ_STATUS and IRQ_ENABLE bits
    :header-rows: 1
@@ -2524,43 +2527,57 @@ clearing write or the disabling write completes.
    * - Bit
      - Name
      - Set when
+     - Reads 1 from
    * - 0
      - ``TLM_MISSING``
      - Any bit of the telemetry tree's missing-beat pulse is high
+     - Slot cycle ``e`` of the missing beat plus 2
    * - 1
      - ``TLM_OOS``
      - Any bit of the telemetry tree's out-of-slot pulse is high
+     - Cycle ``e`` of the out-of-slot valid plus 2
    * - 2
      - ``CAP_SAT_HI``
      - The capping controller's valid pulse is high with its high saturation
        flag high
+     - ``A + 33`` (epoch cycle 326)
    * - 3
      - ``CAP_SAT_LO``
      - The capping controller's valid pulse is high with its low saturation
        flag high
+     - ``A + 33`` (epoch cycle 326)
    * - 4
      - ``FLOOR_LIMIT``
      - The allocator's valid pulse is high with its floor-limit flag high
+     - ``t0 + 321`` (epoch cycle 646)
    * - 5
      - ``DVFS_ERR``
      - Any regulator or PLL domain error flag rises (high now, low in the
        previous cycle, low before cycle 0)
+     - The cycle after the flag rises
    * - 6
      - ``ACK_UNEXPECTED``
      - The DVFS sequencer's unexpected-acknowledge pulse is high
+     - The cycle after the pulse, which is port cycle ``p`` plus 4 when the
+       acknowledge rises at the port in ``p`` and is seen in Idle
    * - 7
      - ``THERM_OVER``
      - Any cluster's thermal over-limit level rises (low in the previous cycle,
        low before cycle 0)
+     - Cycle of the thermal code plus 2, or the access-phase cycle of
+       the limit write plus 2
    * - 8
      - ``CUR_TRIP``
      - Any rail-current trip pulse is high
+     - Sample cycle ``s`` plus 1
    * - 9
      - ``DRP_CROSS``
      - Any droop crossing pulse is high
+     - Sample cycle ``t`` of the crossing plus 3
    * - 10
      - ``EVT_OVERFLOW``
      - At least one droop crossing is dropped from the full event log
+     - Crossing cycle ``T`` plus 4
 
 ``TLM_MISSING_LO``/``_HI`` and ``TLM_OOS_LO``/``_HI`` keep a sticky W1C bit
 per core (core ``c`` in bit ``c`` of the low word for ``c < 32`` and bit
@@ -2783,7 +2800,7 @@ its word.
      - [0] epoch, [1] short, [2] long group pending
    * - 0x00C
      - ``LOCK``
-     - RW
+     - W1S
      - Direct
      - 0
      - [6:0] set-only lock bits, see Lock bits
@@ -3172,9 +3189,10 @@ its word.
      - 0
      - [3:0] locked P-state of frequency domain f
 
-The DVFS sequencer is busy for its start-up gap after reset, so
-``DVFS_STATUS`` reads 1 from cycle 0 until the gap ends, and a ``DVFS_VF``
-write in that time is refused.
+With every acknowledge low after reset, the DVFS sequencer is busy in cycles
+0 to ``G`` (see Enable, busy and errors). ``DVFS_STATUS`` reads 1 for a read
+whose setup phase is in those cycles, and a ``DVFS_VF`` write whose access
+phase is in them is refused.
 
 The VF table resets to a table whose voltage and frequency codes both rise
 strictly with the P-state, from 0x50 and 0x40 at P-state 0 to 0xC8 and 0xF4
@@ -3245,7 +3263,7 @@ at P-state 15.
      - Timestamp of the popped entry in the holding register
    * - 0xECC
      - ``DRP_EVENT_DROPPED``
-     - RW
+     - WC
      - --
      - 0
      - [15:0] saturating count of dropped crossings, a write clears it

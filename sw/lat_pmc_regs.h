@@ -11,7 +11,7 @@
  *   LAT_<REG>_COUNT <decimal> | LAT_NA | LAT_NV | LAT_NF   array entries
  *   LAT_<REG>_RESET <value>                     value after reset
  *   LAT_<REG>_RESET(i) <expression in i>        per-entry reset of an array
- *   LAT_<REG>_ACCESS LAT_ACCESS_{RW,RO,W1C,WO}
+ *   LAT_<REG>_ACCESS LAT_ACCESS_{RW,RO,W1C,WO,W1S,WC}
  *   LAT_<REG>_CLASS LAT_CLASS_{NONE,DIRECT,EPOCH,SHORT,LONG}
  *   LAT_<REG>_BITS 0x<hex>u                     implemented bits
  *   LAT_<REG>_VOLATILE 1                        changes on its own from
@@ -44,6 +44,8 @@
 #define LAT_ACCESS_RO 1
 #define LAT_ACCESS_W1C 2
 #define LAT_ACCESS_WO 3
+#define LAT_ACCESS_W1S 4
+#define LAT_ACCESS_WC 5
 #define LAT_CLASS_NONE 0
 #define LAT_CLASS_DIRECT 1
 #define LAT_CLASS_EPOCH 2
@@ -83,7 +85,7 @@
 /* LOCK */
 #define LAT_LOCK_ADDR 0x00Cu
 #define LAT_LOCK_RESET 0x0u
-#define LAT_LOCK_ACCESS LAT_ACCESS_RW
+#define LAT_LOCK_ACCESS LAT_ACCESS_W1S
 #define LAT_LOCK_CLASS LAT_CLASS_DIRECT
 #define LAT_LOCK_BITS 0x0000007Fu
 #define LAT_LOCK_DRP_SHIFT 0
@@ -776,7 +778,7 @@
 /* DRP_EVENT_DROPPED */
 #define LAT_DRP_EVENT_DROPPED_ADDR 0xECCu
 #define LAT_DRP_EVENT_DROPPED_RESET 0x0u
-#define LAT_DRP_EVENT_DROPPED_ACCESS LAT_ACCESS_RW
+#define LAT_DRP_EVENT_DROPPED_ACCESS LAT_ACCESS_WC
 #define LAT_DRP_EVENT_DROPPED_CLASS LAT_CLASS_NONE
 #define LAT_DRP_EVENT_DROPPED_BITS 0x0000FFFFu
 

@@ -85,7 +85,7 @@ def register_map(variant):
     return [
         Register("LIM_COMMIT", 0x004, 1, "WO", None, 0x1, 0, LIM),
         Register("LIM_PENDING", 0x008, 1, "RO", None, 0x7, 0, None),
-        Register("LOCK", 0x00C, 1, "RW", "direct", 0x7F, 0, None),
+        Register("LOCK", 0x00C, 1, "W1S", "direct", 0x7F, 0, None),
         Register("WIN_SHORT_LAST_LO", 0x018, 1, "RO", None, word, 0, None),
         Register("WIN_SHORT_LAST_HI", 0x01C, 1, "RO", None, word, 0, None),
         Register("WIN_SHORT_NEXT_LO", 0x020, 1, "RO", None, word, 0x1000, None),
