@@ -2003,6 +2003,12 @@ the value in force in that cycle. A timeout or gap written during a state is
 therefore compared with the cycles already spent, and a value at or below them
 ends the state in its first cycle in force.
 
+An acknowledge that ends Low, Rise or Fall takes precedence over the timeout.
+In the cycle in which the count reaches ``T``, the engine leaves by the
+acknowledge rule when the acknowledge has the level that ends the state, and
+times out only when it does not. This also holds in the first cycle in which
+a lowered timeout is in force.
+
 .. list-table:: Engine states
    :header-rows: 1
 
@@ -2350,7 +2356,7 @@ block.
 APB transfers
 ~~~~~~~~~~~~~
 
-The slave has no wait states. A transfer is a setup phase (``i_psel`` high,
+The slave inserts no wait states outside reset. A transfer is a setup phase (``i_psel`` high,
 ``i_penable`` low) followed by an access phase (``i_psel`` and ``i_penable``
 high), each one cycle long.
 
@@ -2372,6 +2378,11 @@ high), each one cycle long.
 * A transfer whose setup phase fell in a reset cycle answers ``PSLVERR`` in its
   access phase and changes nothing. A transfer whose setup phase is cycle 0
   (the first cycle after reset) is served normally.
+* A transfer whose setup phase is outside reset and whose access phase falls
+  in a reset cycle does not complete there, because ``o_pready`` is low. The
+  master is reset with the block and drops the transfer. A write dropped this
+  way changes nothing, and after a dropped ``DRP_EVENT_LOG`` read the log is
+  empty, because the reset empties it.
 
 ``o_pslverr`` is driven in the access phase only, and only for the
 conditions below. An access that answers ``PSLVERR`` changes no state at
