@@ -521,28 +521,6 @@ trip is formed combinationally from the sample port. A current trip with
 ``cur_level`` 0 raises nothing. A crossing always raises the level to at
 least 1, because a tripped cluster has a severity of at least 1.
 
-Release ramp proof
-~~~~~~~~~~~~~~~~~~
-
-The formal proof of the sequencer runs on ``lat_droop_seq`` alone with every
-input free, except that ``release_dwell`` is limited to 0 to 4 to keep the
-state space small. The dwell may change in any cycle. The proof covers every
-group and every cycle whose preceding clock edge was out of reset:
-
-* ``o_level`` falls by at most one in a cycle.
-* ``o_level`` falls only after it has held its value for at least ``D``
-  cycles, with ``D`` in force in the cycle before the fall.
-* ``o_level`` rises only in the cycle after a cycle with an in-scope
-  crossing, a current trip of its rail, or an in-scope tripped cluster whose
-  severity is above the level.
-
-It is a full (unbounded) proof by property-directed reachability (``abc
-pdr``). A bounded cover run of depth 40 under the same assumptions reaches a
-step from level 1 to 0 at a dwell of 4, which shows that the assumptions do
-not block the ramp. The same properties, and a bound on how far the level
-rises, are written as concurrent assertions in the RTL and are checked in
-every simulation.
-
 Throttle distribution tree
 --------------------------
 
@@ -707,24 +685,6 @@ Epoch lane
 ``i_epoch`` passes through the three stages unchanged, so
 ``o_core_epoch[c](t) = i_epoch(t - 3)`` for every core. With ``i_epoch`` driven by the epoch start,
 ``o_core_epoch`` is high at epoch cycle 3 at all 64 cores.
-
-Assertions and proof
-~~~~~~~~~~~~~~~~~~~~
-
-The module asserts that the grant is one-hot or zero and only goes to a
-requester, that a request held without a grant keeps its command, that each
-port's update bits follow its stage 3 registers, and that every port lands
-a command exactly three cycles after its grant.
-
-The formal proof runs the tree with its arbiter at the size of each build
-(``NREQ`` 16 for rail, 64 for ivr). It proves that a command granted in
-cycle ``t`` reaches every addressed port with its code at ``t+3`` and no
-other port, that the throttle level and epoch strobe reach every port three
-cycles after they enter, that the grant is exactly the round-robin choice
-described above, and that a held request waits fewer than ``NREQ`` cycles.
-It is an unbounded proof by k-induction of depth 6 (``smtbmc`` with
-``yices``), helped by two invariants that tie the arbiter's pointer to the
-wait count.
 
 Current and thermal limiter
 ---------------------------
@@ -955,10 +915,6 @@ way, whether the beat is present, absent or missing, so the root carries
 exactly 256 beats in slot order at epoch cycles 22 to 277. In every other
 cycle every field of ``o_beat`` is 0.
 
-This meets the hop-plus-serialization budget of 3 hops of 2 cycles plus 256
-beats at one beat a cycle, 262 cycles from the first slot at a leaf (epoch
-cycle 16) to the last beat at the root (epoch cycle 277).
-
 Routing
 ~~~~~~~
 
@@ -1011,26 +967,6 @@ after reset. Inputs are ignored while ``i_rst_n`` is low. A beat is lost if
 ``i_rst_n`` is low in any cycle from its slot cycle ``e`` to ``e+5``. Because
 the timebase restarts with the tree, the first epoch after a reset delivers
 all 256 slots again.
-
-Assertions and proof
-~~~~~~~~~~~~~~~~~~~~
-
-The module asserts that a root beat appears only at epoch cycles 22 to 277,
-with the slot equal to the epoch cycle minus 22, and that every slot cycle
-is followed by a root beat six cycles later. Together these are the
-simulation form of the exactly-once and in-order properties, and they keep
-the epoch chain idle long before the next boundary. The module also asserts
-that the epoch cycle input counts up by one every cycle after reset.
-
-The formal proof drives the tree with a full 1,024-cycle epoch counter that
-is reset with it, and lets reset rise and fall at any time. For an
-arbitrary slot it proves that the slot is delivered exactly once in every
-epoch (counted at epoch cycle 1023) with the absent flag and data formed in
-its slot cycle, that beats leave the root in strictly increasing slot
-order, and that ``o_missing`` and ``o_oos`` of every core follow the rules
-above. It is an unbounded proof by k-induction of depth 4 (``smtbmc`` with
-``yices``), helped by invariants that give the slot tag and the one live
-node at every register level as a function of the epoch cycle.
 
 Power estimator
 ---------------
@@ -1303,14 +1239,6 @@ Reset
 Reset clears both states, every output and ``o_valid``. A pulse of
 ``i_est_valid`` while ``i_rst_n`` is low is ignored.
 
-Assertions
-~~~~~~~~~~
-
-The module asserts that its three outputs match a model of the update rule
-in every cycle, and that each state stays within ``[0, M]``. The ``o_valid``
-pulse has no assertion of its own, because its rule is the flop that
-delays ``i_est_valid``.
-
 Capping controller
 ------------------
 
@@ -1522,7 +1450,7 @@ Ports
    * - ``i_epoch_start``
      - in
      - 1
-     - Epoch strobe at epoch cycle 0, used only for the schedule checks
+     - Epoch strobe at epoch cycle 0. It has no effect on the outputs
    * - ``i_grant_valid``
      - in
      - 1
@@ -1564,7 +1492,7 @@ A run starts in the cycle ``t0`` in which ``i_grant_valid`` is high, and
 In the full design ``t0`` is epoch cycle 325, so the targets are ready in
 epoch cycle 645. An ``i_grant_valid`` pulse that arrives while a run is in
 progress (from ``t0 + 1`` to ``t0 + 320`` inclusive) is ignored.
-The schedule never produces one, and the checks flag it.
+The schedule never produces one.
 
 A reset abandons a run in progress. No ``o_valid`` comes for it, the outputs
 return to their reset values and the rotation pointer returns to 0. A grant
@@ -1855,17 +1783,6 @@ for every ``p``. The running sum of increments is carried from beat to
 beat, so the prefix of any lane is the sum over every earlier position in
 ``pos`` order, as in the algorithm above.
 
-Checks
-~~~~~~
-
-The allocator carries concurrent assertions that a run starts no later than
-epoch cycle 362, that every phase of the table above begins and ends at its
-cycle from ``t0``, that ``o_valid`` comes exactly 320 cycles after a run starts
-and by epoch cycle 700, that no run is in progress at an epoch boundary, that
-``o_target`` changes only in an ``o_valid`` cycle, that every gated domain has
-target P0, and that the final total (rail-priced in the rail build) is at
-most ``E`` whenever ``R >= 0`` outside manual mode.
-
 DVFS sequencer
 --------------
 
@@ -1962,7 +1879,6 @@ Device rules
 ~~~~~~~~~~~~
 
 A regulator or PLL connected to the sequencer must follow these rules.
-Verification models follow them unless a test injects a fault.
 
 * The code is valid while the request is high and never changes in that
   time. The device samples it in any cycle in which the request is high.
@@ -2061,6 +1977,11 @@ no request having been raised. A retry after a timeout in Fall raises the
 request again with the same code, and its acknowledge acknowledges the code
 a second time.
 
+With ``T`` and ``G`` constant, a request is acknowledged or withdrawn within
+``T`` cycles of rising, and a started handshake is back in Idle or Error
+within ``6T + G`` cycles. No unbroken stretch of cycles in which the engine is
+in Gap, Low, Rise or Fall lasts more than ``6T + 2G`` cycles.
+
 The error flag (``o_vreg_err``, ``o_pll_err``) is high exactly in the Error
 cycles. A clear in a cycle in which the engine is not in Error has no
 effect, even when the engine enters Error at the end of that cycle.
@@ -2104,9 +2025,8 @@ The code of a request is latched when it starts (``vf[q].vcode`` or
 only when a code is acknowledged, so a withdrawn or abandoned request keeps
 counting until a later handshake completes. The acknowledged voltage index
 ``o_vidx[d]`` becomes ``q`` and the locked P-state ``o_fidx[f]`` becomes
-``q`` in the cycle after the acknowledge. Both reset to 0. ``o_vidx``
-resetting to 0 is only a report value, because the low bound is what the
-checks use.
+``q`` in the cycle after the acknowledge. Both reset to 0. ``o_vidx`` does
+not limit any start, and the low bound does.
 
 Domain modes
 ~~~~~~~~~~~~
@@ -2196,10 +2116,10 @@ always fits. After a clear the fresh handshake never raises a value: the
 regulator requests its low bound and the PLL the lower of its target and its
 last locked P-state.
 
-The checks assume a VF table whose codes do not decrease with the P-state.
-With any other table the rules above still apply as written, so a PLL code
-never exceeds the ceiling of its regulator, but the ceiling is then no
-longer tied to the lowest voltage the regulator may hold.
+The ceiling is tied to the lowest voltage a regulator may hold only when the
+VF codes do not decrease with the P-state. With any other table the rules
+above still apply as written, so a PLL code never exceeds the ceiling of its
+regulator.
 
 Cycle timing
 ~~~~~~~~~~~~
@@ -2290,58 +2210,6 @@ A domain in error keeps its bounds, so a regulator in error still limits the
 PLLs on it, and a PLL in error still blocks a lowering of its regulator.
 A PLL that fails in boot mode leaves its high bound at 0xFF, so its
 regulator stays in boot mode until that PLL has been cleared and has locked.
-
-Assertions and proofs
-~~~~~~~~~~~~~~~~~~~~~
-
-The modules assert, in simulation: a request stays high until it is
-acknowledged or times out, it is withdrawn by its timeout, the code is
-stable while requested, a request rises only after a low acknowledge, every
-timed phase and the gap end on time, a start happens only in Idle, every PLL
-start and every PLL code is at most its ceiling, a boot start goes below the
-boot P-state only to P-state 0 and only when the boot P-state does not fit,
-a locked frequency fits a regulator in normal mode, the voltage low bound
-never exceeds the acknowledged or requested index, ``o_vidx`` changes at
-most once an epoch, and every P-state request holds its command until
-granted.
-
-Two SymbiYosys proofs run on small configurations.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Proof
-     - Configuration
-     - Properties
-     - Kind
-   * - Frequency ceiling
-     - One regulator with two PLLs (rail) or two regulators with one PLL
-       each (ivr), and in each build also two regulators with two PLLs
-       each, which tells the PLL-to-regulator index ``f / F_PER_V`` from
-       ``f % NV``, any table whose frequency codes do not decrease, rewritten
-       only when ``DVFS_VF`` takes the write and the new table keeps every
-       bound safe, a boot P-state that resets to 0 and takes any value
-       written after reset, timeouts 3 and 2, gap 2. Every other input and
-       reset are free
-     - Every PLL code requested, and the code of every lock, is at most
-       ``vf[vlb].fcode`` and at most the table frequency of the lowest
-       voltage that the regulator may be at, which is ``vf[0].vcode`` at
-       reset release
-     - Unbounded, k-induction depth 1, with inductive invariants of the
-       domain modules (code at most the high bound, high bound at most the
-       ceiling once locked, low bound at most the requested index)
-   * - Request bound
-     - One handshake engine, timeout and gap any constant from 0 to 5, every
-       input and reset free
-     - A request is acknowledged or withdrawn within ``T`` cycles, a started
-       handshake is back in Idle or Error within ``6T + G`` cycles, no busy
-       stretch lasts more than ``6T + 2G`` cycles, a request never rises
-       after a high acknowledge
-     - Unbounded, property-directed reachability
-
-Each proof has a cover run that reaches a raise above the table's lowest
-frequency, an acknowledged handshake, and an error at exactly the
-``6T + G`` bound, so the assumptions leave the behaviour alive.
 
 Registers
 ---------
@@ -2505,7 +2373,7 @@ set. At the rising edge that ends that boundary cycle every shadow copy of the
 group is loaded into its active copy and the pending flag clears. Units and
 reads see the new active values from the cycle after the boundary.
 
-These rules follow, and the bench checks them:
+These rules follow:
 
 * A ``LIM_COMMIT`` write whose access phase is a boundary cycle of a group
   that is not pending sets the flag at the end of that cycle, so the group

@@ -613,8 +613,8 @@ plus the pipeline depth of the 4-lane and the 16-lane walk (11 and 6 cycles).
 
 The `regs` bench drives the allocator's outputs on the allocator's schedule.
 It grants at epoch cycle 325, as the capping controller does in the full
-design, or at the cycle given by `+GRANT_CYCLE` (325 to 362, the last grant
-cycle of the schedule), and 320 cycles later publishes in a one-cycle
+design, or at the cycle given by `+GRANT_CYCLE` (325 to 362, the latest run
+start that the allocator's assertions accept), and 320 cycles later publishes in a one-cycle
 `o_valid` pulse the targets, floor sum and floor-limit flag that the test
 queued for that grant, or else the last result again, as a run on unchanged
 inputs would. The `_late` tests are the same tests with the grant at 362. A reset
@@ -660,6 +660,21 @@ request until the cycle after the grant, and the request must then rise in
 the cycle after that with the code of the new target. A retry after a
 timeout in Fall that is acknowledged in the grant cycle of the waiting
 command must keep the command up with its index until a second grant.
+
+## Design assertions
+
+Several units carry concurrent assertions that every simulation checks. Those
+of the throttle tree, the telemetry tree, the droop sequencer and the DVFS
+sequencer are described with their proofs under `dv/formal/`.
+
+| Unit | Asserts |
+|---|---|
+| Limit averager (`lat_limit_avg`) | Its three outputs match a model of the update rule in every cycle, and each state stays within `[0, M]`. The `o_valid` pulse has no assertion of its own, because its rule is the flop that delays `i_est_valid` |
+| Budget allocator | A run starts no later than epoch cycle 362, every phase of the phase table begins and ends at its cycle from `t0`, `o_valid` comes exactly 320 cycles after a run starts and by epoch cycle 700, no run is in progress at an epoch boundary, `o_target` changes only in an `o_valid` cycle, every gated domain has target P0, and the final total (rail-priced in the rail build) is at most `E` whenever `R >= 0` outside manual mode |
+
+The epoch cycles 362 and 700 are limits with margin. The schedule of the
+interface specification puts the grant at epoch cycle 325 and the targets at
+645.
 
 ## Gate-level checks
 
