@@ -2224,9 +2224,9 @@ block.
 APB transfers
 ~~~~~~~~~~~~~
 
-The slave inserts no wait states outside reset. A transfer is a setup phase (``i_psel`` high,
-``i_penable`` low) followed by an access phase (``i_psel`` and ``i_penable``
-high), each one cycle long.
+The slave inserts no wait states outside reset. A transfer is a setup phase
+(``i_psel`` high, ``i_penable`` low) followed by an access phase (``i_psel``
+and ``i_penable`` high), each one cycle long.
 
 * ``o_pready`` is ``i_psel & i_penable & i_rst_n``. It is high in every access
   phase outside reset and low in every reset cycle, so no transfer completes
