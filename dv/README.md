@@ -472,6 +472,27 @@ drives or sees at a port.
 | `dvfs_index_timing` | Every domain moved P0, P3, P6, P1, P0 by manual targets. `DVFS_VIDX[0]` and `DVFS_FIDX[0]` are read with the setup phase two cycles after the acknowledge of regulator 0 or PLL 0 rises at its port (the old index) in one move of each direction and three cycles after it (the new index) in the other |
 | `irq_epoch_flags` | `IRQ_STATUS.CAP_SAT_HI`, `CAP_SAT_LO` and `FLOOR_LIMIT`, cleared at epoch cycle 100 and read at 900, with `CAP_STATUS`, `ALLOC_STATUS` and `ALLOC_FLOOR_SUM_MW`, over seven epochs: the first run unsaturated at exactly the fast limit, high saturation from the second, floors of 320,000 mW above every grant, then a thermal slot at gain 0xFFFF binding below `CAP_MIN_MW` |
 
+## Estimator, averager, capping and reset tests
+
+These tests are listed in `dv/tests/top/spec_first_half.tests`. The
+`spec_ep_loop` programs come from `dv/model/spec_ep_program.py` and run on
+`test_spec_loop_base`, which adds three commands to the epoch-loop
+programs: `COUNT` replaces the cores' event counts at epoch cycle 8,
+`CUR` holds a rail's current samples at one value, and `VACKAT` holds the
+next acknowledge of a regulator back to a given cycle of the following
+epoch. `spec_ep_check.py` runs every check of `ep_check.py` against the
+reference model and then the test's own checks, whose values are typed
+from the specification.
+
+| Test | Checks |
+|---|---|
+| `spec_cap_no_limit` | `LIM_ENABLE` 0 for 13 runs while Kp, Ki, the grant clamps and the fast limit change, saturated high and inside the range. `CAP_STATUS` reads binding index 31 and `CAP_HEADROOM` 8388607 in each |
+| `spec_cap_tie` | Two or three equal scaled headrooms, each held for two runs: positive and negative rail-current ties, a tie of different differences at different gains, three limits at 0, two limits saturated at 8388607 and two at -8388608, and one enabled limit alone at 8388607. The lowest index binds and `CAP_HEADROOM` is the tied value. The power windows are 0 until the last tie and the rail currents are held by `CUR` |
+| `spec_cap_example` | The capping controller's worked example. 64 cores count 1520 of event 0 at weight 1000, so the epoch power is 190,000 mW, a clamp range of one value leaves the integrator at 150,000 x 4096, and the floor sum is 20,000 mW. The example run must give a grant of 155,000 mW and an integrator of 624,640,000 with no flag |
+| `spec_est_example` | The estimator's worked examples. Core 0 counts 1000 of event 0, and its regulator's acknowledge from index 2 to 5 is placed so that the change takes effect at epoch cycle 256 of the counted epoch. `EST_DYN_MW` must be 488, and with every leakage entry 1000 at `EST_LEAK_SCALE` 0x400, `EST_LEAK_MW` 1000 |
+| `spec_est_saturation` | Ten epochs of set counts and gating that put each result at, just below and far above 0xFFFFF: leakage exactly 0x100000, dynamic power 0x100000, 0x100001 and far above, dynamic power exactly 0xFFFFF, a total of 0x100000 from unsaturated parts and one of exactly 0xFFFFF. Each result is compared with the specification's formulas |
+| `spec_avg_shift0` | Both window shifts at 0, one epoch per window, moved to 15 and back to 0, with the activity moved every epoch. At shift 0 each window average must equal the epoch power of the same epoch |
+
 ## Droop model
 
 `dv/model/droop_model.py` replays a `bench.log` through a cycle model of the
