@@ -492,6 +492,7 @@ from the specification.
 | `spec_est_example` | The estimator's worked examples. Core 0 counts 1000 of event 0, and its regulator's acknowledge from index 2 to 5 is placed so that the change takes effect at epoch cycle 256 of the counted epoch. `EST_DYN_MW` must be 488, and with every leakage entry 1000 at `EST_LEAK_SCALE` 0x400, `EST_LEAK_MW` 1000 |
 | `spec_est_saturation` | Ten epochs of set counts and gating that put each result at, just below and far above 0xFFFFF: leakage exactly 0x100000, dynamic power 0x100000, 0x100001 and far above, dynamic power exactly 0xFFFFF, a total of 0x100000 from unsaturated parts and one of exactly 0xFFFFF. Each result is compared with the specification's formulas |
 | `spec_avg_shift0` | Both window shifts at 0, one epoch per window, moved to 15 and back to 0, with the activity moved every epoch. At shift 0 each window average must equal the epoch power of the same epoch |
+| `spec_reg_reset_table` | `dv/model/spec_reset_table.py` parses the register tables of the specification into every element's address and reset value, and the test reads them all after reset, the live words first: the start-up gap's `DVFS_STATUS` first, then every RO and W1C word before the first result. `TIMEBASE_LO` must read the cycle of its setup phase |
 
 ## Droop model
 
