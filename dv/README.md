@@ -493,6 +493,7 @@ from the specification.
 | `spec_est_saturation` | Ten epochs of set counts and gating that put each result at, just below and far above 0xFFFFF: leakage exactly 0x100000, dynamic power 0x100000, 0x100001 and far above, dynamic power exactly 0xFFFFF, a total of 0x100000 from unsaturated parts and one of exactly 0xFFFFF. Each result is compared with the specification's formulas |
 | `spec_avg_shift0` | Both window shifts at 0, one epoch per window, moved to 15 and back to 0, with the activity moved every epoch. At shift 0 each window average must equal the epoch power of the same epoch |
 | `spec_reg_reset_table` | `dv/model/spec_reset_table.py` parses the register tables of the specification into every element's address and reset value, and the test reads them all after reset, the live words first: the start-up gap's `DVFS_STATUS` first, then every RO and W1C word before the first result. `TIMEBASE_LO` must read the cycle of its setup phase |
+| `spec_reset_first_cycle` | Every output that has a reset value is checked just before the first clock edge at power-up and in the first cycle of three resets made with throttle levels, P-states and `o_irq` raised, one of them in epoch cycle 3 with `o_core_epoch` high |
 
 ## Droop model
 
