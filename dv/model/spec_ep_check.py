@@ -156,6 +156,26 @@ class SpecChecker(ep_check.Checker):
         self.compare(f"epoch {epoch} EST_TOTAL_MW of the example",
                      self.result(epoch, "EST_TOTAL_MW"), 1488)
 
+    def spec_est_leak(self, expected):
+        """Leakage of 64 present cores at the planned voltage and thermal codes."""
+        for key, want in sorted(expected.items(), key=lambda item: int(item[0])):
+            epoch = int(key)
+            base = epoch * EPOCH
+            codes = {self.log.latest(self.log.therm[k], base) for k in range(ref.NCLUSTER)}
+            vcodes = {r["vcode"] for r in self.vrep(epoch)}
+            present = sum(self.log.present_at(base))
+            if codes != {want["therm"]} or vcodes != {want["vcode"]} or present != ref.NCORE:
+                self.fail(f"epoch {epoch}: the stimulus did not reach thermal code "
+                          f"{want['therm']:#x} and voltage code {want['vcode']:#x} on every "
+                          f"core (thermal {sorted(codes)}, voltage {sorted(vcodes)}, "
+                          f"{present} present)")
+            self.compare(f"epoch {epoch} EST_LEAK_MW at v {want['vcode']:#x} t {want['therm']:#x}",
+                         self.result(epoch, "EST_LEAK_MW"), want["leak"])
+            self.compare(f"epoch {epoch} EST_TOTAL_MW", self.result(epoch, "EST_TOTAL_MW"),
+                         want["leak"])
+        print(f"spec_ep_check: leakage compared with the formula on {len(expected)} epochs",
+              flush=True)
+
     def spec_est_saturation(self, expected):
         """Every planned epoch against the specification's rules, and each saturation reached."""
         reached = {"dyn": 0, "leak": 0, "total": 0, "dyn_edge": 0}
@@ -213,6 +233,8 @@ def main():
         checker.spec_cap_example(spec["cap_example_epoch"])
     elif "est_example_epoch" in spec:
         checker.spec_est_example(spec["est_example_epoch"], spec["est_change_cycle"])
+    elif "est_leak_expected" in spec:
+        checker.spec_est_leak(spec["est_leak_expected"])
     elif "est_expected" in spec:
         checker.spec_est_saturation(spec["est_expected"])
     elif "shift0_epochs" in spec:

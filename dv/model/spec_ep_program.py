@@ -231,6 +231,69 @@ def prog_est_example(prog):
                          "est_change_cycle": EST_CHANGE_CYCLE}
 
 
+# Estimator leakage example and interpolation
+
+# Each step is (hook epoch, writes, thermal code or None, first epoch it holds, last epoch)
+LEAK_CORNER = {8 * 3 + 1: 1000, 8 * 4 + 1: 2000, 8 * 3 + 2: 3000, 8 * 4 + 2: 6000}
+
+
+def leak_core(table, vcode, therm):
+    """One core's leakage, written out from the specification's formula."""
+    i, fv, j, ft = vcode >> 4, vcode & 0xF, therm >> 7, therm & 0x7F
+    i1, j1 = min(i + 1, 15), min(j + 1, 7)
+    return (table[8 * i + j] * (16 - fv) * (128 - ft) + table[8 * i1 + j] * fv * (128 - ft)
+            + table[8 * i + j1] * (16 - fv) * ft + table[8 * i1 + j1] * fv * ft) >> 11
+
+
+def prog_est_leak_example(prog):
+    """The leakage example at v 0x38 and t 0x0C0, then the same cores at other codes.
+
+    The dynamic scale is 0 and the sequencer stays disabled, so every core
+    reports vf[0].vcode and the epoch power is the leakage alone. Entry 0 of
+    the VF table carries the voltage code, written after the start-up gap.
+    """
+    leak_scale = 0x0400
+    # every cluster takes its first thermal sample after this
+    prog.add("THERM -1 192")
+    for index in range(128):
+        prog.write("EST_LEAK", 1000, index)
+    prog.write("EST_LEAK_SCALE", leak_scale)
+    prog.commit()
+    commit_by_boundary(prog, 1)
+    probe(prog)
+    prog.at(600)
+    prog.write("DVFS_VF", (0x38 << 8) | 0x40, 0)
+    table = [1000] * 128
+    steps = [(None, 0x38, 192, 1, 2)]
+    corner = dict(table=list(table))
+    for index, value in LEAK_CORNER.items():
+        corner["table"][index] = value
+
+    def hook(p, epoch):
+        p.at(epoch * EPOCH + ep.HOOK_CYCLE)
+        if epoch == 2:
+            for index, value in LEAK_CORNER.items():
+                p.write("EST_LEAK", value, index)
+            p.commit()
+        if epoch == 3:
+            p.add("THERM -1 224")
+        if epoch == 6:
+            p.write("DVFS_VF", (0x3C << 8) | 0x40, 0)
+
+    # the thermal code moved in epoch 3 is sampled by every cluster before epoch 5
+    steps += [(corner["table"], 0x38, 192, 3, 3), (corner["table"], 0x38, 224, 5, 6),
+              (corner["table"], 0x3C, 224, 7, 8)]
+    expected = {}
+    for step_table, vcode, therm, first, last in steps:
+        per_core = leak_core(step_table or table, vcode, therm)
+        for epoch in range(first, last + 1):
+            expected[str(epoch)] = {"leak": (ref.NCORE * per_core * leak_scale) >> 16,
+                                    "vcode": vcode, "therm": therm}
+    ep.run_epochs(prog, 1, 9, hook)
+    prog.meta["check"] = {"chain": True}
+    prog.meta["spec"] = {"est_leak_expected": expected}
+
+
 # Estimator saturation
 
 # Weights 2048 for event 0, 1 for event 1 and 4095 for the others at every voltage index,
@@ -339,6 +402,7 @@ PROGRAMS = {
     "spec_cap_example": prog_cap_example,
     "spec_est_example": prog_est_example,
     "spec_est_saturation": prog_est_saturation,
+    "spec_est_leak_example": prog_est_leak_example,
     "spec_avg_shift0": prog_avg_shift0,
 }
 

@@ -1,4 +1,4 @@
-// Epoch-loop programs with set counts, set rail currents and a placed regulator acknowledge
+// Epoch-loop programs with set counts, currents and thermal codes and a placed regulator acknowledge
 virtual class test_spec_loop_base extends test_ep_loop_base;
 
   // Counts and acknowledge placed by the program
@@ -62,7 +62,7 @@ virtual class test_spec_loop_base extends test_ep_loop_base;
     int b;
     int c;
     split(text, fields);
-    if (fields.size() < 2 || !(fields[1] inside {"COUNT", "CUR", "VACKAT"})) begin
+    if (fields.size() < 2 || !(fields[1] inside {"COUNT", "CUR", "THERM", "VACKAT"})) begin
       run_line(text);
       return;
     end
@@ -83,6 +83,12 @@ virtual class test_spec_loop_base extends test_ep_loop_base;
       "CUR": begin
         env.adc.forced[a] = b >= 0;
         env.adc.forced_value[a] = b;
+      end
+      "THERM": begin
+        // Hold the cluster temperature still, so that every later code is the one given
+        env.cores.tau_cycles = 1.0e18;
+        for (int k = 0; k < NCLUSTER; k++)
+          if (a < 0 || a == k) env.cores.temp_c[k] = real'(b) / 4.0;
       end
       "VACKAT": begin
         hook.ack_domain = a;

@@ -476,9 +476,10 @@ drives or sees at a port.
 
 These tests are listed in `dv/tests/top/spec_first_half.tests`. The
 `spec_ep_loop` programs come from `dv/model/spec_ep_program.py` and run on
-`test_spec_loop_base`, which adds three commands to the epoch-loop
+`test_spec_loop_base`, which adds four commands to the epoch-loop
 programs: `COUNT` replaces the cores' event counts at epoch cycle 8,
-`CUR` holds a rail's current samples at one value, and `VACKAT` holds the
+`CUR` holds a rail's current samples at one value, `THERM` holds the
+clusters' temperatures at a thermal code, and `VACKAT` holds the
 next acknowledge of a regulator back to a given cycle of the following
 epoch. `spec_ep_check.py` runs every check of `ep_check.py` against the
 reference model and then the test's own checks, whose values are typed
@@ -489,9 +490,10 @@ from the specification.
 | `spec_cap_no_limit` | `LIM_ENABLE` 0 for 13 runs while Kp, Ki, the grant clamps and the fast limit change, saturated high and inside the range. `CAP_STATUS` reads binding index 31 and `CAP_HEADROOM` 8388607 in each |
 | `spec_cap_tie` | Two or three equal scaled headrooms, each held for two runs: positive and negative rail-current ties, a tie of different differences at different gains, three limits at 0, two limits saturated at 8388607 and two at -8388608, and one enabled limit alone at 8388607. The lowest index binds and `CAP_HEADROOM` is the tied value. The power windows are 0 until the last tie and the rail currents are held by `CUR` |
 | `spec_cap_example` | The capping controller's worked example. 64 cores count 1520 of event 0 at weight 1000, so the epoch power is 190,000 mW, a clamp range of one value leaves the integrator at 150,000 x 4096, and the floor sum is 20,000 mW. The example run must give a grant of 155,000 mW and an integrator of 624,640,000 with no flag |
-| `spec_est_example` | The estimator's worked examples. Core 0 counts 1000 of event 0, and its regulator's acknowledge from index 2 to 5 is placed so that the change takes effect at epoch cycle 256 of the counted epoch. `EST_DYN_MW` must be 488, and with every leakage entry 1000 at `EST_LEAK_SCALE` 0x400, `EST_LEAK_MW` 1000 |
+| `spec_est_example` | The estimator's dynamic-power example. Core 0 counts 1000 of event 0, and its regulator's acknowledge from index 2 to 5 is placed so that the change takes effect at epoch cycle 256 of the counted epoch. `EST_DYN_MW` must be 488, and with every leakage entry 1000 at `EST_LEAK_SCALE` 0x400, `EST_LEAK_MW` 1000 |
+| `spec_est_leak_example` | The leakage example at voltage code 0x38 (entry 0 of the VF table, with the sequencer disabled) and thermal code 0x0C0 (the bench's cluster temperatures held by `THERM`) with every entry 1000, then the four entries around that point made different, the thermal code moved to 0x0E0 and the voltage code to 0x3C. Each `EST_LEAK_MW` is compared with the specification's formula |
 | `spec_est_saturation` | Ten epochs of set counts and gating that put each result at, just below and far above 0xFFFFF: leakage exactly 0x100000, dynamic power 0x100000, 0x100001 and far above, dynamic power exactly 0xFFFFF, a total of 0x100000 from unsaturated parts and one of exactly 0xFFFFF. Each result is compared with the specification's formulas |
-| `spec_avg_shift0` | Both window shifts at 0, one epoch per window, moved to 15 and back to 0, with the activity moved every epoch. At shift 0 each window average must equal the epoch power of the same epoch |
+| `spec_avg_shift0` | Both window shifts at 0 with windows of one epoch, each shift moved to 15 and back to 0, with the activity moved every epoch. At shift 0 each window average must equal the epoch power of the same epoch |
 | `spec_reg_reset_table` | `dv/model/spec_reset_table.py` parses the register tables of the specification into every element's address and reset value, and the test reads them all after reset, the live words first: the start-up gap's `DVFS_STATUS` first, then every RO and W1C word before the first result. `TIMEBASE_LO` must read the cycle of its setup phase |
 | `spec_reset_first_cycle` | Every output that has a reset value is checked just before the first clock edge at power-up and in the first cycle of three resets made with throttle levels, P-states and `o_irq` raised, one of them in epoch cycle 3 with `o_core_epoch` high |
 
