@@ -195,6 +195,77 @@ class SpecChecker(ep_check.Checker):
             if count == 0:
                 self.fail(f"no planned epoch reaches the {name} case")
 
+    # Throttle tree P-state lane
+
+    def spec_arbiter(self):
+        """Every P-state landing against the round-robin arbiter fed from the PLL acknowledges.
+
+        A PLL acknowledge first high at the port in cycle p is seen in p + 2,
+        so the command request is high from p + 3, and a command granted in
+        cycle g lands in g + 3 at the cores it addresses.
+        """
+        nreq = self.na
+        requests = []
+        for f in range(nreq):
+            ack = self.log.pack[f]
+            for cycle, value in zip(ack.cycles[1:], ack.values[1:]):
+                level, code = self.log.preq[f].at(cycle)
+                if value != 1 or level != 1:
+                    continue
+                table = ep_log.vf_table(self.regs.at(cycle))
+                index = [q for q in range(ref.NPSTATE) if table[q][1] == code]
+                if not index:
+                    self.fail(f"PLL {f} acknowledged code {code} at cycle {cycle}, not in the table")
+                    continue
+                requests.append((cycle + 3, f, index[0]))
+        requests.sort()
+
+        # replay the arbiter, one grant a cycle from the pointer
+        expected = []
+        pending = {}
+        pointer = 0
+        position = 0
+        cycle = requests[0][0] if requests else 0
+        cases = {"waited": 0, "not_lowest": 0, "repeat": 0, "largest": 0}
+        codes = [0] * ref.NCORE
+        while position < len(requests) or pending:
+            while position < len(requests) and requests[position][0] == cycle:
+                _, f, q = requests[position]
+                if f in pending:
+                    self.fail(f"PLL {f} acknowledged again at cycle {cycle - 3} before its "
+                              f"command was granted")
+                pending[f] = (q, cycle)
+                position += 1
+            if not pending:
+                cycle = requests[position][0]
+                continue
+            cases["largest"] = max(cases["largest"], len(pending))
+            grant = next((pointer + k) % nreq for k in range(nreq)
+                         if (pointer + k) % nreq in pending)
+            q, since = pending.pop(grant)
+            cases["waited"] += since < cycle
+            cases["not_lowest"] += any(f < grant for f in pending)
+            cores = range(4 * grant, 4 * grant + 4) if nreq == 16 else [grant]
+            cases["repeat"] += all(codes[c] == q for c in cores)
+            mask = 0
+            for c in cores:
+                codes[c] = q
+                mask |= 1 << c
+            expected.append((cycle + 3, mask, "".join(f"{c:x}" for c in codes)))
+            pointer = (grant + 1) % nreq
+            cycle += 1
+
+        seen = [(c, m, text) for c, m, text in self.log.pstate_landings]
+        for number, (want, got) in enumerate(zip(expected, seen)):
+            if not self.compare(f"P-state landing {number} (cycle, update mask, codes)", got, want):
+                break
+        self.compare("P-state landings in the run", len(seen), len(expected))
+        print(f"spec_ep_check: {len(expected)} P-state commands replayed through the arbiter "
+              f"from {len(requests)} PLL acknowledges, {cases}", flush=True)
+        for name in ("waited", "not_lowest", "repeat"):
+            if cases[name] == 0:
+                self.fail(f"no command reached the {name} case")
+
     # Averager
 
     def spec_shift0(self, wanted):
@@ -237,6 +308,8 @@ def main():
         checker.spec_est_leak(spec["est_leak_expected"])
     elif "est_expected" in spec:
         checker.spec_est_saturation(spec["est_expected"])
+    elif "arbiter" in spec:
+        checker.spec_arbiter()
     elif "shift0_epochs" in spec:
         checker.spec_shift0(spec["shift0_epochs"])
     else:

@@ -396,6 +396,42 @@ def prog_avg_shift0(prog):
     prog.meta["spec"] = {"shift0_epochs": {"short": 10, "long": 6}}
 
 
+# Throttle tree arbiter
+
+# Domains whose targets move together in a hook epoch, and their new P-state
+ARBITER_MOVES = {3: ([5, 9], 2), 5: ([2, 12], 1), 7: ([1, 3, 14], 1), 9: (None, 4),
+                 11: ([0, 15], 2), 13: ([6, 7, 8], 5)}
+
+
+def prog_thr_arbiter(prog):
+    """P-state commands of several PLLs that lock in one cycle, from manual targets.
+
+    The boot locks and the raises of every domain contend in one cycle, and
+    each lowering of a few domains starts at once, so their PLLs lock
+    together and the arbiter orders their commands.
+    """
+    prog.write("ALLOC_MANUAL", 1)
+    for k in range(prog.na):
+        prog.write("ALLOC_MANUAL_TARGET", 3, k)
+    prog.commit()
+    commit_by_boundary(prog, 1)
+    probe(prog)
+    prog.write("DVFS_CTRL", 1)
+
+    def hook(p, epoch):
+        if epoch not in ARBITER_MOVES:
+            return
+        domains, pstate = ARBITER_MOVES[epoch]
+        p.at(epoch * EPOCH + ep.HOOK_CYCLE)
+        for k in domains if domains is not None else range(p.na):
+            p.write("ALLOC_MANUAL_TARGET", pstate, k)
+        p.commit()
+
+    ep.run_epochs(prog, 1, 16, hook)
+    prog.meta["check"] = {"chain": True}
+    prog.meta["spec"] = {"arbiter": True}
+
+
 PROGRAMS = {
     "spec_cap_no_limit": prog_cap_no_limit,
     "spec_cap_tie": prog_cap_tie,
@@ -403,6 +439,7 @@ PROGRAMS = {
     "spec_est_example": prog_est_example,
     "spec_est_saturation": prog_est_saturation,
     "spec_est_leak_example": prog_est_leak_example,
+    "spec_thr_arbiter": prog_thr_arbiter,
     "spec_avg_shift0": prog_avg_shift0,
 }
 

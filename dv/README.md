@@ -494,6 +494,7 @@ from the specification.
 | `spec_est_leak_example` | The leakage example at voltage code 0x38 (entry 0 of the VF table, with the sequencer disabled) and thermal code 0x0C0 (the bench's cluster temperatures held by `THERM`) with every entry 1000, then the four entries around that point made different, the thermal code moved to 0x0E0 and the voltage code to 0x3C. Each `EST_LEAK_MW` is compared with the specification's formula |
 | `spec_est_saturation` | Ten epochs of set counts and gating that put each result at, just below and far above 0xFFFFF: leakage exactly 0x100000, dynamic power 0x100000, 0x100001 and far above, dynamic power exactly 0xFFFFF, a total of 0x100000 from unsaturated parts and one of exactly 0xFFFFF. Each result is compared with the specification's formulas |
 | `spec_avg_shift0` | Both window shifts at 0 with windows of one epoch, each shift moved to 15 and back to 0, with the activity moved every epoch. At shift 0 each window average must equal the epoch power of the same epoch |
+| `spec_thr_arbiter` | Manual targets that make every PLL lock in one cycle at boot and at a raise, and that lower two or three domains at once, so that their P-state commands contend. Every landing at the core ports (cycle, update mask and the codes of all 64 cores) is compared with the round-robin arbiter of the specification replayed from the PLL acknowledges at the ports: a command request is high from three cycles after the acknowledge is first high at the port and lands three cycles after its grant. The run must hold a command that waits, a grant that passes over a lower-numbered requester, and a command that repeats the held code (the boot commands to P-state 0) |
 | `spec_reg_reset_table` | `dv/model/spec_reset_table.py` parses the register tables of the specification into every element's address and reset value, and the test reads them all after reset, the live words first: the start-up gap's `DVFS_STATUS` first, then every RO and W1C word before the first result. `TIMEBASE_LO` must read the cycle of its setup phase |
 | `spec_reset_first_cycle` | Every output that has a reset value is checked just before the first clock edge at power-up and in the first cycle of three resets made with throttle levels, P-states and `o_irq` raised, one of them in epoch cycle 3 with `o_core_epoch` high |
 
