@@ -149,6 +149,8 @@ module lat_cap_ctrl
   assign hi_raw = (i_cfg.max_mw < i_cfg.limit_mw[0]) ? i_cfg.max_mw : i_cfg.limit_mw[0];
 
   // Sample inputs and settings
+  // These have no reset, because a run loads them in its start cycle and only the steps after it
+  // read them.
   always_ff @(posedge i_clk) begin
     if (start) begin
       diff_r   <= diff;
@@ -175,6 +177,7 @@ module lat_cap_ctrl
     end
   end
 
+  // The operands have no reset, because only op_valid_r and the later steps of a run use them.
   always_ff @(posedge i_clk) begin
     op_idx_r <= head_idx;
     if (step_r == step_t'(STEP_KP)) begin
@@ -198,6 +201,7 @@ module lat_cap_ctrl
     end
   end
 
+  // The product has no reset, because only prod_valid_r and the later steps of a run use it.
   always_ff @(posedge i_clk) begin
     prod_idx_r <= op_idx_r;
     prod_r <= prod_t'(op_a_r) * prod_t'($signed({1'b0, op_b_r}));
@@ -215,6 +219,7 @@ module lat_cap_ctrl
     end
   end
 
+  // The scaled headroom has no reset, because the minimum takes it only under scaled_valid_r.
   always_ff @(posedge i_clk) begin
     scaled_idx_r <= prod_idx_r;
     if (prod_scaled > scaled_t'(HEADROOM_MAX)) begin
@@ -251,6 +256,8 @@ module lat_cap_ctrl
   assign grant_above = grant_raw > grant_cmp_t'($signed({1'b0, hi_r}));
   assign grant_below = grant_raw < grant_cmp_t'($signed({1'b0, lo_r}));
 
+  // The sums, flags and grant of a run have no reset, because its proportional and clamp steps
+  // load them before its publish step reads them.
   always_ff @(posedge i_clk) begin
     if (step_r == step_t'(STEP_PROP)) begin
       prop_r <= sum_t'(integ_r) + sum_t'(prod_r);
