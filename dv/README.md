@@ -436,6 +436,7 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `ct_timing` | `CT_CUR_LATEST` and `CT_THERM_LATEST` from the cycle after their sample, trip and release counts of 0 taken as 1, a sample equal to the limit not over, a trip count lowered below the count already reached, an over sample that restarts a release, a current trip at `CT_CUR_LEVEL` 0 and `CT_THERM_OVER` after limit writes and new codes. The droop model checks every port |
 | `win_live` | The short and long boundary words read with setup phases two cycles apart around each boundary T. The next boundary still reads T in T + 1 and T + 2 and moves in T + 3, and a length committed before a boundary sets the distance to the next one |
 | `droop_ramp_writes` | `DRP_RELEASE_DWELL` lowered below the count already reached in a level, a `DRP_SCOPE` write that brings a tripped cluster into scope during a ramp, and a trip code of 63 with re-arm 0, each written in the tick before the first sample it applies to. The droop model checks every port |
+| `apb_bus_cycles` | 1,500 transfers driven straight on the bus, 40 percent of them set up in the cycle after the last access phase and the rest after one to four idle cycles: reads and writes of `IRQ_ENABLE` with random strobes, shadow writes and reads of `ALLOC_WEIGHT`, reads of `ID`, `LIM_PENDING` and `LIM_COMMIT`, writes to read-only registers, unprivileged reads and writes and reads and writes of every unmapped word, with random address bits [1:0] and protection. A reset of one to three cycles every 150 transfers lands on setup phases, access phases and idle cycles. Just before every rising edge `o_pready` must equal `PSEL & PENABLE` outside reset and be low in reset, `o_prdata` must be zero in every idle and setup cycle, in every served write's access phase and in every access phase that answers `PSLVERR`, and `o_pslverr` must be low outside access phases. Each served read must return the value of the register map, and each access phase `PSLVERR` as the refusal table gives it. The test fails when any kind of cycle or transfer is too rare |
 
 Every test with `post=dv/model/droop_model.py` has each throttle event at
 the ports checked by the droop model. Every test runs the handshake checks,
