@@ -23,6 +23,17 @@ CAP_START = AVG_CYCLE
 ALLOC_START = CAP_START + 32
 ALLOC_CYCLES = 320
 PUBLISH_CYCLE = ALLOC_START + ALLOC_CYCLES
+# The capping run's valid falls at one fixed epoch cycle from 325 to 333,
+# because the averager updates from one cycle after the estimate of cycle 292
+# up to cycle 301 and the capping controller answers 32 cycles after its
+# start. The allocator publishes 320 cycles after the grant and by epoch
+# cycle 682.
+CAP_SET_FIRST = 325
+CAP_SET_LAST = 333
+FLOOR_SET_LAST = 682
+IRQ_CAP_BITS = 0x0C
+IRQ_FLOOR_BIT = 0x10
+IRQ_RUN_BITS = IRQ_CAP_BITS | IRQ_FLOOR_BIT
 SETTLE_BAND = 0.02
 SETTLE_EPOCHS = 40
 FAST_OVERSHOOT = 0.05
@@ -55,6 +66,8 @@ class Checker:
         self.epochs = sorted(e for e in log.results if e >= 1)
         self.vreps = {}
         self.alloc_runs = {}
+        self.cap_runs = {}
+        self.floor_limits = {}
 
     def fail(self, text):
         self.failures.append(self.label + text)
@@ -261,6 +274,7 @@ class Checker:
                 self.compare(f"epoch {epoch} CAP_STATUS", status, expected)
             flags["sat_hi"] += out["sat_hi"]
             flags["sat_lo"] += out["sat_lo"]
+            self.cap_runs[epoch] = out
         print(f"ep_check: capping controller compared on {len(self.epochs)} epochs "
               f"({flags['sat_hi']} saturated high, {flags['sat_lo']} low)", flush=True)
         return flags
@@ -285,6 +299,7 @@ class Checker:
                 continue
             info = alloc.run(budget, present, ep_log.alloc_cfg(regs))
             self.alloc_runs[epoch] = (info, present, regs)
+            self.floor_limits[epoch] = int(alloc.floor_limit)
             last = epoch
             for k in range(self.na):
                 self.compare(f"epoch {epoch} ALLOC_TARGET[{k}]",
@@ -302,6 +317,116 @@ class Checker:
         print(f"ep_check: allocator compared on {len(self.epochs)} epochs {seen_cases}",
               flush=True)
         return seen_cases
+
+    # Run interrupt bits
+
+    def check_irq_flags(self):
+        """CAP_SAT_HI, CAP_SAT_LO and FLOOR_LIMIT of every epoch against the model's runs.
+
+        Each epoch clears the three bits before the capping run and reads them
+        after the allocator has published. Even epochs enable only the capping
+        bits and odd epochs only the floor limit, so o_irq rises once, in the
+        cycle after the bit is set, exactly when the model's flag of the
+        enabled source is high, and falls in the cycle after the next clear.
+        """
+        status_addr = self.hdr.addr("IRQ_STATUS")
+        enable_addr = self.hdr.addr("IRQ_ENABLE")
+        clears = [w["cycle"] for w in self.log.writes if w["addr"] == status_addr
+                  and not w["slverr"] and w["data"] & IRQ_RUN_BITS == IRQ_RUN_BITS]
+        enables = [(w["cycle"], w["data"]) for w in self.log.writes
+                   if w["addr"] == enable_addr and not w["slverr"]]
+        reads = [(c, v) for c, n, _, v in self.log.reads if n == "IRQ_STATUS"]
+        irq = self.log.irq
+        rises = {"cap": [], "floor": []}
+        counts = {"sat_hi": 0, "sat_lo": 0, "floor": 0, "clear": 0}
+        compared = 0
+        prev_high = 0
+        for epoch in self.epochs:
+            base = epoch * EPOCH
+            if epoch not in self.cap_runs or epoch not in self.floor_limits:
+                continue
+            hi = self.cap_runs[epoch]["sat_hi"]
+            lo = self.cap_runs[epoch]["sat_lo"]
+            floor = self.floor_limits[epoch]
+            mine = [c for c in clears if base <= c < base + CAP_SET_FIRST]
+            if len(mine) != 1:
+                self.fail(f"epoch {epoch}: {len(mine)} clears of the run bits before the "
+                          f"capping run, the test needs one")
+                continue
+            clear = mine[0]
+            later = [c for c in clears if c > clear]
+            until = later[0] if later else (self.log.end_cycle or base + EPOCH)
+            after = [(c, v) for c, v in reads if base + FLOOR_SET_LAST < c < until]
+            if not after:
+                self.fail(f"epoch {epoch}: IRQ_STATUS was not read after the publish")
+                continue
+            for cycle, value in after:
+                compared += 1
+                self.compare(f"epoch {epoch} IRQ_STATUS run bits read at cycle {cycle}",
+                             value & IRQ_RUN_BITS,
+                             (hi << 2) | (lo << 3) | (floor << 4))
+            counts["sat_hi"] += hi
+            counts["sat_lo"] += lo
+            counts["floor"] += floor
+            counts["clear"] += int(not (hi or lo or floor))
+
+            # o_irq over the epoch, with the enable written after the clear
+            enable = [v for c, v in enables if clear < c < base + CAP_SET_FIRST]
+            if not enable:
+                self.fail(f"epoch {epoch}: no IRQ_ENABLE write after the clear")
+                continue
+            enable = enable[-1] & 0x7FF
+            if enable == IRQ_CAP_BITS:
+                kind, flag = "cap", hi or lo
+            elif enable == IRQ_FLOOR_BIT:
+                kind, flag = "floor", floor
+            else:
+                self.fail(f"epoch {epoch}: IRQ_ENABLE 0x{enable:x} enables no single source")
+                continue
+            # the bit set in the last epoch holds o_irq up to the clear
+            if irq.at(clear) != prev_high:
+                self.fail(f"epoch {epoch}: o_irq {irq.at(clear)} in the access phase of the "
+                          f"clear at cycle {clear}, expected {prev_high}")
+            if irq.at(clear + 1) != 0:
+                self.fail(f"epoch {epoch}: o_irq still high in cycle {clear + 1}, the cycle "
+                          f"after the clear")
+            prev_high = int(bool(flag))
+            moves = irq.changes(clear + 2, until)
+            ups = [c for c, v in moves if v == 1]
+            downs = [c for c, v in moves if v == 0]
+            if downs:
+                self.fail(f"epoch {epoch}: o_irq fell at cycle {downs[0]} without a clear")
+            if flag and len(ups) != 1:
+                self.fail(f"epoch {epoch}: {len(ups)} rises of o_irq with the {kind} flag "
+                          f"high in the model, expected one")
+            elif not flag and ups:
+                self.fail(f"epoch {epoch}: o_irq rose at cycle {ups[0]} with the {kind} flag "
+                          f"low in the model")
+            elif flag:
+                rises[kind].append((epoch, ups[0] - base))
+
+        # each bit is set at one fixed epoch cycle inside the window the schedule allows
+        cap_cycles = sorted({c for _, c in rises["cap"]})
+        floor_cycles = sorted({c for _, c in rises["floor"]})
+        print(f"ep_check: run interrupt bits compared in {compared} reads, {counts}, o_irq "
+              f"rises at epoch cycles {cap_cycles} (capping) and {floor_cycles} (floor limit)",
+              flush=True)
+        if len(cap_cycles) > 1 or len(floor_cycles) > 1:
+            self.fail("the run interrupt bits are not set at one fixed epoch cycle")
+        for cycle in cap_cycles:
+            if not CAP_SET_FIRST + 1 <= cycle <= CAP_SET_LAST + 1:
+                self.fail(f"o_irq rises at epoch cycle {cycle} for a capping bit, outside "
+                          f"{CAP_SET_FIRST + 1} to {CAP_SET_LAST + 1}")
+        low = (cap_cycles[0] - 1 if cap_cycles else CAP_SET_FIRST) + ALLOC_CYCLES
+        for cycle in floor_cycles:
+            if not low + 1 <= cycle <= FLOOR_SET_LAST + 1:
+                self.fail(f"o_irq rises at epoch cycle {cycle} for the floor limit, outside "
+                          f"{low + 1} to {FLOOR_SET_LAST + 1}")
+        for name, seen in counts.items():
+            if seen == 0:
+                self.fail(f"no epoch covered the run-bit case {name}")
+        if not rises["cap"] or not rises["floor"]:
+            self.fail("o_irq did not rise for both the capping and the floor-limit bits")
 
     # Telemetry status
 
@@ -768,6 +893,8 @@ def check_case(checker, meta, variant):
         checker.check_floor_recovery(meta["load_drop_epoch"])
     if checks.get("sibling_ceiling"):
         checker.check_sibling_ceiling()
+    if checks.get("irq_flags"):
+        checker.check_irq_flags()
     if checks.get("limit_step"):
         planned = meta["limit_epochs"]
         settle, overshoot = checker.closed_loop(meta["step_epoch"], planned[0])

@@ -20,6 +20,11 @@ RESULT_CYCLE = 700
 HOOK_CYCLE = 300
 FIRST_HOOK_EPOCH = 2
 FAULT_LATE = 1
+IRQ_CLEAR_CYCLE = 150
+IRQ_READ_CYCLE = 960
+IRQ_CAP_BITS = 0x0C
+IRQ_FLOOR_BIT = 0x10
+IRQ_RUN_BITS = IRQ_CAP_BITS | IRQ_FLOOR_BIT
 
 
 class Program:
@@ -507,7 +512,7 @@ def prog_rail_sibling_ceiling(prog):
     prog.meta["check"] = {"chain": True, "sibling_ceiling": True}
 
 
-def prog_random(prog, faults=False):
+def prog_random(prog, faults=False, last=20):
     """Random epoch-group settings, limits, gating and activity every epoch.
 
     With faults, regulators and PLLs also acknowledge late at random, so
@@ -603,8 +608,30 @@ def prog_random(prog, faults=False):
                     p.write("DVFS_VREG_ERR_HI", 0xFFFFFFFF)
                     p.write("DVFS_PLL_ERR_HI", 0xFFFFFFFF)
 
-    run_epochs(prog, 1, 20, hook)
+    run_epochs(prog, 1, last, hook)
     prog.meta["check"] = {"chain": True}
+
+
+def prog_irq_flags(prog):
+    """The random program with faults, the run interrupt bits cleared and read every epoch.
+
+    Even epochs enable only the capping bits and odd epochs only the floor
+    limit, so each rise of o_irq belongs to one source. The lower clamp is
+    moved every epoch so that both saturation flags occur.
+    """
+    last = 32
+    prog_random(prog, faults=True, last=last)
+    rng = random.Random(prog.meta["seed"] * 7919 + 13)
+    for epoch in range(1, last + 1):
+        base = epoch * EPOCH
+        prog.at(base + IRQ_CLEAR_CYCLE)
+        prog.write("IRQ_STATUS", IRQ_RUN_BITS)
+        prog.write("IRQ_ENABLE", IRQ_CAP_BITS if epoch % 2 == 0 else IRQ_FLOOR_BIT)
+        if epoch < last:
+            prog.write("CAP_MIN_MW", rng.choice([0, 0xFFFFF, rng.randrange(1 << 20)]))
+        prog.at(base + IRQ_READ_CYCLE)
+        prog.add("STATUS", 15)
+    prog.meta["check"] = {"chain": True, "irq_flags": True}
 
 
 PROGRAMS = {
@@ -621,6 +648,7 @@ PROGRAMS = {
     "ep_limit_step": prog_limit_step,
     "ep_floor_clamp_recovery": prog_floor_clamp_recovery,
     "ep_rail_sibling_ceiling": prog_rail_sibling_ceiling,
+    "ep_irq_flags": prog_irq_flags,
 }
 
 
