@@ -428,6 +428,40 @@ class Checker:
         if not rises["cap"] or not rises["floor"]:
             self.fail("o_irq did not rise for both the capping and the floor-limit bits")
 
+    # Gating inside the allocator run
+
+    def check_gate_in_run(self):
+        """Show that the targets compared in check_alloc could tell a late core count.
+
+        For each cycle of the run other than its first, the model is run again
+        with the gating of that cycle. The stimulus must change the targets
+        for every such cycle in at least one epoch, so that a run taking its
+        core counts there would fail the comparison with the design.
+        """
+        probes = {"t0 - 1": -1, "t0 + 1": 1, "t0 + 40": 40, "t0 + 160": 160,
+                  "t0 + 319": ALLOC_CYCLES - 1}
+        telling = {name: 0 for name in probes}
+        changes = 0
+        for epoch, (info, present, regs) in self.alloc_runs.items():
+            start = epoch * EPOCH + ALLOC_START
+            changes += len(self.log.pg.changes(start + 1, start + ALLOC_CYCLES - 1))
+            budget = self.result(epoch, "CAP_GRANT_MW")
+            cfg = ep_log.alloc_cfg(regs)
+            for name, offset in probes.items():
+                other = self.log.present_at(start + offset)
+                if other == present:
+                    continue
+                alloc = ref.Allocator(self.variant)
+                alloc.pointer = info["pointer"]
+                late = alloc.run(budget, other, cfg)
+                if late["target"] != info["target"]:
+                    telling[name] += 1
+        print(f"ep_check: {changes} gating changes inside the allocator runs, epochs whose "
+              f"targets a core count from another cycle would change: {telling}", flush=True)
+        for name, count in telling.items():
+            if count == 0:
+                self.fail(f"no epoch's targets would change with the core counts of {name}")
+
     # Telemetry status
 
     def check_tlm_status(self):
@@ -895,6 +929,8 @@ def check_case(checker, meta, variant):
         checker.check_sibling_ceiling()
     if checks.get("irq_flags"):
         checker.check_irq_flags()
+    if checks.get("gate_in_run"):
+        checker.check_gate_in_run()
     if checks.get("limit_step"):
         planned = meta["limit_epochs"]
         settle, overshoot = checker.closed_loop(meta["step_epoch"], planned[0])

@@ -634,6 +634,46 @@ def prog_irq_flags(prog):
     prog.meta["check"] = {"chain": True, "irq_flags": True}
 
 
+def prog_gate_in_run(prog):
+    """Gating changes in the cycles around the grant and inside every allocator run.
+
+    Each epoch toggles a whole domain and a single core at three cycles. The
+    bench drives a GATE line of cycle c in cycle c + 1, so the first change,
+    in cycle 324 or 325 in turn, is seen by the design in the grant cycle
+    (325) or in the cycle after it. The other two fall inside the run, so a
+    run that took its core counts in any cycle but its first gives other
+    targets.
+    """
+    setup_tables(prog, {"LIM_FAST_MW": 150000})
+    rng = prog.rng
+    per = ref.NCORE // prog.na
+    gated = [False] * ref.NCORE
+    prog.activity(-1, 700)
+
+    def toggle(p, cores):
+        for core in cores:
+            gated[core] = not gated[core]
+            # keep most cores present so the budget stays binding
+            if sum(gated) > ref.NCORE // 3 and gated[core]:
+                gated[core] = False
+                continue
+            p.add(f"GATE {core} {int(gated[core])}")
+
+    def hook(p, epoch):
+        base = epoch * EPOCH
+        for cycle in (324 + epoch % 2, rng.randrange(330, 420),
+                      rng.randrange(420, 645)):
+            p.at(base + cycle)
+            domain = rng.randrange(p.na)
+            toggle(p, range(per * domain, per * domain + per))
+            toggle(p, [rng.randrange(ref.NCORE)])
+        p.at(base + 900)
+        p.activity(rng.randrange(ref.NCORE), rng.randrange(200, 1001))
+
+    run_epochs(prog, 1, 24, hook)
+    prog.meta["check"] = {"chain": True, "gate_in_run": True}
+
+
 PROGRAMS = {
     "ep_random_a": prog_random,
     "ep_random_b": lambda prog: prog_random(prog, faults=True),
@@ -649,6 +689,7 @@ PROGRAMS = {
     "ep_floor_clamp_recovery": prog_floor_clamp_recovery,
     "ep_rail_sibling_ceiling": prog_rail_sibling_ceiling,
     "ep_irq_flags": prog_irq_flags,
+    "ep_gate_in_run": prog_gate_in_run,
 }
 
 
