@@ -599,6 +599,7 @@ class Checker:
                 current = min(current, index) if kind == 0 else index
                 bound.set(cycle, current)
             low_bound[d] = bound
+        self.low_bound = low_bound
         requests = 0
         for f in range(self.na):
             d = f // f_per_v
@@ -616,6 +617,46 @@ class Checker:
                               f"low bound")
         print(f"ep_check: {requests} PLL requests checked against the low bound of "
               f"their regulator", flush=True)
+
+    def check_vf_falling(self):
+        """Show that the falling VF table made the ceiling differ from a monotonic reading.
+
+        check_dvfs_bounds holds every PLL request under vf[vlb].fcode. With a
+        table whose codes fall, a lower index can carry a higher frequency,
+        so a ceiling taken as the highest frequency at or below the low bound
+        is higher. The run must start PLL requests at such a low bound and
+        leave PLLs whose target lies between the two ceilings.
+        """
+        f_per_v = self.na // self.nv
+        starts = 0
+        waiting = 0
+        for f in range(self.na):
+            d = f // f_per_v
+            req = self.log.preq[f]
+            for (cycle, (level, _)), before in zip(list(zip(req.cycles, req.values))[1:],
+                                                    req.values[:-1]):
+                if level != 1 or before[0] != 0:
+                    continue
+                table = ep_log.vf_table(self.regs.at(cycle))
+                vlb = self.low_bound[d].at(cycle)
+                if table[vlb][1] < max(table[q][1] for q in range(vlb + 1)):
+                    starts += 1
+        for epoch in self.epochs:
+            cycle = epoch * EPOCH + EPOCH - 24
+            table = ep_log.vf_table(self.regs.at(cycle))
+            for f in range(self.na):
+                target = self.result(epoch, "ALLOC_TARGET", f)
+                if target is None:
+                    continue
+                vlb = self.low_bound[f // f_per_v].at(cycle)
+                monotonic = max(table[q][1] for q in range(vlb + 1))
+                if table[vlb][1] < table[target][1] <= monotonic:
+                    waiting += 1
+        print(f"ep_check: {starts} PLL requests started at a low bound below a lower index's "
+              f"frequency, {waiting} PLL-epochs whose target only a monotonic reading of the "
+              f"table would allow", flush=True)
+        if starts == 0 or waiting == 0:
+            self.fail("the falling VF table never set the ceiling apart from a monotonic one")
 
     def check_cap_story(self):
         """Clamp held at the top, floor clamp under an exceeded limit, recovery."""
@@ -931,6 +972,8 @@ def check_case(checker, meta, variant):
         checker.check_irq_flags()
     if checks.get("gate_in_run"):
         checker.check_gate_in_run()
+    if checks.get("vf_falling"):
+        checker.check_vf_falling()
     if checks.get("limit_step"):
         planned = meta["limit_epochs"]
         settle, overshoot = checker.closed_loop(meta["step_epoch"], planned[0])

@@ -674,6 +674,51 @@ def prog_gate_in_run(prog):
     prog.meta["check"] = {"chain": True, "gate_in_run": True}
 
 
+def falling_vf_table(hdr):
+    """The reset VF table with the frequency code falling at P6 and P11 and the voltage code at P9.
+
+    Entry 0 keeps the voltage that every regulator holds at reset release,
+    and every voltage code stays unique, so an acknowledged code names one
+    index.
+    """
+    table = plant_model.vf_reset(hdr)
+    for low, high in ((5, 6), (10, 11)):
+        table[low], table[high] = (table[low][0], table[high][1]), (table[high][0], table[low][1])
+    table[8], table[9] = (table[9][0], table[8][1]), (table[8][0], table[9][1])
+    return table
+
+
+def prog_vf_falling(prog):
+    """Manual targets moved every epoch across a VF table whose codes fall.
+
+    In the rail build the PLLs of one regulator are sent to P-states on
+    both sides of a falling entry, so a PLL whose frequency the monotonic
+    reading of the table would allow waits under the ceiling of the
+    regulator's low bound.
+    """
+    table = falling_vf_table(prog.hdr)
+    prog.meta["vf_table"] = table
+    rng = prog.rng
+    choices = [0, 4, 5, 6, 7, 8, 9, 10, 11, 12]
+
+    def write_table(p):
+        for q, (vcode, fcode) in enumerate(table):
+            p.write("DVFS_VF", (vcode << 8) | fcode, q)
+
+    setup_tables(prog, {"ALLOC_MANUAL": 1,
+                        "ALLOC_MANUAL_TARGET": [rng.choice(choices) for _ in range(prog.na)]},
+                 hold=write_table)
+
+    def hook(p, epoch):
+        p.at(epoch * EPOCH + HOOK_CYCLE)
+        for k in range(p.na):
+            p.write("ALLOC_MANUAL_TARGET", rng.choice(choices), k)
+        p.commit()
+
+    run_epochs(prog, 1, 18, hook)
+    prog.meta["check"] = {"chain": True, "vf_falling": True}
+
+
 PROGRAMS = {
     "ep_random_a": prog_random,
     "ep_random_b": lambda prog: prog_random(prog, faults=True),
@@ -690,6 +735,7 @@ PROGRAMS = {
     "ep_rail_sibling_ceiling": prog_rail_sibling_ceiling,
     "ep_irq_flags": prog_irq_flags,
     "ep_gate_in_run": prog_gate_in_run,
+    "ep_vf_falling": prog_vf_falling,
 }
 
 

@@ -441,7 +441,8 @@ These tests are listed in `dv/tests/top/base.tests`.
 Every test with `post=dv/model/droop_model.py` has each throttle event at
 the ports checked by the droop model. Every test runs the handshake checks,
 and every test except `table_random` and `table_random_s72`, whose random
-tables are not safe for the plant, runs the DVFS safety monitor.
+tables are not safe for the plant, and `ep_vf_falling`, whose table is not
+monotonic as the monitor assumes, runs the DVFS safety monitor.
 
 ## Corner-case tests
 

@@ -57,6 +57,7 @@ unless the line says otherwise.
 | `ep_rail_sibling_ceiling` | Rail build only. A pinned grant at which promotion raises a rail past a sibling's ceiling. No design target may lift a sibling over its ceiling |
 | `ep_irq_flags` | The program of `ep_random_b` over 32 epochs, with `CAP_MIN_MW` drawn from 0, 0xFFFFF and a random value every epoch so that both saturation flags occur. Every epoch clears the three run bits of `IRQ_STATUS` at epoch cycle 150, enables only the capping bits in even epochs and only `FLOOR_LIMIT` in odd ones, and reads `IRQ_STATUS` at 960. Each read must hold the model's `sat_hi`, `sat_lo` and floor-limit flags of that epoch's runs. `o_irq` must be low from the cycle after each clear and rise exactly once when the enabled flag is high in the model, never otherwise, at one fixed epoch cycle for each source. The capping bits must be set from epoch cycle 325 to 333 and the floor limit from 320 cycles after the capping bits to 682, the cycles the schedule of the specification allows, so `o_irq` rises one cycle later. The latest run saw 326 and 646 in both builds. The test class also compares every regulator, PLL, core and `o_irq` output just after each rising edge with its value just before the next one |
 | `ep_gate_in_run` | 24 epochs in which a whole domain and a single core are gated or ungated at three cycles: one seen by the design in the grant cycle or in the cycle after it (in turn) and two inside the allocator run. The targets are compared with the model run on the core counts of the grant cycle, and the test fails unless, for each of one cycle before the grant and 1, 40, 160 and 319 cycles after it, at least one epoch's targets would differ with the core counts of that cycle. The outputs are watched inside every cycle as in `ep_irq_flags` |
+| `ep_vf_falling` | A VF table written before the sequencer is enabled, with the frequency code falling at P6 and P11 and the voltage code at P9, and manual targets drawn every epoch from P0 and P4 to P12. Every PLL request must stay under the frequency of its regulator's low bound, which here can lie below that of a lower index. The test fails unless some PLL requests start at such a low bound and some PLL targets lie between that ceiling and the highest frequency at or below the low bound, where a monotonic reading of the table would let them start. The bench's safety monitor is off, because it reads the table as monotonic, and the outputs are watched inside every cycle as in `ep_irq_flags` |
 | `dvfs_traffic` | 60 epochs of budget, limit, activity and gating changes with device faults and VF-table writes. Every handshake is replayed through the specification's engine, every start is checked against the start rules and the model's targets, and every landing against its lock. The test fails below 600 (rail) or 2,000 (ivr) landings |
 | `dvfs_pll_yield` | A VF table in which P-states 2k and 2k+1 share the frequency code of 2k, and manual targets that jump to an even P-state and then move up and back down inside the pair. The first jump, from the boot P-state, is held for one more epoch, because its regulator raises are acknowledged after the next boundary and would block the regulators of the first pair epoch. Each pair move makes a regulator start and a PLL start due in the same cycle, so the PLL must start one cycle after its regulator. The checks of `dvfs_traffic` run unchanged, and they resolve every shared code as described under DVFS checks. A PLL raise inside a pair may start before the new voltage is acknowledged, because the acknowledged voltage already carries its frequency. One regulator and one PLL are made to time out twice, then repaired and cleared, so their fresh starts meet the shared codes as well. The test fails when an epoch with pair moves has no such yield, or when the faults leave no error and no fresh start |
 | `dvfs_devices` | Five stretches, each from its own reset, with boot P-states 0, 8 to 15, 1 to 7, the low P-state of the edge stretch, and 1 to 15. Each stretch draws its regulator timeout (483 to 1,200 cycles), PLL timeout (40 to 600) and request gap (259 to 700, first written once every engine has left the reset gap). Latencies are 0 in the first stretch, at the device-rule limits in the second, and random in the third and fifth. In the third and fifth stretches both timeouts are raised and lowered back at epoch cycles 40 and 80, and the PLL timeout again at 650 and 670, in three epochs. The PLL timeout is then set to 1 for one write at epoch cycle 690 of the third epoch and the regulator timeout at epoch cycle 24 of the next, which times out every engine in Low, Rise or Fall, and the gap is raised, lowered back and set to 1 inside the Gap that follows. In the edge stretch every domain swings across 2 to 11 P-states at a slowed slew, so regulator acknowledges land in the last cycle before the timeout and one cycle after it in both directions (a timeout and a retry, no error), and PLL locks one cycle late put every PLL in error before a clear. The gap there is 259 with 256-cycle drops. Acknowledges held through two resets end in the reset gap, in the first Low phase, after one Low timeout and after two. Each reset comes with a request up. The test fails when a stretch misses the latency limits, an edge case, a boot start, a hold outcome, a fresh start after the clear, a clean first gap write or a handshake in flight at its reset, when no stretch has a timing write raised, lowered above the cycles spent or lowered to or below them that meets an engine in a phase it times, for each timeout and the gap, or when it checks fewer than 400 (rail) or 1,500 (ivr) landings |
