@@ -473,6 +473,7 @@ drives or sees at a port.
 | `irq_sources` | `DRP_CROSS`, `CUR_TRIP` and `THERM_OVER`: the status bit is clear in a read set up in the event cycle (the crossing pulse two cycles after the sample, the tripping current sample, the cycle after the first thermal code above the limit) and set from the next one, and `o_irq` rises one cycle after the event. A clear in the event cycle loses to the set and a clear one cycle later wins. `o_irq` falls one cycle after a clearing or disabling write and rises one cycle after an enabling write, and other enables leave it low. An over sample during a current hold, a thermal level held through the next code and clusters held tripped set nothing. A thermal limit write moves the level from the cycle after it completes. `DRP_TRIPPED`, `DRP_GROUP_LEVEL` (levels 4 and 2 in groups 1 and 3, then 4 in every group), `CT_CUR_HOLD`, `CT_THERM_LATEST` and `CT_THERM_OVER` are read in steady holds |
 | `dvfs_index_timing` | Every domain moved P0, P3, P6, P1, P0 by manual targets. `DVFS_VIDX[0]` and `DVFS_FIDX[0]` are read with the setup phase two cycles after the acknowledge of regulator 0 or PLL 0 rises at its port (the old index) in one move of each direction and three cycles after it (the new index) in the other |
 | `irq_epoch_flags` | `IRQ_STATUS.CAP_SAT_HI`, `CAP_SAT_LO` and `FLOOR_LIMIT`, cleared at epoch cycle 100 and read at 900, with `CAP_STATUS`, `ALLOC_STATUS` and `ALLOC_FLOOR_SUM_MW`, over seven epochs: the first run unsaturated at exactly the fast limit, high saturation from the second, floors of 320,000 mW above every grant, then a thermal slot at gain 0xFFFF binding below `CAP_MIN_MW` |
+| `dvfs_ack_unexpected` | With the sequencer disabled, so that no request rises, an acknowledge is raised at the port of regulator 0, of the last regulator, of PLL 0 and of the last PLL while its engine is Idle. With only `ACK_UNEXPECTED` enabled, `o_irq` must be low up to three cycles after the acknowledge rises at the port and high in the fourth (seen two cycles after the port, flagged in the next cycle and set at the end of that one). A clear while the same level stays high must leave the bit clear, and the next level, three cycles long, must set it again at the same distance. Acknowledges of regulator 0 inside the request gap after reset and of PLL 1 from the gap into Low set nothing, and `DVFS_ERR` stays clear |
 
 ## Estimator, averager, capping and reset tests
 
