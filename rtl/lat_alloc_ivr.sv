@@ -282,7 +282,7 @@ module lat_alloc_ivr
   end
 
   // Lane prices and sums have no reset, because each stage loads only under its fire or valid
-  // term, both from reset state, and the first row of each pricing clears the accumulator.
+  // term, both from reset state.
   always_ff @(posedge i_clk) begin
     if (price_fire) begin
       price_r <= lane_price;
@@ -305,7 +305,15 @@ module lat_alloc_ivr
       end
       row_sum_r <= acc;
     end
-    if (row_valid_r) begin
+  end
+
+  // Reset the accumulator although the first row of each pricing clears it, because the
+  // synthesized adder can carry an unknown power-up value past the first-row select in a
+  // gate-level simulation from X.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_r <= '0;
+    end else if (row_valid_r) begin
       acc_r <= (row_first_r ? '0 : acc_r) + row_sum_r;
     end
   end

@@ -233,9 +233,15 @@ module lat_alloc_level
   assign keep = (total <= sum_t'(i_budget));
   assign level_nxt = keep ? trial_r : level_r;
 
-  // The running sum has no reset, because the first beat of each pass replaces it
+  // Reset the running sum although the first beat of each pass replaces it, because the
+  // synthesized adder can carry an unknown power-up value past the first-beat select in a
+  // gate-level simulation from X.
   always_ff @(posedge i_clk) begin
-    acc_r <= total;
+    if (!i_rst_n) begin
+      acc_r <= '0;
+    end else begin
+      acc_r <= total;
+    end
   end
 
   // Keep or drop the trial bit at the end of each pass
