@@ -42,6 +42,9 @@ DEFAULT_TESTS = "^(droop_during_vramp|ep_random_a)$"
 # Event-log data register, read in cycle 0
 DEFAULT_READ_ADDR = "ec0"
 
+# Five epochs, so the loop runs three full epochs past the first result in epoch 1
+DEFAULT_LOOP_CYCLES = 5 * 1024
+
 
 def cell_models(cells):
     """Cell model files of the platform, RVT libraries and the empty physical cells."""
@@ -334,7 +337,9 @@ def check_reset(args, out, models, summary):
 
     ok = True
     runs = [("idle", [f"+CYCLES={args.cycles}"]),
-            ("read", [f"+CYCLES={args.read_cycles}", f"+READ_ADDR={args.read_addr}"])]
+            ("read", [f"+CYCLES={args.read_cycles}", f"+READ_ADDR={args.read_addr}"]),
+            ("loop", [f"+CYCLES={args.loop_cycles}", "+LOOP",
+                      f"+FIRST_X_FILE={out / 'x_flops_loop_first_x.txt'}"])]
     for name, plusargs in runs:
         print(f"gls: reset run '{name}'", flush=True)
         log = out / f"reset_{name}.log"
@@ -348,6 +353,11 @@ def check_reset(args, out, models, summary):
         if left:
             summary.append(f"gls: reset run '{name}' left {left.group(1)} of {left.group(2)} flops at X "
                            f"(listed in {out / f'x_flops_{name}.txt'})")
+        else:
+            passed = False
+        summary += [f"gls: reset run '{name}', {line}" for line in re.findall(r"^loop summary: (.*)$", text, re.M)]
+        if name == "loop" and "loop summary:" not in text:
+            passed = False
         summary.append(f"gls: {'PASS' if passed else 'FAIL'} reset run '{name}'")
         ok = ok and passed
     return ok
@@ -367,6 +377,7 @@ def main():
     parser.add_argument("--cycles", type=int, default=2048)
     parser.add_argument("--read-cycles", type=int, default=64)
     parser.add_argument("--read-addr", default=DEFAULT_READ_ADDR)
+    parser.add_argument("--loop-cycles", type=int, default=DEFAULT_LOOP_CYCLES)
     parser.add_argument("--min-free-gb", type=float, default=3.0,
                         help="stop a yosys, Verilator or simulation step when free memory falls below this")
     args = parser.parse_args()
