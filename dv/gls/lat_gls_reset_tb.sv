@@ -103,6 +103,11 @@ module lat_gls_reset_tb;
   string flop_file;
   bit do_loop;
   bit prdata_report_only;
+  int census_from;
+  int census_to;
+  int census_step;
+  string census_prefix;
+  logic [NCORE-1:0] gated_cores;
 
   // Check one output group, and print its state when asked
   task automatic check_group(input string name, input logic [511:0] value, input int width);
@@ -173,7 +178,6 @@ module lat_gls_reset_tb;
   localparam int VREG_ACK_DELAY = 8;
   localparam int PLL_ACK_DELAY = 5;
   localparam int ACK_DROP_DELAY = 3;
-  localparam logic [NCORE-1:0] GATED_CORES = 64'hF000_0000_0000_0020;
 
   int cycle_count;
   bit loop_running;
@@ -528,6 +532,8 @@ module lat_gls_reset_tb;
         if (bad_cycles <= 8) $display("ERROR: %0d output group(s) with X or Z in cycle %0d", bad, c);
       end
       if (do_loop) count_port_events(c);
+      if (census_step > 0 && c >= census_from && c <= census_to && (c - census_from) % census_step == 0)
+        census($sformatf("in cycle %0d", c), $sformatf("%s_%0d.txt", census_prefix, c));
       if (do_read && c == 1) begin
         if (pready !== 1'b1) begin
           errors++;
@@ -626,6 +632,15 @@ module lat_gls_reset_tb;
     if (!$value$plusargs("FIRST_X_FILE=%s", first_x_file)) first_x_file = "x_flops_first_x.txt";
     do_read = $value$plusargs("READ_ADDR=%h", read_addr);
     do_loop = $test$plusargs("LOOP");
+
+    // Gate cores 5 and 60 to 63 unless told otherwise
+    if (!$value$plusargs("GATED=%h", gated_cores)) gated_cores = 64'hF000_0000_0000_0020;
+
+    // List the flops at X every CENSUS_STEP cycles from CENSUS_FROM to CENSUS_TO, when asked
+    if (!$value$plusargs("CENSUS_STEP=%d", census_step)) census_step = 0;
+    if (!$value$plusargs("CENSUS_FROM=%d", census_from)) census_from = 0;
+    if (!$value$plusargs("CENSUS_TO=%d", census_to)) census_to = -1;
+    if (!$value$plusargs("CENSUS_PREFIX=%s", census_prefix)) census_prefix = "x_flops_cycle";
     first_result_cycle = EPOCH + EST_RESULT_CYCLE;
     if (do_loop)
       $display("reset from X: %0d reset cycle(s), then %0d cycles of the epoch loop, results read from cycle %0d",
@@ -683,7 +698,7 @@ module lat_gls_reset_tb;
 
     // Run the loop alongside the output checks, or check the idle outputs alone
     if (do_loop) begin
-      core_pg      = GATED_CORES;
+      core_pg      = gated_cores;
       cycle_count  = 0;
       loop_running = 1;
       fork
