@@ -795,29 +795,108 @@ reference to an internal signal added to the bench must go under
 
 `dv/gls/lat_gls_reset_tb.sv` runs the netlist in Icarus. Every flop and net
 starts at X. The bench holds `i_rst_n` low for one cycle, because the
-specification resets the whole block at the first reset edge, releases it
-and checks these outputs in every cycle from cycle 0 to cycle 2,047 with the
-inputs idle (APB idle, detector codes at 48, no telemetry, sensors or
-acknowledges):
+specification resets the whole block at the first reset edge, and then
+releases it. The script makes three runs of the bench, each from X again:
+
+| Run | Cycles | Inputs |
+|---|---|---|
+| idle | 2,048 | APB idle, detector codes at 48, no telemetry, sensors or acknowledges |
+| read | 64 | As idle, with an APB read of `DRP_EVENT_LOG` (0xEC0), whose entries are flops without reset, set up in cycle 0. `--read-addr` of `run_gls.py` reads another address |
+| loop | 5,120 | The epoch loop programmed over APB, with telemetry, sensor samples and device acknowledges, described below |
+
+Every run checks these outputs in every cycle from cycle 0:
 
 `o_pready`, `o_pslverr`, `o_irq`, `o_core_thr_update`, `o_core_thr_level`,
 `o_core_pstate_update`, `o_core_pstate`, `o_core_epoch`, `o_vreg_req`,
 `o_vreg_code`, `o_pll_req`, `o_pll_code` and `o_prdata`
 
 Every group with an X or Z bit is an error. The state of every group is
-printed in the reset cycle, in cycle 0 and in the last cycle. A second run
-starts from X again and sets up an APB read of `DRP_EVENT_LOG` (0xEC0) in
-cycle 0, whose entries are flops without reset, and checks `o_pready`,
-`o_prdata` and `o_pslverr` in its access phase and every output for 64
-cycles. `--read-addr` of `run_gls.py` reads another address.
+printed in the reset cycle, in cycle 0 and in the last cycle. The read run
+also checks `o_pready`, `o_prdata` and `o_pslverr` in its access phase.
+
+#### Loop run
+
+The loop run starts every unit of the epoch chain from the state that reset
+left, so that the flops without reset inside the estimator, capping
+controller, allocator and DVFS sequencer are written by real runs before
+their results are read. The script generates the register addresses of the
+build from the register header into `lat_gls_regs.svh`, and the bench
+writes these settings from cycle 0, in this order:
+
+| Register | Value |
+|---|---|
+| `DVFS_CTRL` | 1 (sequencer enabled) |
+| `LIM_ENABLE`, `ALLOC_MANUAL` | 0x7 and 0 (the three power limits, automatic targets) |
+| `LIM_FAST_MW`, `LIM_SHORT_MW`, `LIM_LONG_MW` | 170,000, 160,000 and 150,000 mW |
+| `EST_WEIGHT(8q + e)`, `EST_LEAK(8r + c)` | 200 + 40q + 10e, and 300 + 20r + 10c |
+| `EST_DYN_SCALE`, `EST_LEAK_SCALE` | 0x4000 and 0x8000 |
+| `ALLOC_FLOOR_MW(k)` | 500 mW a cluster (rail) or 125 mW a core (ivr) |
+| `ALLOC_PCOEF(q)`, `ALLOC_VSQ(q)` | 1,000 + 400q, and 20,000 + 3,000q |
+| `LIM_COMMIT` | 1, after which `LIM_PENDING` must read 0x7 |
+
+Every write must complete without `PSLVERR`, and the commit must end before
+cycle 1,024. The epoch group then applies at cycle 1,024 and the short group
+at cycle 4,096. The long group applies at cycle 16,384, after the end of the
+run, so the long limit stays at its reset value throughout.
+
+Cores 5 and 60 to 63 are power-gated, so cluster 15 of the rail build and
+domains 5 and 60 to 63 of the ivr build are absent, and cluster 1 of the
+rail build has three cores. Every other core sends a beat in each of its
+four slots of every epoch, with both counts between 585 and 1,351 and
+changing with the core, the beat and the epoch. Every rail sends a current
+sample and every cluster a thermal code at epoch cycle 512. The regulator
+model raises its acknowledge 8 to 11 cycles after its request rises and the
+PLL model 5 to 8 cycles after, and both drop it 3 cycles after the request
+falls.
+
+The estimator's first result is due at epoch cycle 292 of epoch 1 (cycle
+1,316). The bench reads every result word of the register map once before
+that and reports any X without failing. From cycle 1,316 to the end it reads
+them again in a loop, one pass after another:
+
+- `RESULT_STATUS`, `EST_TOTAL_MW`, `EST_DYN_MW`, `EST_LEAK_MW`,
+  `AVG_FAST_MW`, `AVG_SHORT_MW`, `AVG_LONG_MW`,
+- `CAP_GRANT_MW`, `CAP_INTEG_LO` and `_HI`, `CAP_HEADROOM`, `CAP_STATUS`,
+- `ALLOC_FLOOR_SUM_MW`, `ALLOC_STATUS` and every `ALLOC_TARGET` entry,
+- `DVFS_STATUS`, `DVFS_VREG_ERR_LO` and `_HI`, `DVFS_PLL_ERR_LO` and `_HI`,
+  and every `DVFS_VIDX` and `DVFS_FIDX` entry.
+
+A pass takes 110 cycles in the rail build and 422 in the ivr build, and each
+pass prints the values it read. A read from cycle 1,316 on with an X or Z
+bit, any transfer that answers `PSLVERR`, and X on `o_prdata` outside the
+access phases of the reads before cycle 1,316 fail the run. The first unknown
+read also writes the flops at X in that cycle to `x_flops_loop_first_x.txt`.
+The run must also show that the loop ran, so it fails when:
+
+- no P-state command landed at a core port,
+- no allocator result (`ALLOC_TARGET`, `ALLOC_FLOOR_SUM_MW` or
+  `ALLOC_STATUS`) changed between two reads of it,
+- no `DVFS_FIDX` entry changed,
+- no regulator request or no PLL request rose,
+- `RESULT_STATUS` did not read 0xF at its last read,
+- no whole pass was read from cycle 1,316 on.
+
+The run covers the results of epochs 1 to 4, so the whole loop, from the
+estimator to the P-state commands that the new targets cause, runs three
+times after the first result. At the end of each epoch the bench prints the
+flops still at X and the P-state landings and requests counted so far.
+
+#### Flop census
 
 Flops without reset may hold X inside the block. The check is that no X
-reaches an output. To show that the flops really start at X, the script
-generates a census task from the netlist that reads the output of every
-sequential cell instance. The bench fails unless every flop is X before the
-first clock edge, and prints the number still X after the reset edge and at
-the end. The flops left at X at the end are listed by instance and output
-net in `build/gls/<variant>/reset/x_flops_<run>.txt`.
+reaches an output or a result register. To show that the flops really start
+at X, the script generates a census task from the netlist that reads the
+output of every sequential cell instance. The bench fails unless every flop
+is X before the first clock edge, and prints the number still X after the
+reset edge and at the end. The flops left at X at the end are listed by
+instance and output net in `build/gls/<variant>/reset/x_flops_<run>.txt`.
+
+To follow an X through a run, you can start
+`build/gls/<variant>/reset/reset.vvp` with `vvp -n` and the plusargs of the
+run from its log, and add `+CENSUS_FROM=<cycle>`, `+CENSUS_TO=<cycle>`,
+`+CENSUS_STEP=<cycles>` and `+CENSUS_PREFIX=<path>`, which list the flops at
+X in those cycles in `<path>_<cycle>.txt`. `+GATED=<hex>` power-gates another
+set of cores in the loop run.
 
 ### Figures
 
@@ -827,6 +906,14 @@ otherwise idle machine, after `make synth` of each build on the same commit.
 The netlists are those of the present RTL. Every flop of both netlists is a
 `DFFHQx4`.
 
+The rows of the reset check, from the Icarus compile on, were measured again
+with the loop run, with `make gls VARIANT=rail GLS_CHECK=reset BUILD_JOBS=2`
+and then the same for ivr, each with `NETLIST=` set to a netlist of a new
+`make synth` of the present RTL. The two netlists have the flop counts above,
+and their idle and read runs leave the same flops at X as before. The machine
+was shared with other jobs, so the idle and read runs took longer than in the
+first measurement.
+
 | Step | rail | ivr |
 |---|---|---|
 | `make synth` | 251,696 cells, 8 min 56 s, 1.0 GB | 402,839 cells, 12 min 56 s, 1.7 GB |
@@ -835,10 +922,32 @@ The netlists are those of the present RTL. Every flop of both netlists is a
 | Verilator build of the flattened netlist bench | 418 s, 3.09 GB | 608 s, 4.79 GB |
 | `droop_during_vramp` | Passed | Passed, 5.5 s |
 | `ep_random_a` | Passed | Passed, 6.7 s |
-| Icarus compile of the reset bench | 20 s, 2.62 GB | 28 s, 4.17 GB |
-| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 6,803 still X after the reset edges, 2,368 at the end (`u_evt_log` entries only), 68 s | Passed. 7,248 X after the reset edges, 7,150 at the end (2,368 `u_evt_log` entries, the rest data flops of the allocator's level search, front and promotion walk), 142 s |
-| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 3,968 X at the end, 16 s | Passed, the same read, 4,724 X at the end, 26 s |
-| Whole `make gls` | 9 min 47 s, 3.2 GB peak | 15 min 28 s, 5.0 GB peak |
+| Icarus compile of the reset bench | 20 s, 2.62 GB | 34 s, 4.17 GB |
+| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 6,803 still X after the reset edges, 2,368 at the end (`u_evt_log` entries only), 94 s | Passed. 7,248 X after the reset edges, 7,150 at the end (2,368 `u_evt_log` entries, the rest data flops of the allocator's level search, front and promotion walk), 150 s |
+| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 3,968 X at the end, 18 s | Passed, the same read, 4,724 X at the end, 26 s |
+| Loop run, 5,120 cycles | Passed. 313 writes, 55 reads before the first result and 1,870 after it, none unknown, in 34 passes. 292 P-state landings up to P5, 19 regulator and 73 PLL requests. 3,968 X at the end of epoch 0, 2,368 (`u_evt_log` only) from the end of epoch 1 on, 238 s, 0.87 GB | Failed (see below). 361 writes, 211 reads before the first result, none unknown, and 1,899 after it in 9 passes, 546 of them unknown. Outputs X in 3,449 cycles from cycle 1,671. 4,724 X at the end of epoch 0 and 11,693 at the end, 420 s, 1.38 GB |
+| Whole `make gls`, before the loop run was added | 9 min 47 s, 3.2 GB peak | 15 min 28 s, 5.0 GB peak |
+| `make gls GLS_CHECK=reset` | 6 min 12 s, 2.62 GB peak | 10 min 32 s, 4.17 GB peak |
+
+The loop run of the ivr netlist fails. The first allocator run after reset
+starts with the grant in cycle 1,349 and publishes in cycle 1,669. From then
+on `ALLOC_TARGET` of every present domain, `ALLOC_FLOOR_SUM_MW` and
+`ALLOC_STATUS` read X. The X reaches the regulator and PLL requests and codes
+of the 59 present domains in cycle 1,671, then `DVFS_STATUS` and the four
+domain-error words, and, through the floor sum, `CAP_GRANT_MW`, `CAP_INTEG_LO`
+and `CAP_STATUS` after the next capping run (first read in cycle 2,597). No
+locked P-state changes. The level search's accumulator
+(`g_ivr.u_alloc.u_level.acc_r`, 22 flops without reset) is X when the run
+starts and keeps bits 8, 9 and 20 at X after its floor-sum pass. Trial bit 11
+and then the level and the lane allocations follow. With that accumulator set
+to 0 before the run, the level search stays known, but the front's
+accumulator (`g_ivr.u_alloc.acc_r`), also X at the start, keeps bits 1, 4 to
+6, 13 and 14 at X in the quantization phase, and the total, the remainder,
+the promotion and the targets follow. The rail netlist runs the same loop
+with no X. Whether these X come from the pessimism of four-state gate
+simulation or from results that really depend on the power-up state of those
+flops was not settled. The netlist run of `ep_random_a` in the table, which
+starts every flop at a random value, matched the reference model.
 
 The two netlist tests of rail ran in 8 s together. The netlists could not
 be built with the cell models. That build of the older rail netlist was
