@@ -8,12 +8,14 @@ class test_dvfs_vf_falling extends lat_test_base;
 
   vf_entry_t table_vf[NPSTATE];
   int pll_late = LATE;
+  int middle = 0;
 
   virtual function void configure();
     env.log_codes = 0;
     env.log_current = 0;
     env.max_ticks = 40 * 1024;
     void'($value$plusargs("PLL_LATE=%d", pll_late));
+    void'($value$plusargs("MIDDLE=%d", middle));
   endfunction
 
   task wait_idle();
@@ -77,8 +79,9 @@ class test_dvfs_vf_falling extends lat_test_base;
     env.pll.fault[PLL_A] = FAULT_LATE;
     env.pll.fault_extra[PLL_A] = pll_late;
 
-    // Lower A to P0 and send B to P3, so the regulator moves to P3
-    set_targets(0, 3, 0);
+    // Send A to its middle P-state and B to P3, so the regulator moves to P3
+    // In the ivr build B has a regulator of its own, so A's middle P-state must be 3 there.
+    set_targets(middle, 3, 0);
 
     // Wait for the regulator to start its move to P3
     do env.wait_cycles(1);
@@ -88,7 +91,8 @@ class test_dvfs_vf_falling extends lat_test_base;
       error("the regulator never requested the P3 voltage");
       return;
     end
-    note($sformatf("regulator %0d requests P3 at cycle %0d, A at P0", VREG, env.cycle));
+    note($sformatf("regulator %0d requests P3 at cycle %0d, A sent to P%0d", VREG, env.cycle,
+                   middle));
 
     // Send A back to P2 while the regulator is still moving
     set_targets(2, 3, 0);

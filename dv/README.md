@@ -410,7 +410,8 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `dvfs_boot_low` | Reset, `DVFS_BOOT_PSTATE = 8` written in the request gap with every regulator at the P0 voltage, then DVFS enabled. No PLL runs above the frequency of its regulator's voltage, and every domain ends at its boot state |
 | `dvfs_boot_held` | The same boot with every regulator leaving reset at the P-state 8 voltage (`vreg.boot_vcode`) |
 | `dvfs_reset_table_boot8`, `dvfs_reset_table_boot0` | A written VF table with the reset voltages and every frequency one P-state up (0xFF at P15), every domain run at P15 by manual targets, then a reset with every PLL above what the reset table allows at its voltage. After the reset the boot P-state is written in the request gap. Every PLL's first request rises in cycle `DVFS_REQ_GAP + 2` at the boot P-state of the reset table if it fits the P0 ceiling and at P0 otherwise, each regulator requests the boot voltage four cycles after the last lock of its PLLs seen at the port, a PLL that booted at P0 requests the boot P-state four cycles after its regulator's acknowledge, and every domain, core P-state, `DVFS_FIDX` and `DVFS_VIDX` ends at the boot P-state before the first targets. The safety monitor must flag nothing after the reset |
-| `dvfs_vf_falling`, `dvfs_vf_falling_locked` | Rail build. A written VF table whose frequency code falls from P2 (0x60) to P3 (0x50) while its voltage code rises, regulator 0 moved from P2 to P3 by manual targets with its acknowledge 2,500 cycles late, and PLL 0 sent back to P2 while the regulator moves. In `dvfs_vf_falling` PLL 0 is late by 2,500 cycles too, so its request is still high when the regulator acknowledges, and in `dvfs_vf_falling_locked` (`+PLL_LATE=0`) it locks first. Once the regulator reads P3 in `DVFS_VIDX`, every PLL's frequency must be at most the frequency code of its regulator's acknowledged entry |
+| `dvfs_vf_falling`, `dvfs_vf_falling_locked`, `dvfs_vf_falling_ivr` | A written VF table whose frequency code falls from P2 (0x60) to P3 (0x50) while its voltage code rises, regulator 0 moved from P2 to P3 by manual targets with its acknowledge 2,500 cycles late, and PLL 0 sent back to P2 while the regulator moves. In `dvfs_vf_falling` (rail) PLL 0 is late by 2,500 cycles too, so its request is still high when the regulator acknowledges, and in `dvfs_vf_falling_locked` (rail, `+PLL_LATE=0`) it locks first. In the rail build PLL 0 goes to P0 and PLL 1, on the same regulator, to P3 to move the regulator. `dvfs_vf_falling_ivr` (`+MIDDLE=3`) sends PLL 0 itself to P3 instead, because each ivr regulator has one PLL. Once the regulator reads P3 in `DVFS_VIDX`, every PLL's frequency must be at most the frequency code of its regulator's acknowledged entry |
+| `dvfs_boot_falling` | Rail build. A written VF table whose frequency code falls from P0 to P1, every manual target at P1 and the sequencer enabled with PLL 1 late by 1,000 cycles. `DVFS_BOOT_PSTATE = 1` is written 200 cycles after the enable, when PLLs 0, 2 and 3 have locked at P0 and PLL 1 still locks at P0. Regulator 0 must then request again, and after six epochs `DVFS_VIDX(0)` and `DVFS_FIDX` of its four PLLs must read 1 |
 | `droop_directed` | Latency 6 on every cluster in both scopes, the `DRP_THRESH[5] = 0x2A` and `DRP_RELEASE_DWELL = 96` case, re-arm at the trip code plus one, escalation, trips during the release ramp, the filter, threshold writes on a crossing |
 | `droop_rand_*` | Seeded droop waveforms with threshold writes around crossings, current trips and DVFS traffic, filter and scope fixed or changing |
 | `cur_limit` | Throttle 4 cycles after the Nth over-limit sample, release through the ramp, a droop on a held rail |
