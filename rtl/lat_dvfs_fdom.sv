@@ -215,49 +215,31 @@ module lat_dvfs_fdom
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_code <= fhb_r);
 
   // Table rewrites that void the ceiling rule
-  // The register block may take a table that puts the ceiling below the held bound, or one whose
-  // frequency codes decrease, under which a regulator that raises its voltage can lower the
-  // ceiling under a PLL raised meanwhile. The design keeps the ceiling rule under neither, so
-  // either drop suspends a_locked_fits until the next lock.
+  // The register block may take a table that puts the ceiling below the held bound. The design
+  // cannot keep the ceiling rule under it, so such a write suspends the ceiling checks until
+  // the next lock.
   vf_entry_t [NPSTATE-1:0] vf_prev_r;
-  logic                    vf_prev_ordered_r;
-  fcode_t                  ceiling_prev_r;
   logic                    vf_written;
-  logic                    ceiling_fell;
   logic                    vf_unsafe;
   logic                    vf_unsafe_r;
 
-  // Look for a decreasing frequency code
-  function automatic logic vf_ordered(vf_entry_t [NPSTATE-1:0] vf);
-    for (int q = 1; q < NPSTATE; q++) begin
-      if (vf[q].fcode < vf[q-1].fcode) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
+  // Judge a write in the cycle it arrives
+  assign vf_written = i_vf != vf_prev_r;
+  assign vf_unsafe  = vf_unsafe_r || (vf_written && (fhb_r > i_ceiling));
 
-  // Judge a write or a fall of the ceiling in the cycle it arrives
-  // The order is read only in a cycle without a write, when the table equals the one held from
-  // the cycle before, so it is worked out at a write or in reset rather than in every cycle.
-  assign vf_written   = i_vf != vf_prev_r;
-  assign ceiling_fell = i_ceiling < ceiling_prev_r;
-  assign vf_unsafe    = vf_unsafe_r
-      || ((vf_written || (ceiling_fell && !vf_prev_ordered_r)) && (fhb_r > i_ceiling));
-
-  // Hold the verdict until a lock, and follow the table through reset
+  // Hold the verdict until a lock
   always_ff @(posedge i_clk) begin
-    vf_prev_r      <= i_vf;
-    ceiling_prev_r <= i_ceiling;
-    if (!i_rst_n || vf_written) begin
-      vf_prev_ordered_r <= vf_ordered(i_vf);
-    end
+    vf_prev_r <= i_vf;
     if (!i_rst_n || hs_acked) begin
       vf_unsafe_r <= 1'b0;
     end else begin
       vf_unsafe_r <= vf_unsafe;
     end
   end
+
+  // Held code at or below the ceiling in every cycle, whatever the order of the table
+  a_code_ceiling_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !vf_unsafe |-> o_code <= i_ceiling);
 
   // Locked frequency fits a known regulator
   a_locked_fits :

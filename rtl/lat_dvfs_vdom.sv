@@ -57,6 +57,7 @@ module lat_dvfs_vdom
   vcode_t      vcode_acked_r;
   logic        ack_seen_r;
   logic        hold_r;
+  fcode_t      pend_fcode_r;
 
   // Epoch report
   pstate_t     start_idx_r;
@@ -71,6 +72,9 @@ module lat_dvfs_vdom
   pstate_t     vtarget;
   pstate_t     want_idx;
   fcode_t      want_fcode;
+  logic        boot_fits;
+  logic        zero_fits;
+  logic        target_fits;
   logic        fits;
   logic        want;
   logic        start;
@@ -93,28 +97,36 @@ module lat_dvfs_vdom
     end
   end
 
-  // Choose the next request
-  always_comb begin
-    if (boot_r) begin
-      want_idx = i_boot_pstate;
-    end else if (fresh) begin
-      want_idx = vlb_r;
-    end else begin
-      want_idx = vtarget;
-    end
-  end
-
-  // Check every frequency high bound against the new voltage
-  assign want_fcode = i_vf[want_idx].fcode;
-
-  always_comb begin
-    fits = 1'b1;
+  // Check every frequency high bound against a frequency code
+  function automatic logic all_fit(fcode_t [FPV-1:0] fhb, fcode_t fcode);
+    all_fit = 1'b1;
     for (int j = 0; j < FPV; j++) begin
-      if (i_fhb[j] > want_fcode) begin
-        fits = 1'b0;
+      if (fhb[j] > fcode) begin
+        all_fit = 1'b0;
       end
     end
+  endfunction
+
+  // Compare the boot, P0 and target choices side by side to keep the start shallow
+  assign boot_fits   = all_fit(i_fhb, i_vf[i_boot_pstate].fcode);
+  assign zero_fits   = all_fit(i_fhb, i_vf[0].fcode);
+  assign target_fits = all_fit(i_fhb, i_vf[fresh ? vlb_r : vtarget].fcode);
+
+  // Boot at P-state 0 while a PLL runs above the boot P-state's frequency
+  always_comb begin
+    if (boot_r) begin
+      want_idx = boot_fits ? i_boot_pstate : '0;
+      fits     = boot_fits || zero_fits;
+    end else if (fresh) begin
+      want_idx = vlb_r;
+      fits     = target_fits;
+    end else begin
+      want_idx = vtarget;
+      fits     = target_fits;
+    end
   end
+
+  assign want_fcode = i_vf[want_idx].fcode;
 
   // Boot after every PLL, refresh after a clear, otherwise follow the target
   always_comb begin
@@ -139,16 +151,20 @@ module lat_dvfs_vdom
       vcode_acked_r <= '0;
       ack_seen_r    <= 1'b0;
       hold_r        <= 1'b0;
+      pend_fcode_r  <= '1;
     end else begin
-      // Widen the low bound at a start
+      // Widen the low bound and fold the new frequency into the ceiling at a start
       if (start) begin
-        req_idx_r <= want_idx;
+        req_idx_r    <= want_idx;
+        pend_fcode_r <= (want_fcode < o_ceiling) ? want_fcode : o_ceiling;
         if (want_idx < vlb_r) begin
           vlb_r <= want_idx;
         end
       end
 
-      // Tighten it at an acknowledge, fall back on an error
+      // Tighten both at an acknowledge, fall back on an error
+      // The pending code survives an error and a clear, because an abandoned move can leave
+      // the regulator anywhere up to its code until a later acknowledge.
       if (hs_acked) begin
         vlb_r         <= req_idx_r;
         vidx_r        <= req_idx_r;
@@ -156,6 +172,7 @@ module lat_dvfs_vdom
         ack_seen_r    <= 1'b1;
         boot_r        <= 1'b0;
         known_r       <= 1'b1;
+        pend_fcode_r  <= '1;
       end else if (hs_err) begin
         boot_r  <= 1'b0;
         known_r <= 1'b0;
@@ -222,7 +239,7 @@ module lat_dvfs_vdom
   );
 
   // Outputs
-  assign o_ceiling = i_vf[vlb_r].fcode;
+  assign o_ceiling = (pend_fcode_r < i_vf[vlb_r].fcode) ? pend_fcode_r : i_vf[vlb_r].fcode;
   assign o_normal  = known_r;
   assign o_start   = start;
   assign o_err     = hs_err;
@@ -248,6 +265,31 @@ module lat_dvfs_vdom
   a_no_change_after_boundary_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_epoch_start && (vidx_r != vidx_prev_r) |-> hold_r);
+
+  // Ceiling never falls at an acknowledge, whatever the table
+  a_ceiling_kept_at_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hs_acked ##1 $stable(i_vf) |-> o_ceiling >= $past(o_ceiling));
+
+  // Ceiling never above the code of a start
+  a_ceiling_below_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start |=> o_ceiling <= $past(want_fcode));
+
+  // Ceiling never rises at a start
+  a_ceiling_kept_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start ##1 $stable(i_vf) |-> o_ceiling <= $past(o_ceiling));
+
+  // Boot start as soon as the engine is idle once every PLL has left boot and fits P-state 0
+  a_boot_starts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      boot_r && i_enable && hs_idle && !(|i_fboot) && zero_fits |-> start);
+
+  // Boot request above P-state 0 only when every PLL fits it
+  a_boot_choice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start && boot_r |-> ((want_idx == i_boot_pstate) ? boot_fits : (want_idx == '0)));
 `endif
 
   // Inductive invariants for the frequency proof
