@@ -1997,33 +1997,42 @@ for the acknowledge to fall, under the timeout.
 Safe bounds
 ~~~~~~~~~~~
 
-Each regulator ``d`` keeps a voltage low bound ``vlb[d]``, a P-state index.
-Each PLL ``f`` keeps a frequency high bound ``fhb[f]``, a frequency code.
+Each regulator ``d`` keeps a voltage low bound ``vlb[d]``, a P-state index,
+and a pending code ``pend[d]``, a frequency code. Each PLL ``f`` keeps a
+frequency high bound ``fhb[f]``, a frequency code. The ceiling of regulator
+``d`` is the lower of ``vf[vlb[d]].fcode`` and ``pend[d]``.
 
 .. list-table::
    :header-rows: 1
 
    * - Event
      - Voltage low bound
+     - Pending code
      - Frequency high bound
    * - Reset
      - 0
      - 0xFF
+     - 0xFF
    * - Request started to index ``q``
      - ``min(vlb, q)``
+     - ``min(ceiling, vf[q].fcode)``
      - ``max(fhb, vf[q].fcode)``
    * - Code acknowledged (index ``q``)
      - ``q``
+     - 0xFF
      - ``vf[q].fcode`` of the request
    * - Timeout, error, clear
      - unchanged
      - unchanged
+     - unchanged
 
 The code of a request is latched when it starts (``vf[q].vcode`` or
-``vf[q].fcode`` read in that cycle). The ceiling of regulator ``d`` is
-``vf[vlb[d]].fcode``. A bound that was widened by a request is tightened
-only when a code is acknowledged, so a withdrawn or abandoned request keeps
-counting until a later handshake completes. The acknowledged voltage index
+``vf[q].fcode`` read in that cycle), and the pending code takes the ceiling
+and ``vf[q].fcode`` of that cycle. The pending code therefore holds the
+lowest frequency of the acknowledged voltage and of every voltage requested
+since. A bound that was widened by a request is tightened only when a code is
+acknowledged, so a withdrawn or abandoned request keeps counting until a
+later handshake completes. The acknowledged voltage index
 ``o_vidx[d]`` becomes ``q`` and the locked P-state ``o_fidx[f]`` becomes
 ``q`` in the cycle after the acknowledge. Both reset to 0. ``o_vidx`` does
 not limit any start, and the low bound does.
@@ -2057,7 +2066,8 @@ the registers of that cycle.
      - ``q``
      - Condition
    * - Boot
-     - ``boot_pstate``
+     - ``boot_pstate`` if every PLL of ``d`` has ``fhb[f] <=
+       vf[boot_pstate].fcode``, otherwise 0
      - Every PLL of ``d`` has left boot mode
    * - Fresh
      - ``vlb[d]``
@@ -2105,21 +2115,28 @@ allows the new frequency, so the voltage is requested and acknowledged first.
 A lowering of frequency starts at once, and the voltage follows only when
 every PLL on the regulator fits the lower voltage, one epoch boundary at a
 time. No PLL request is ever above the ceiling, the boot request included.
-After reset the low bound is 0, so the ceiling is ``vf[0].fcode``, the
-frequency of the voltage that every regulator holds at reset release. Each
-PLL first goes to the boot P-state if its frequency fits that ceiling and to
-P-state 0 otherwise, and then its regulator goes to
+After reset the low bound is 0 and the pending code 0xFF, so the ceiling is
+``vf[0].fcode``, the frequency of the voltage that every regulator holds at
+reset release. Each PLL first goes to the boot P-state if its frequency fits
+that ceiling and to P-state 0 otherwise, and then its regulator goes to
 ``vf[boot_pstate].vcode``. A PLL that booted at P-state 0 is raised by the
 normal rules once that voltage is acknowledged, to ``boot_pstate`` if no
 allocator target has been loaded yet. With boot P-state 0 the boot request
-always fits. After a clear the fresh handshake never raises a value: the
+always fits. When a PLL runs above ``vf[boot_pstate].fcode``, which happens
+when the table's frequency falls from P-state 0 to the boot P-state or when
+``boot_pstate`` is written while the PLLs boot, the regulator requests
+``vf[0].vcode`` instead and reaches ``boot_pstate`` by the normal rules. After a clear the fresh handshake never raises a value: the
 regulator requests its low bound and the PLL the lower of its target and its
 last locked P-state.
 
-The ceiling is tied to the lowest voltage a regulator may hold only when the
-VF codes do not decrease with the P-state. With any other table the rules
-above still apply as written, so a PLL code never exceeds the ceiling of its
-regulator.
+When the VF codes do not decrease with the P-state, the pending code is
+never below ``vf[vlb[d]].fcode``, so the ceiling is the frequency of the
+lowest voltage the regulator may hold. With any other table the pending code
+keeps the ceiling at or below the frequency of the acknowledged voltage and of
+every voltage requested since. A request that fits lowers the ceiling only to
+a code at or above every ``fhb[f]``, and an acknowledge raises it to
+``vf[q].fcode``, which is at or above the pending code. A PLL code therefore
+never exceeds the ceiling of its regulator, whatever the table.
 
 Cycle timing
 ~~~~~~~~~~~~
@@ -2203,8 +2220,9 @@ including their retries, complete, and waiting P-state commands are sent.
 after reset when the acknowledges are low, that is in cycles 0 to ``G``.
 The register block refuses VF table writes under the conditions given in
 Refused transfers, so a table change never meets a handshake in flight.
-Bounds are indices and codes and survive a table change, so rewrite the
-table only while every domain holds values that are safe under both tables.
+Bounds and pending codes are indices and codes and survive a table change, so
+rewrite the table only while every domain holds values that are safe under
+both tables.
 
 A domain in error keeps its bounds, so a regulator in error still limits the
 PLLs on it, and a PLL in error still blocks a lowering of its regulator.
