@@ -270,10 +270,23 @@ class DvfsChecker:
             low = max(low, offset + 1)
         self.switch[epoch] = (low, high)
 
+    def ceiling(self, d, cycle):
+        """Ceiling of regulator d, the frequency of its low bound or its pending code if lower."""
+        table = self.table(cycle)
+        return min(table[self.vstate[d][1].at(cycle)][1], self.vstate[d].pending.at(cycle))
+
+    def regulator_boot(self, d, cycle):
+        """Boot P-state of regulator d, or P0 while a PLL on it runs above the boot frequency."""
+        table = self.table(cycle)
+        boot = self.boot_of(cycle)
+        plls = range(d * self.f_per_v, (d + 1) * self.f_per_v)
+        fits = all(self.fstate[f][1].at(cycle) <= table[boot][1] for f in plls)
+        return boot if fits else 0
+
     def regulator_wanted(self, d, cycle, mode, held, bound):
         """P-states that regulator d may start to in a mode, bound being its low bound."""
         if mode == "boot":
-            return {self.boot_of(cycle)}
+            return {self.regulator_boot(d, cycle)}
         if mode == "fresh":
             return {bound}
         plls = range(d * self.f_per_v, (d + 1) * self.f_per_v)
@@ -284,8 +297,7 @@ class DvfsChecker:
         """Boot P-state of PLL f, or P0 while the boot P-state is above its regulator's ceiling."""
         table = self.table(cycle)
         boot = self.boot_of(cycle)
-        ceiling = table[self.vstate[f // self.f_per_v][1].at(cycle)][1]
-        return boot if table[boot][1] <= ceiling else 0
+        return boot if table[boot][1] <= self.ceiling(f // self.f_per_v, cycle) else 0
 
     def pll_wanted(self, f, cycle, mode, held, bound=None):
         """P-states that PLL f may start to in a mode, held being its locked P-state."""
@@ -366,13 +378,14 @@ class DvfsChecker:
                 if start in vstarts.get(d, set()):
                     self.fail(f"{where}: regulator {d} starts in the same cycle")
                 m = mode.at(start)
-                ceiling = table[vbound.at(start)][1]
+                ceiling = self.ceiling(d, start)
                 held = index.at(start)
                 wanted = self.pll_wanted(f, start, m, held)
                 if table[q][1] > ceiling:
                     self.fail(f"{where}: frequency {table[q][1]:#04x} above the ceiling "
                               f"{ceiling:#04x} of regulator {d} (low bound "
-                              f"P{vbound.at(start)})")
+                              f"P{vbound.at(start)}, pending code "
+                              f"{self.vstate[d].pending.at(start):#04x})")
                 if m != "boot":
                     if m == "normal" and q == held:
                         self.fail(f"{where}: requests P{q}, which it already holds")
@@ -493,9 +506,9 @@ class DvfsChecker:
                 return False
             table = self.table(cycle)
             index, _bound, mode = self.fstate[f]
-            _vindex, vbound, vmode = self.vstate[d]
+            _vindex, _vbound, vmode = self.vstate[d]
             m = mode.at(cycle)
-            ceiling = table[vbound.at(cycle)][1]
+            ceiling = self.ceiling(d, cycle)
             if m == "boot":
                 return table[self.pll_boot(f, cycle)][1] <= ceiling
             held = index.at(cycle)
@@ -526,7 +539,7 @@ class DvfsChecker:
                 if m == "boot":
                     if any(self.fstate[f][2].at(cycle) == "boot" for f in plls):
                         return False
-                    want = boot
+                    want = self.regulator_boot(d, cycle)
                 elif m == "fresh":
                     want = bound.at(cycle)
                 else:

@@ -280,6 +280,9 @@ class Domain:
     sets the index and the bound from the next cycle, and timeouts, errors
     and clears leave both alone. The mode is boot until the first
     acknowledge or error, fresh from an error until the next acknowledge.
+    A regulator also keeps its pending code, 0xFF after reset and after an
+    acknowledge, and at a start to q the lower of its ceiling and the
+    frequency code of q. Errors and clears leave it alone.
 
     The port carries only the code, and the table may give several
     P-states the same code. A shared code of a start is resolved to the one
@@ -297,6 +300,7 @@ class Domain:
         self.index = Track(0)
         self.bound = Track(reset_bound)
         self.mode = Track("boot")
+        self.pending = Track(0xFF)
         self.starts = {}
         self.acks = {}
         self.shared = 0
@@ -320,6 +324,7 @@ class Domain:
         held = 0
         mode = "boot"
         pending = None
+        lowest = 0xFF
         for effective, kind, at, code in events:
             if kind == 2:
                 mode = "fresh"
@@ -350,6 +355,9 @@ class Domain:
                 self.starts[at] = q
                 pending = q
                 if q is not None:
+                    if self.field == 0:
+                        lowest = min(lowest, table[current][1], table[q][1])
+                        self.pending.set(effective, lowest)
                     current = widen(current, self.value(table, q))
                     self.bound.set(effective, current)
                 continue
@@ -372,9 +380,11 @@ class Domain:
             held = q
             mode = "normal"
             current = self.value(table, q)
+            lowest = 0xFF
             self.index.set(effective, q)
             self.mode.set(effective, mode)
             self.bound.set(effective, current)
+            self.pending.set(effective, lowest)
 
     def value(self, table, q):
         """Bound value of P-state q, its index for a regulator and its code for a PLL."""
