@@ -2111,23 +2111,24 @@ request in the same cycle. When both want to start in one cycle, the
 regulator starts and the PLL waits.
 
 These rules give the ordering. A raise waits until the voltage low bound
-allows the new frequency, so the voltage is requested and acknowledged first.
-A lowering of frequency starts at once, and the voltage follows only when
-every PLL on the regulator fits the lower voltage, one epoch boundary at a
-time. No PLL request is ever above the ceiling, the boot request included.
-After reset the low bound is 0 and the pending code 0xFF, so the ceiling is
-``vf[0].fcode``, the frequency of the voltage that every regulator holds at
-reset release. Each PLL first goes to the boot P-state if its frequency fits
-that ceiling and to P-state 0 otherwise, and then its regulator goes to
-``vf[boot_pstate].vcode``. A PLL that booted at P-state 0 is raised by the
-normal rules once that voltage is acknowledged, to ``boot_pstate`` if no
-allocator target has been loaded yet. With boot P-state 0 the boot request
-always fits. When a PLL runs above ``vf[boot_pstate].fcode``, which happens
-when the table's frequency falls from P-state 0 to the boot P-state or when
-``boot_pstate`` is written while the PLLs boot, the regulator requests
-``vf[0].vcode`` instead and reaches ``boot_pstate`` by the normal rules. After a clear the fresh handshake never raises a value: the
-regulator requests its low bound and the PLL the lower of its target and its
-last locked P-state.
+allows the new frequency, so the voltage is requested and acknowledged
+first. A lowering of frequency starts at once, and the voltage follows only
+when every PLL on the regulator fits the lower voltage, one epoch boundary
+at a time. No PLL request is ever above the ceiling, the boot request
+included. After reset the low bound is 0 and the pending code 0xFF, so the
+ceiling is ``vf[0].fcode``, the frequency of the voltage that every
+regulator holds at reset release. Each PLL first goes to the boot P-state if
+its frequency fits that ceiling and to P-state 0 otherwise, and then its
+regulator goes to ``vf[boot_pstate].vcode``. A PLL that booted at P-state 0
+is raised by the normal rules once that voltage is acknowledged, to
+``boot_pstate`` if no allocator target has been loaded yet. With boot
+P-state 0 the boot request always fits. When a PLL runs above
+``vf[boot_pstate].fcode``, which happens when the table's frequency falls
+from P-state 0 to the boot P-state or when ``boot_pstate`` is written while
+the PLLs boot, the regulator requests ``vf[0].vcode`` instead and reaches
+``boot_pstate`` by the normal rules. After a clear the fresh handshake never
+raises a value: the regulator requests its low bound and the PLL the lower
+of its target and its last locked P-state.
 
 When the VF codes do not decrease with the P-state, the pending code is
 never below ``vf[vlb[d]].fcode``, so the ceiling is the frequency of the
