@@ -769,12 +769,14 @@ machine has less than 3 GB of available memory (`--min-free-gb`), and a
 stopped step fails the check.
 
 No test of the list is checked by both the droop model and the reference
-model, so two tests are run:
+model, so two tests are run, and a third resets the block around the
+allocator run:
 
 | Test | Reason |
 |---|---|
 | `droop_during_vramp` | Crossings on every group while a regulator slews and a PLL waits for its lock. The test checks level 2 exactly 6 cycles after each crossing, the droop model checks every `THR` line at the core ports, and the handshake checks and safety monitor run throughout |
 | `ep_random_a` | 20 epochs of the whole epoch loop with the epoch-group settings, limits, gating and activity changed by register writes every epoch. Telemetry, estimator, averages, PI loop, allocator, P-state commands and DVFS handshakes all run, and `ep_check.py` compares every result register with the reference model bit for bit, the estimator included |
+| `ep_alloc_reset` | Resets before, inside and at the end of allocator runs, with every segment after a reset checked against the reference model by `ep_reset_check.py` |
 
 `GLS_TESTS=<regex>` runs other top-level tests instead.
 
@@ -903,54 +905,35 @@ set of cores in the loop run.
 ### Figures
 
 These figures were measured with `make gls VARIANT=rail BUILD_JOBS=2` and
-`make gls VARIANT=ivr BUILD_JOBS=2`, the two builds side by side on an
-otherwise idle machine, after `make synth` of each build on the same commit.
-The netlists are those of the present RTL. Every flop of both netlists is a
-`DFFHQx4`.
-
-The rows of the reset check, from the Icarus compile on, were measured again
-with the loop run, with `make gls VARIANT=rail GLS_CHECK=reset BUILD_JOBS=2`
-and then the same for ivr, each with `NETLIST=` set to a netlist of a new
-`make synth` of the present RTL. The two netlists have the flop counts above,
-and their idle and read runs leave the same flops at X as before. The machine
-was shared with other jobs, so the idle and read runs took longer than in the
-first measurement.
+`make gls VARIANT=ivr BUILD_JOBS=2` on the netlists of `make synth` of the
+present RTL. The machine was shared with layout runs, so the times are
+longer than on an idle machine, and the ivr netlist tests were run with
+`GLS_CHECK=top` after the reset check (`GLS_CHECK=reset`), because the first
+netlist bench build stopped at the 3 GB free-memory limit while two layouts
+ran beside it. Every flop of both netlists is a `DFFHQx4`.
 
 | Step | rail | ivr |
 |---|---|---|
-| `make synth` | 251,696 cells, 8 min 56 s, 1.0 GB | 402,839 cells, 12 min 56 s, 1.7 GB |
-| Netlist | 54 cell types, 25,283 flops | 53 cell types, 41,092 flops |
-| yosys cell flattening | 599,013 gates and flops, 56 s, 2.61 GB | 932,156 gates and flops, 108 s, 4.18 GB |
-| Verilator build of the flattened netlist bench | 418 s, 3.09 GB | 608 s, 4.79 GB |
-| `droop_during_vramp` | Passed | Passed, 5.5 s |
-| `ep_random_a` | Passed | Passed, 6.7 s |
-| Icarus compile of the reset bench | 20 s, 2.62 GB | 34 s, 4.17 GB |
-| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 6,803 still X after the reset edges, 2,368 at the end (`u_evt_log` entries only), 94 s | Passed. 7,248 X after the reset edges, 7,150 at the end (2,368 `u_evt_log` entries, the rest data flops of the allocator's level search, front and promotion walk), 150 s |
-| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 3,968 X at the end, 18 s | Passed, the same read, 4,724 X at the end, 26 s |
-| Loop run, 5,120 cycles | Passed. 313 writes, 55 reads before the first result and 1,870 after it, none unknown, in 34 passes. 292 P-state landings up to P5, 19 regulator and 73 PLL requests. 3,968 X at the end of epoch 0, 2,368 (`u_evt_log` only) from the end of epoch 1 on, 238 s, 0.87 GB | Failed (see below). 361 writes, 211 reads before the first result, none unknown, and 1,899 after it in 9 passes, 546 of them unknown. Outputs X in 3,449 cycles from cycle 1,671. 4,724 X at the end of epoch 0 and 11,693 at the end, 420 s, 1.38 GB |
-| Whole `make gls`, before the loop run was added | 9 min 47 s, 3.2 GB peak | 15 min 28 s, 5.0 GB peak |
-| `make gls GLS_CHECK=reset` | 6 min 12 s, 2.62 GB peak | 10 min 32 s, 4.17 GB peak |
+| `make synth` | 254,715 cells, 10 min 45 s, 1.1 GB | 420,258 cells, 18 min 51 s, 1.8 GB |
+| Netlist | 56 cell types, 25,315 flops | 52 cell types, 41,604 flops |
+| yosys cell flattening | 613,646 gates and flops, 66 s, 2.63 GB | 1,004,398 gates and flops, 120 s, 4.36 GB |
+| Verilator build of the flattened netlist bench | 576 s, 3.17 GB | 426 s, 5.17 GB, on objects cached by a first build stopped at the memory limit |
+| `droop_during_vramp` | Passed, 3.2 s | Passed, 4.6 s |
+| `ep_random_a` | Passed, 4.6 s | Passed, 6.4 s |
+| `ep_alloc_reset` | Passed, 59.7 s | Passed, 86.4 s |
+| Icarus compile of the reset bench | 22 s, 2.65 GB | 32 s, 4.37 GB |
+| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 6,796 still X after the reset edges, 2,368 at the end (`u_evt_log` entries only), 90 s | Passed. 7,166 X after the reset edges, 2,368 at the end (`u_evt_log` entries only), 156 s |
+| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 3,968 X at the end, 20 s | Passed, the same read, 4,702 X at the end, 32 s |
+| Loop run, 5,120 cycles | Passed. 313 writes, 1,870 reads from the first result on, none unknown, in 34 passes. 292 P-state landings up to P5, 19 regulator and 73 PLL requests, all acknowledged. 3,968 X at the end of epoch 0, 2,368 (`u_evt_log` only) from the end of epoch 1 on, 250 s, 0.89 GB | Passed. 361 writes, 1,899 reads from the first result on, none unknown, in 9 passes. 283 P-state landings up to P5, 283 regulator and 283 PLL requests, all acknowledged. 4,702 X at the end of epoch 0, 2,368 (`u_evt_log` only) from the end of epoch 1 on, 422 s, 1.45 GB |
 
-The loop run of the ivr netlist fails. The first allocator run after reset
-starts with the grant in cycle 1,349 and publishes in cycle 1,669. From then
-on `ALLOC_TARGET` of every present domain, `ALLOC_FLOOR_SUM_MW` and
-`ALLOC_STATUS` read X. The X reaches the regulator and PLL requests and codes
-of the 59 present domains in cycle 1,671, then `DVFS_STATUS` and the four
-domain-error words, and, through the floor sum, `CAP_GRANT_MW`, `CAP_INTEG_LO`
-and `CAP_STATUS` after the next capping run (first read in cycle 2,597). No
-locked P-state changes. The level search's accumulator
-(`g_ivr.u_alloc.u_level.acc_r`, 22 flops without reset) is X when the run
-starts and keeps bits 8, 9 and 20 at X after its floor-sum pass. Trial bit 11
-and then the level and the lane allocations follow. With that accumulator set
-to 0 before the run, the level search stays known, but the front's
-accumulator (`g_ivr.u_alloc.acc_r`), also X at the start, keeps bits 1, 4 to
-6, 13 and 14 at X in the quantization phase, and the total, the remainder,
-the promotion and the targets follow. The rail netlist runs the same loop
-with no X. Whether these X come from the pessimism of four-state gate
-simulation or from results that really depend on the power-up state of those
-flops was not settled. The netlist run of `ep_random_a` in the table, which
-starts every flop at a random value, matched the reference model.
+The loop run of the ivr netlist failed before the ivr level search's running
+sum and the ivr front's pricing accumulator were given a reset. The first
+allocator run after reset then published X in every `ALLOC_TARGET`,
+`ALLOC_FLOOR_SUM_MW` and `ALLOC_STATUS`, and the X reached the regulator and
+PLL ports and, through the floor sum, the capping results. Each accumulator
+is replaced by the first beat of every pass in the RTL, but the synthesized
+adder carried the power-up X past that select in four-state simulation.
 
-The two netlist tests of rail ran in 8 s together. The netlists could not
-be built with the cell models. That build of the older rail netlist was
-stopped after 32 minutes with `verilator_bin` at 6.4 GB and two compilers at 3.8 GB each.
+The netlists could not be built with the cell models under Verilator. That
+build of an older rail netlist was stopped after 32 minutes with
+`verilator_bin` at 6.4 GB and two compilers at 3.8 GB each.
