@@ -131,10 +131,10 @@ and no power figure is measured.
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles, with the timeout and the gap each held at a constant from 0 to 5 | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 97.7 s wall-clock time on a shared machine | `make equiv` |
-| One 400 MHz clock on ASAP7 | rail: 251,696 cells, 31,340 um2, worst setup slack +468.7 ps (a DVFS setting of the register block into a PLL handshake counter). ivr: 402,839 cells, 49,002 um2, worst setup slack +519.8 ps (a regulator's low bound into its PLL handshake counter). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 8 min 56 s and 1.0 GB (rail) and 12 min 56 s and 1.7 GB (ivr), the two builds side by side. The allocator's modules together: rail 83,438 cells (alloc 19,670, alloc_level 21,892, alloc_ptab 4,899, alloc_rail_price 36,977), ivr 75,100 (alloc 34,167, alloc_level 26,001, alloc_ptab 3,232, alloc_publish 11,700), each in the synthesis of its own layout partition | `make synth`, `make pnr PNR_STEP=synth` |
+| One 400 MHz clock on ASAP7 | rail: 254,715 cells, 31,633 um2, worst setup slack +521.4 ps (a DVFS setting of the register block into a PLL handshake counter). ivr: 420,258 cells, 51,023 um2, worst setup slack +404.6 ps (a DVFS setting of the register block into a PLL handshake counter). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 10 min 45 s and 1.1 GB (rail) and 18 min 51 s and 1.8 GB (ivr), the two builds side by side beside layout runs. The allocator's partitions, each in the synthesis of its own layout run: rail alloc 22,971, alloc_level 22,044 (synthesis only), alloc_ptab 4,899, alloc_rail_price 36,977; ivr alloc 33,576, alloc_level 33,073, alloc_ptab 3,232, alloc_publish 14,771 | `make synth`, `make pnr PNR_STEP=synth` |
 | Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 27 of 27 partitions routed clean (the eleven units shared with ivr counted here). ivr: 16 of 16 routed clean, the ivr dvfs partition at 16 of its 64 regulator and PLL domains. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
-| The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model) and `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) pass on the netlist of each build, synthesized from the present RTL (rail 25,283 and ivr 41,092 flops, the same netlists as above). `make gls` took 9 min 47 s and 3.2 GB (rail) and 15 min 28 s and 5.0 GB (ivr), the two builds side by side, most of it the Verilator build of the netlist bench (418 s and 608 s) | `make gls` |
-| The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, and an APB read set up in cycle 0 returns known data with PSLVERR low (same netlists) | `make gls` |
+| The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) and `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model) pass on the netlist of each build, synthesized from the present RTL (rail 25,315 and ivr 41,604 flops, the netlists above). The Verilator build of the netlist bench took 576 s and 3.2 GB (rail) and 426 s and 5.2 GB (ivr, on objects cached by a first build that stopped at the free-memory limit beside two layouts) | `make gls` |
+| The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, an APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with only the 2,368 event-log entry flops still X at its end (same netlists) | `make gls` |
 | 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 1,884 of 1,884, branches 678 of 678, cover points 127 of 127. ivr: lines 1,830 of 1,830, branches 670 of 670, cover points 127 of 127. 77 (rail) and 74 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
 
 The step of the long limit itself has no target. `ep_limit_step` measures
