@@ -421,25 +421,6 @@ module lat_gls_reset_tb;
     end
   endtask
 
-  // Step one regulator or PLL model through its four-phase handshake
-  task automatic device_step(input logic req, input int delay, inout logic ack, inout int wait_count,
-                             inout int acks);
-    if (req === 1'b1 && !ack) begin
-      wait_count++;
-      if (wait_count >= delay) begin
-        ack        = 1'b1;
-        wait_count = 0;
-        acks++;
-      end
-    end else if (req !== 1'b1 && ack) begin
-      wait_count++;
-      if (wait_count >= ACK_DROP_DELAY) begin
-        ack        = 1'b0;
-        wait_count = 0;
-      end
-    end else wait_count = 0;
-  endtask
-
   // Drive telemetry beats in every present core's slots, sensor samples once an epoch, and the acknowledges
   task automatic drive_inputs();
     int epoch;
@@ -477,10 +458,38 @@ module lat_gls_reset_tb;
       end
 
       // Acknowledge a few cycles after a request rises and drop it a few cycles after the request falls
-      for (int v = 0; v < NV; v++)
-        device_step(vreg_req[v], VREG_ACK_DELAY + v % 4, vreg_ack[v], vreg_wait[v], vreg_acks);
-      for (int f = 0; f < NF; f++)
-        device_step(pll_req[f], PLL_ACK_DELAY + f % 4, pll_ack[f], pll_wait[f], pll_acks);
+      for (int v = 0; v < NV; v++) begin
+        if (vreg_req[v] === 1'b1 && !vreg_ack[v]) begin
+          vreg_wait[v]++;
+          if (vreg_wait[v] >= VREG_ACK_DELAY + v % 4) begin
+            vreg_ack[v]  = 1'b1;
+            vreg_wait[v] = 0;
+            vreg_acks++;
+          end
+        end else if (vreg_req[v] !== 1'b1 && vreg_ack[v]) begin
+          vreg_wait[v]++;
+          if (vreg_wait[v] >= ACK_DROP_DELAY) begin
+            vreg_ack[v]  = 1'b0;
+            vreg_wait[v] = 0;
+          end
+        end else vreg_wait[v] = 0;
+      end
+      for (int f = 0; f < NF; f++) begin
+        if (pll_req[f] === 1'b1 && !pll_ack[f]) begin
+          pll_wait[f]++;
+          if (pll_wait[f] >= PLL_ACK_DELAY + f % 4) begin
+            pll_ack[f]  = 1'b1;
+            pll_wait[f] = 0;
+            pll_acks++;
+          end
+        end else if (pll_req[f] !== 1'b1 && pll_ack[f]) begin
+          pll_wait[f]++;
+          if (pll_wait[f] >= ACK_DROP_DELAY) begin
+            pll_ack[f]  = 1'b0;
+            pll_wait[f] = 0;
+          end
+        end else pll_wait[f] = 0;
+      end
       @(negedge clk);
     end
     tlm_valid   = '0;
