@@ -212,8 +212,9 @@ partition marked not finished was not run to a routed layout, and the
 known-issues list says why. In a row that says re-timed, the flow's final
 report step timed the same routed layout again with the present SDC.
 Outside the register block, the synthesizable code of every unit is the
-code that was laid out. Several units' simulation-only checks and comments
-changed after their layout, which synthesis does not read.
+code that was laid out, except in the rows of rail alloc_level and ivr
+alloc, which say what changed since. Several units' simulation-only checks
+and comments changed after their layout, which synthesis does not read.
 
 | Partition | Build | Modules | Parameters | Cells | Area (um2) | Utilization (%) | Setup WC | TNS WC | Hold BC | Unrouted | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -255,7 +256,7 @@ changed after their layout, which synthesis does not read.
 | `regs_alloc_price` | ivr | lat_regs_alloc_price, lat_regs_table |  | 7,228 | 1,037 | 61.1 | 210.0 | 0.0 | 16.6 | 0 | 0 | clean, with its hit and read-only flags settling at 55% |
 | `regs_direct` | ivr | lat_regs_direct |  | 7,095 | 1,007 | 46.9 | 2.1 | 0.0 | 16.6 | 0 | 0 | clean, with the VF lock at its VF table, the write strobe at 45%, the write value at 50% and the error clears at 65%. Its worst path is the address to the read value (settling at 70%), with 2.1 ps to spare |
 | `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
-| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 34,167 | 4,506 | 17.3 | 11.0 | 0.0 | 9.7 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero, at 15% utilization for its 6,663 pins. Its first run missed setup by 22.8 ps (TNS -113.0) on the check flag from alloc_publish (settling at 20%) into the increment flops. Its worst path is now the grant into the publish start (settling at 30%) |
+| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 34,167 | 4,506 | 17.3 | 11.0 | 0.0 | 9.7 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero, at 15% utilization for its 6,663 pins. Its first run missed setup by 22.8 ps (TNS -113.0) on the check flag from alloc_publish (settling at 20%) into the increment flops. Its worst path is now the grant into the publish start (settling at 30%). Not laid out again after the front's pricing accumulator was given a reset: that layout's detailed route was killed at the machine's memory limit beside other layouts, after its global route had estimated -25.9 ps of setup on the grant into the publish start. Its synthesis now gives 33,576 cells |
 | `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 33,073 | 3,939 | 51.4 | 172.2 | 0.0 | 14.5 | 0 | 0 | clean, at 45% utilization for its pins, laid out again after its running sum was given a reset |
 | `alloc_ptab` | ivr | lat_alloc_ptab | NMAX 1 | 3,232 | 489 | 65.3 | 145.6 | 0.0 | 18.4 | 0 | 0 | clean |
 | `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 14,771 | 1,818 | 51.7 | 72.9 | 0.0 | 16.3 | 0 | 0 | clean, at 45% utilization for its pins, laid out again after the promotion walk's staged control was given a reset |
