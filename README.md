@@ -132,32 +132,36 @@ and no power figure is measured.
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 97.7 s wall-clock time on a shared machine | `make equiv` |
 | One 400 MHz clock on ASAP7 | rail: 254,715 cells, 31,633 um2, worst setup slack +521.4 ps (a DVFS setting of the register block into a PLL handshake counter). ivr: 420,258 cells, 51,023 um2, worst setup slack +404.6 ps (a DVFS setting of the register block into a PLL handshake counter). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 10 min 45 s and 1.1 GB (rail) and 18 min 51 s and 1.8 GB (ivr), the two builds side by side beside layout runs. The allocator's partitions, each in the synthesis of its own layout run: rail alloc 22,971, alloc_level 22,044 (synthesis only), alloc_ptab 4,899, alloc_rail_price 36,977; ivr alloc 33,576, alloc_level 33,073, alloc_ptab 3,232, alloc_publish 14,771 | `make synth`, `make pnr PNR_STEP=synth` |
-| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 27 of 27 partitions routed clean (the eleven units shared with ivr counted here). ivr: 16 of 16 routed clean, the ivr dvfs partition at 16 of its 64 regulator and PLL domains. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
+| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 26 of 27 partitions routed clean on their present RTL (the eleven units shared with ivr counted here), and alloc_level clean on the RTL before a reset that the rail build never reads. ivr: 15 of 16 routed clean on their present RTL, the dvfs partition at 16 of its 64 regulator and PLL domains. The alloc partition was clean on the RTL before its accumulator reset and was not laid out again to the end. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) and `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model) pass on the netlist of each build, synthesized from the present RTL (rail 25,315 and ivr 41,604 flops, the netlists above). The Verilator build of the netlist bench took 576 s and 3.2 GB (rail) and 426 s and 5.2 GB (ivr, on objects cached by a first build that stopped at the free-memory limit beside two layouts) | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, an APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with only the 2,368 event-log entry flops still X at its end (same netlists) | `make gls` |
-| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 1,884 of 1,884, branches 678 of 678, cover points 127 of 127. ivr: lines 1,830 of 1,830, branches 670 of 670, cover points 127 of 127. 77 (rail) and 74 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt` | `make test COVERAGE=1` |
+| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 1,897 of 1,897, branches 686 of 686, cover points 127 of 127. ivr: lines 1,846 of 1,846, branches 679 of 679, cover points 127 of 127. 186 (rail) and 183 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`. Counted from the coverage data of the latest `.ci/run`, after five exclusion lines were moved to the lines their code had moved to | `make test COVERAGE=1` |
 
 The step of the long limit itself has no target. `ep_limit_step` measures
 it. From 160,000 to 120,000 mW the long window is within 2% of the limit in
 20 epochs (rail and ivr), and back up in 21 (rail) and 20 (ivr) epochs, with
 overshoots of 19.8% and 13.8% of the step in the rail build.
 
-`make test COVERAGE=1` in `.ci/run` ran 160 tests in the rail build and 151
-in the ivr build, all passing. The mutant step ran 48 rail rows and 6 ivr
-rows (48 killed, 4 proved equivalent, 2 waived). The coverage figures above
-are from the run before the latest tests and were not read again. On a fresh
-clone with an empty HOME, measured with `/usr/bin/time`, `.ci/run` took:
+`make test COVERAGE=1` in the latest `.ci/run` ran 177 tests in the rail
+build and 166 in the ivr build, all passing, with one failing test listed as a
+known issue in each build (`spec_reset_first_cycle`). The mutant step ran 48
+rail rows and 6 ivr rows (48 killed, 4 proved equivalent, 2 waived). That run
+exited 1, because five coverage exclusions named lines that new comments had
+moved, so the coverage check refused them. The exclusions were moved to their
+lines and the coverage report was run again on that run's data, and it
+passes. `.ci/run` was not run again after that change. On a fresh clone with
+an empty HOME, measured with `/usr/bin/time`, `.ci/run` took:
 
 | Cores | Wall time | CPU seconds | Tests | Proofs and equivalence | Mutants |
 |---|---|---|---|---|---|
-| 8 | 11 min 57 s | 4,899 | rail and ivr beside the rest, `long_run` 488 s | 20 proofs (333 CPU s) and `make equiv` (72 CPU s) | 711 s wall, 1,726 CPU s |
+| 8 | 16 min 1 s, beside a layout run | 4,869 | rail and ivr beside the rest, `long_run` 581 s | 20 proofs (365 CPU s) and `make equiv` (64 CPU s) | 583 s wall, 1,578 CPU s |
 | 2 (`taskset -c 0,1`) | 38 min 59 s | 4,572 | rail 21 min 48 s, ivr 35 min 18 s | 313 and 96 CPU s, started after the rail tests and done 11 min later | 1,028 s wall, 1,377 CPU s, started after the rail tests |
 
-The two-core row was measured on an earlier version with 276 tests and 46
-mutant rows, and has not been measured again since the 19 tests and 4
-mutant rows added after it, which took 719 CPU s more on eight cores. The
-longest single step is `long_run` under coverage (611 s on eight cores in
-the latest run, 486 s on two in the earlier one). A machine that is slower per core takes longer in proportion. The Verilator builds go through ccache when it is installed
+The eight-core row was measured while the layout of one partition ran on
+the same machine. The two-core row was measured on an earlier version with
+276 tests and 46 mutant rows, and has not been measured again on the present
+343 tests and 54 rows. The longest single step is `long_run` under coverage
+(581 s on eight cores in the latest run, 486 s on two in the earlier one). A machine that is slower per core takes longer in proportion. The Verilator builds go through ccache when it is installed
 (`.ci/run` installs it), so the mutant copies reuse the objects of the
 modules they do not change, and a unit bench that compiles to the same
 objects in both builds is compiled once.
@@ -260,7 +264,7 @@ and comments changed after their layout, which synthesis does not read.
 | `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 33,073 | 3,939 | 51.4 | 172.2 | 0.0 | 14.5 | 0 | 0 | clean, at 45% utilization for its pins, laid out again after its running sum was given a reset |
 | `alloc_ptab` | ivr | lat_alloc_ptab | NMAX 1 | 3,232 | 489 | 65.3 | 145.6 | 0.0 | 18.4 | 0 | 0 | clean |
 | `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 14,771 | 1,818 | 51.7 | 72.9 | 0.0 | 16.3 | 0 | 0 | clean, at 45% utilization for its pins, laid out again after the promotion walk's staged control was given a reset |
-| `dvfs` | ivr | lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs (lat_dvfs_ivr holds no logic) | NVD 16 of 64, FPV 1 | 37,882 | 4,497 | 56.5 | 12.3 | 0.0 | 15.4 | 0 | 0 | clean on its second run, with the error clears settling at 65%. The first run, with them at 85%, missed setup by 197.9 ps (TNS -41,313 ps) on the clear into the handshake counters |
+| `dvfs` | ivr | lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs (lat_dvfs_ivr holds no logic) | NVD 16 of 64, FPV 1 | 44,906 | 5,116 | 56.5 | 33.0 | 0.0 | 13.8 | 0 | 0 | clean, laid out again with the regulators' pending frequency code and boot fallback. Its detailed route was killed once at the machine's memory limit beside other layouts and restarted. An earlier layout, with the error clears at 85%, missed setup by 197.9 ps on the clear into the handshake counters |
 
 ## Known issues
 
