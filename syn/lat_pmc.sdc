@@ -131,7 +131,8 @@ set settle_table {
         lat_cut_u_ptab__i_pcoef* lat_cut_u_ptab__i_vsq*
         lat_cut_u_rail_price__i_pcoef* lat_cut_u_rail_price__i_vsq*
         lat_cut_u_ptab__o_done lat_cut_u_level__o_done o_busy i_dvfs_busy
-        lat_cut_u_publish__i_start lat_cut_u_publish__i_handover}
+        lat_cut_u_publish__i_handover}
+  0.40 {lat_cut_u_publish__i_start}
   0.35 {lat_cut_u_tables__o_value* lat_cut_u_tables__o_base*}
   0.36 {lat_cut_u_tables__i_addr* lat_cut_u_limits__i_addr* lat_cut_u_direct__i_addr*
         lat_cut_u_evt__i_addr*}
@@ -208,9 +209,12 @@ if {$design eq "lat_alloc_level"} {
 if {$design eq "lat_alloc_ptab"} {
   lappend settle_table 0.30 {i_start i_pcoef* i_vsq* o_done}
 }
-# The ivr run start is the grant gated by the publish stage's idle flag
+# The ivr run start is the grant gated by the publish stage's idle flag.
+# It settles at 40% because the grant reaches the allocator front at 20% and
+# crosses its whole die to the publish pins, while the publish stage only
+# loads its phase register from the start.
 if {$design eq "lat_alloc_publish"} {
-  lappend settle_table 0.30 {i_start i_handover}
+  lappend settle_table 0.30 {i_handover} 0.40 {i_start}
 }
 if {$design eq "lat_alloc_rail_price"} {
   lappend settle_table 0.30 {i_pstate* i_pcoef* i_vsq*}
