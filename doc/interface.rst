@@ -1768,12 +1768,18 @@ of the algorithm above whatever the lane count.
      - 8
      - 12
 
-A level pass takes 5 cycles in the rail build (one beat) and 9 in the ivr
-build (4 beats). The publish takes one cycle to start the remainder
-promotion, so that phase and the pricing after it begin one cycle after the
-phase before them ends. The last phase ends in cycle ``t0 + 262`` in the rail
-build and ``t0 + 266`` in the ivr build, and the run then waits for the
-publish cycle ``t0 + 320`` with 58 and 54 cycles in hand.
+The level search makes its 26 passes one after the other from ``t0 + 1``,
+the floor pass, the 24 trial-bit passes and the final pass, and no two passes
+overlap. Each of the first 25 takes 5 cycles in the rail build (one beat) and
+9 in the ivr build (4 beats). The final pass only writes the allocations at
+the level found and sums nothing, so it takes 3 and 7 cycles and the search
+ends in ``t0 + 128`` and ``t0 + 232``.
+
+The publish takes one cycle to start the remainder promotion, so that phase
+and the pricing after it begin one cycle after the phase before them ends.
+The last phase ends in cycle ``t0 + 262`` in the rail build and ``t0 + 266``
+in the ivr build, and the run then waits for the publish cycle ``t0 + 320``
+with 58 and 54 cycles in hand.
 
 The promotion visits the rows from the one that holds ``p``. In the first
 beat the lanes below ``p mod LANES`` are masked, the other rows follow in
