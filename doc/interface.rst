@@ -2056,6 +2056,9 @@ A regulator and a PLL are each in one of three modes.
 The target ``T[f]`` of PLL ``f`` is ``i_target[f]`` as loaded in the last
 cycle with ``i_target_valid`` high. Until the first such cycle after reset,
 ``T[f]`` is ``boot_pstate``. A loaded target is used from the next cycle.
+In the full design ``i_target_valid`` is the allocator's ``o_valid``, so new
+targets are used from epoch cycle 646, and a request that one of them starts
+raises ``o_vreg_req`` or ``o_pll_req`` in epoch cycle 647 at the earliest.
 The voltage target of regulator ``d`` is the highest ``T[f]`` of its PLLs.
 
 Starting a request
