@@ -1329,7 +1329,11 @@ previous epoch, with the floors and present cores of that run, or 0 before
 the first allocator run after reset.
 
 Reset sets ``I``, ``o_grant_mw``, ``o_headroom``, ``o_sat_hi``,
-``o_sat_lo`` and ``o_valid`` to 0 and ``o_bind`` to 31.
+``o_sat_lo`` and ``o_valid`` to 0 and ``o_bind`` to 31. A reset abandons a
+run that is in progress or in its ``o_valid`` cycle, and no result of that
+run reaches the allocator or the registers. The estimator gives no result in
+epoch 0, so the first grant after reset is ready in epoch cycle 325 of epoch
+1 (cycle 1349), computed with ``I = 0`` and a floor sum of 0.
 
 Headroom
 ~~~~~~~~
