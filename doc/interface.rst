@@ -2191,7 +2191,9 @@ from ``t+1`` and holds until the cycle after ``i_ps_gnt[f]`` is high. The
 command is ``{valid 1, PS_MODE_CLUSTER, dest {f, 2'b00}, group_mask 0,
 pstate q}`` in the rail build and ``{valid 1, PS_MODE_CORE, dest f,
 group_mask 0, pstate q}`` in the ivr build. ``o_ps_cmd[f]`` is all zero while
-``o_ps_req[f]`` is low. A second acknowledge (a retry) in the grant cycle
+``o_ps_req[f]`` is low. A second acknowledge (a retry) seen while the command
+still waits for its grant leaves that command in place, so one command is
+sent. A second acknowledge (a retry) in the grant cycle
 keeps the request high with its index.
 
 Voltage report
