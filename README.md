@@ -131,7 +131,7 @@ and no power figure is measured.
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles, with the timeout and the gap each held at a constant from 0 to 5 | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 97.7 s wall-clock time on a shared machine | `make equiv` |
-| One 400 MHz clock on ASAP7 | rail: 254,715 cells, 31,633 um2, worst setup slack +521.4 ps (a DVFS setting of the register block into a PLL handshake counter). ivr: 420,258 cells, 51,023 um2, worst setup slack +404.6 ps (a DVFS setting of the register block into a PLL handshake counter). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 10 min 45 s and 1.1 GB (rail) and 18 min 51 s and 1.8 GB (ivr), the two builds side by side beside layout runs. The allocator's partitions, each in the synthesis of its own layout run: rail alloc 22,971, alloc_level 22,044 (synthesis only), alloc_ptab 4,899, alloc_rail_price 36,977; ivr alloc 33,576, alloc_level 33,073, alloc_ptab 3,232, alloc_publish 14,771 | `make synth`, `make pnr PNR_STEP=synth` |
+| One 400 MHz clock on ASAP7 | rail: 254,715 cells, 31,633 um2, worst setup slack +521.4 ps (a DVFS setting of the register block into a PLL handshake counter). ivr: 420,258 cells, 51,023 um2, worst setup slack +404.6 ps (a DVFS setting of the register block into a PLL handshake counter). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 10 min 45 s and 1.1 GB (rail) and 18 min 51 s and 1.8 GB (ivr), the two builds side by side beside layout runs. The allocator's partitions, each in the synthesis of its own layout run: rail alloc 20,280, alloc_level 22,044, alloc_ptab 4,899, alloc_rail_price 36,977; ivr alloc 33,576, alloc_level 26,676, alloc_ptab 3,232, alloc_publish 11,912 | `make synth`, `make pnr PNR_STEP=synth` |
 | Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 26 of 27 partitions routed clean on their present RTL (the eleven units shared with ivr counted here), and alloc_level clean on the RTL before a reset that the rail build never reads. ivr: 15 of 16 routed clean on their present RTL, the dvfs partition at 16 of its 64 regulator and PLL domains. The alloc partition was clean on the RTL before its accumulator reset and was not laid out again to the end. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) and `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model) pass on the netlist of each build, synthesized from the present RTL (rail 25,315 and ivr 41,604 flops, the netlists above). The Verilator build of the netlist bench took 576 s and 3.2 GB (rail) and 426 s and 5.2 GB (ivr, on objects cached by a first build that stopped at the free-memory limit beside two layouts) | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, an APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with only the 2,368 event-log entry flops still X at its end (same netlists) | `make gls` |
@@ -244,11 +244,11 @@ and comments changed after their layout, which synthesis does not read.
 | `regs_direct` | rail | lat_regs_direct |  | 5,390 | 831 | 67.0 | 31.2 | 0.0 | 16.7 | 0 | 0 | clean, with the VF lock at its VF table, the write strobe at 45%, the write value at 50% and the error clears at 65%. Its worst path is the address to the read value (settling at 70%) |
 | `regs_limits` | both | lat_regs_limits |  | 6,767 | 990 | 61.0 | 42.6 | 0.0 | 17.5 | 0 | 0 | clean, laid out in each build with identical figures before it became a unit the same in both (write strobe and value settling at 75%, later than the present 45% and 50%) |
 | `regs_evt` | rail | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
-| `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 22,971 | 2,531 | 38.2 | 20.2 | 0.0 | 17.6 | 0 | 0 | clean, laid out again after the promotion walk's staged last-beat flag, row and lane mask were given a reset |
-| `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 21,892 | 2,813 | 57.8 | 225.3 | 0.0 | 18.9 | 0 | 0 | clean on the RTL before its running sum was given a reset, which the rail build never reads (one beat a pass). Not laid out again: its synthesis now maps to 22,044 cells with the same 958 flops |
+| `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 20,280 | 2,531 | 38.2 | 20.2 | 0.0 | 17.6 | 0 | 0 | clean, laid out again after the promotion walk's staged last-beat flag, row and lane mask were given a reset |
+| `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 22,044 | 2,811 | 57.7 | 224.7 | 0.0 | 15.9 | 0 | 0 | clean, laid out again after its running sum was given a reset |
 | `alloc_ptab` | rail | lat_alloc_ptab | NMAX 4 | 4,899 | 736 | 47.1 | 123.4 | 0.0 | 16.0 | 0 | 0 | clean |
 | `alloc_rail_price` | rail | lat_alloc_rail_price |  | 36,977 | 4,374 | 55.9 | 214.3 | 0.0 | 16.5 | 0 | 0 | clean |
-| `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 23,392 | 2,664 | 56.5 | 1.1 | 0.0 | 16.6 | 0 | 0 | clean, laid out again with the regulators' pending frequency code and boot fallback, with 1.1 ps of setup to spare |
+| `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 22,774 | 2,664 | 56.5 | 1.1 | 0.0 | 16.6 | 0 | 0 | clean, laid out again with the regulators' pending frequency code and boot fallback, with 1.1 ps of setup to spare |
 | `sync_vreg` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
 | `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 651 | 23.4 | 26.4 | 0.0 | 18.4 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero (the first run missed by 12.4 ps on the P-state grant from 64 requests to o_ps_gnt) |
@@ -261,10 +261,10 @@ and comments changed after their layout, which synthesis does not read.
 | `regs_direct` | ivr | lat_regs_direct |  | 7,095 | 1,007 | 46.9 | 2.1 | 0.0 | 16.6 | 0 | 0 | clean, with the VF lock at its VF table, the write strobe at 45%, the write value at 50% and the error clears at 65%. Its worst path is the address to the read value (settling at 70%), with 2.1 ps to spare |
 | `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
 | `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 34,167 | 4,506 | 17.3 | 11.0 | 0.0 | 9.7 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero, at 15% utilization for its 6,663 pins. Its first run missed setup by 22.8 ps (TNS -113.0) on the check flag from alloc_publish (settling at 20%) into the increment flops. Its worst path is now the grant into the publish start (settling at 30%). Not laid out again after the front's pricing accumulator was given a reset: that layout's detailed route was killed at the machine's memory limit beside other layouts, after its global route had estimated -25.9 ps of setup on the grant into the publish start. Its synthesis now gives 33,576 cells |
-| `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 33,073 | 3,939 | 51.4 | 172.2 | 0.0 | 14.5 | 0 | 0 | clean, at 45% utilization for its pins, laid out again after its running sum was given a reset |
+| `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,676 | 3,939 | 51.4 | 172.2 | 0.0 | 14.5 | 0 | 0 | clean, at 45% utilization for its pins, laid out again after its running sum was given a reset |
 | `alloc_ptab` | ivr | lat_alloc_ptab | NMAX 1 | 3,232 | 489 | 65.3 | 145.6 | 0.0 | 18.4 | 0 | 0 | clean |
-| `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 14,771 | 1,818 | 51.7 | 72.9 | 0.0 | 16.3 | 0 | 0 | clean, at 45% utilization for its pins, laid out again after the promotion walk's staged control was given a reset |
-| `dvfs` | ivr | lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs (lat_dvfs_ivr holds no logic) | NVD 16 of 64, FPV 1 | 44,906 | 5,116 | 56.5 | 33.0 | 0.0 | 13.8 | 0 | 0 | clean, laid out again with the regulators' pending frequency code and boot fallback. Its detailed route was killed once at the machine's memory limit beside other layouts and restarted. An earlier layout, with the error clears at 85%, missed setup by 197.9 ps on the clear into the handshake counters |
+| `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,912 | 1,818 | 51.7 | 72.9 | 0.0 | 16.3 | 0 | 0 | clean, at 45% utilization for its pins, laid out again after the promotion walk's staged control was given a reset |
+| `dvfs` | ivr | lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs (lat_dvfs_ivr holds no logic) | NVD 16 of 64, FPV 1 | 44,140 | 5,116 | 56.5 | 33.0 | 0.0 | 13.8 | 0 | 0 | clean, laid out again with the regulators' pending frequency code and boot fallback. Its detailed route was killed once at the machine's memory limit beside other layouts and restarted. An earlier layout, with the error clears at 85%, missed setup by 197.9 ps on the clear into the handshake counters |
 
 ## Known issues
 
