@@ -17,6 +17,13 @@
  *   LAT_<REG>_VOLATILE 1                        changes on its own from
  *                                               cycle 0, reset is the value
  *                                               in cycle 0
+ *   LAT_<REG>_READ_EFFECT LAT_READ_{POP,HOLD}   a served read changes state:
+ *                                               POP takes the oldest entry
+ *                                               off the event log and loads
+ *                                               its timestamp into
+ *                                               DRP_EVENT_TS, HOLD loads the
+ *                                               holding register that the
+ *                                               _HI word returns
  *   LAT_<REG>_<FIELD>_SHIFT <decimal>           field position
  *   LAT_<REG>_<FIELD>_MASK 0x<hex>u             field mask, in place
  *
@@ -25,7 +32,8 @@
  * constants, i, parentheses, + * << and |. LAT_NA, LAT_NV and LAT_NF are
  * the build's domain counts, selected by LAT_VARIANT_IVR. A reset value
  * that differs between the builds (BUILD_ID) is selected the same way.
- * Reserved addresses answer as unmapped and have no macros.
+ * Reserved addresses answer as unmapped and have no macros. A register
+ * without a _VOLATILE or _READ_EFFECT macro has neither property.
  */
 
 /* Build domain counts */
@@ -51,6 +59,10 @@
 #define LAT_CLASS_EPOCH 2
 #define LAT_CLASS_SHORT 3
 #define LAT_CLASS_LONG 4
+
+/* Read side effects */
+#define LAT_READ_POP 1
+#define LAT_READ_HOLD 2
 
 
 /* ID */
@@ -110,6 +122,7 @@
 #define LAT_TIMEBASE_LO_CLASS LAT_CLASS_NONE
 #define LAT_TIMEBASE_LO_BITS 0xFFFFFFFFu
 #define LAT_TIMEBASE_LO_VOLATILE 1
+#define LAT_TIMEBASE_LO_READ_EFFECT LAT_READ_HOLD
 
 /* TIMEBASE_HI */
 #define LAT_TIMEBASE_HI_ADDR 0x014u
@@ -124,6 +137,7 @@
 #define LAT_WIN_SHORT_LAST_LO_ACCESS LAT_ACCESS_RO
 #define LAT_WIN_SHORT_LAST_LO_CLASS LAT_CLASS_NONE
 #define LAT_WIN_SHORT_LAST_LO_BITS 0xFFFFFFFFu
+#define LAT_WIN_SHORT_LAST_LO_READ_EFFECT LAT_READ_HOLD
 
 /* WIN_SHORT_LAST_HI */
 #define LAT_WIN_SHORT_LAST_HI_ADDR 0x01Cu
@@ -138,6 +152,7 @@
 #define LAT_WIN_SHORT_NEXT_LO_ACCESS LAT_ACCESS_RO
 #define LAT_WIN_SHORT_NEXT_LO_CLASS LAT_CLASS_NONE
 #define LAT_WIN_SHORT_NEXT_LO_BITS 0xFFFFFFFFu
+#define LAT_WIN_SHORT_NEXT_LO_READ_EFFECT LAT_READ_HOLD
 
 /* WIN_SHORT_NEXT_HI */
 #define LAT_WIN_SHORT_NEXT_HI_ADDR 0x024u
@@ -152,6 +167,7 @@
 #define LAT_WIN_LONG_LAST_LO_ACCESS LAT_ACCESS_RO
 #define LAT_WIN_LONG_LAST_LO_CLASS LAT_CLASS_NONE
 #define LAT_WIN_LONG_LAST_LO_BITS 0xFFFFFFFFu
+#define LAT_WIN_LONG_LAST_LO_READ_EFFECT LAT_READ_HOLD
 
 /* WIN_LONG_LAST_HI */
 #define LAT_WIN_LONG_LAST_HI_ADDR 0x02Cu
@@ -166,6 +182,7 @@
 #define LAT_WIN_LONG_NEXT_LO_ACCESS LAT_ACCESS_RO
 #define LAT_WIN_LONG_NEXT_LO_CLASS LAT_CLASS_NONE
 #define LAT_WIN_LONG_NEXT_LO_BITS 0xFFFFFFFFu
+#define LAT_WIN_LONG_NEXT_LO_READ_EFFECT LAT_READ_HOLD
 
 /* WIN_LONG_NEXT_HI */
 #define LAT_WIN_LONG_NEXT_HI_ADDR 0x034u
@@ -353,6 +370,7 @@
 #define LAT_CAP_INTEG_LO_ACCESS LAT_ACCESS_RO
 #define LAT_CAP_INTEG_LO_CLASS LAT_CLASS_NONE
 #define LAT_CAP_INTEG_LO_BITS 0xFFFFFFFFu
+#define LAT_CAP_INTEG_LO_READ_EFFECT LAT_READ_HOLD
 
 /* CAP_INTEG_HI */
 #define LAT_CAP_INTEG_HI_ADDR 0x0A0u
@@ -754,6 +772,7 @@
 #define LAT_DRP_EVENT_LOG_ACCESS LAT_ACCESS_RO
 #define LAT_DRP_EVENT_LOG_CLASS LAT_CLASS_NONE
 #define LAT_DRP_EVENT_LOG_BITS 0x800F003Fu
+#define LAT_DRP_EVENT_LOG_READ_EFFECT LAT_READ_POP
 #define LAT_DRP_EVENT_LOG_CODE_SHIFT 0
 #define LAT_DRP_EVENT_LOG_CODE_MASK 0x3Fu
 #define LAT_DRP_EVENT_LOG_CLUSTER_SHIFT 16
