@@ -13,12 +13,21 @@ Clock, reset and numbering
 Every port is synchronous to ``i_clk`` except ``i_vreg_ack`` and
 ``i_pll_ack``, which are asynchronous levels and pass a two-flop synchronizer
 (two cycles of latency) before any logic reads them. There is one clock
-domain, so a reset always resets the whole block. While ``i_rst_n`` is low
-every output holds its reset value, ``o_pready`` is low and every input valid
-is ignored. Cycle 0 is the first cycle in which ``i_rst_n`` is high, and the
-timebase reads 0 in it. Cycle ``t`` is the cycle ``t`` cycles after cycle 0,
-and the first cycle after reset always means cycle 0. An APB access whose
-setup phase is cycle 0 is served normally.
+domain, so a reset always resets the whole block.
+
+The reset is synchronous. Every output other than the APB response is driven
+by a flop that loads its reset value at the first rising edge of ``i_clk``
+at which ``i_rst_n`` is low (the first reset edge). Such an output shows its
+reset value in every later reset cycle and in cycle 0. In the first reset
+cycle, which ends with the first reset edge, it still shows the value it had
+before the reset, and at power-up that value is undefined. ``o_pready``,
+``o_pslverr`` and ``o_prdata`` are gated by ``i_rst_n`` without a flop and
+are 0 in every cycle in which ``i_rst_n`` is low, the first one included,
+even when the master drives a read access phase. Every input valid is
+ignored while ``i_rst_n`` is low. Cycle 0 is the first cycle in which
+``i_rst_n`` is high, and the timebase reads 0 in it. Cycle ``t`` is the cycle
+``t`` cycles after cycle 0, and the first cycle after reset always means
+cycle 0.
 
 Cores are numbered 0 to 63. Cluster ``k`` holds cores ``4k`` to ``4k+3``.
 Throttle group ``g`` holds clusters ``4g`` to ``4g+3`` (cores ``16g`` to
@@ -278,6 +287,13 @@ A crossing in sample ``t`` that raises the level of a group therefore
 changes ``o_core_thr_level`` of every core of that group in cycle ``t+6``,
 and ``o_core_thr_update`` of those cores is high in that cycle. A
 rail-current trip in cycle ``s`` changes them in cycle ``s+4``.
+
+``DRP_TRIPPED`` reads ``o_tripped`` of R2 and ``DRP_GROUP_LEVEL`` reads
+``o_level`` of R3, both live. A read whose setup phase is cycle ``t+2`` is
+the first to show the tripped state after sample ``t``, and a read whose
+setup phase is cycle ``t+3`` is the first to show a level change caused by
+sample ``t`` (cycle ``s+1`` for a rail-current trip in cycle ``s``). A read
+one cycle earlier returns the previous value.
 
 Settings
 ~~~~~~~~
@@ -1921,8 +1937,11 @@ Handshake engine
 ~~~~~~~~~~~~~~~~
 
 Each port has one engine. It holds the code that it was started with and
-drives the request. ``T`` is ``max(timeout, 1)`` and ``G`` is
-``max(req_gap, 1)``, both read from ``i_cfg`` in the cycle that uses them.
+drives the request. The code resets to 0 and is loaded only at a start, so
+``o_vreg_code`` and ``o_pll_code`` read 0 until the first start after reset
+and then keep the code of the last start, also while the request is low.
+``T`` is ``max(timeout, 1)`` and ``G`` is ``max(req_gap, 1)``, both read from
+``i_cfg`` in the cycle that uses them.
 The end of Gap and the timeout of Low, Rise or Fall come in the first cycle
 in which the count of cycles spent in the state, that cycle included, reaches
 the value in force in that cycle. A timeout or gap written during a state is
@@ -2263,8 +2282,7 @@ The slave inserts no wait states outside reset. A transfer is a setup phase
 and ``i_penable`` high), each one cycle long.
 
 * ``o_pready`` is ``i_psel & i_penable & i_rst_n``. It is high in every access
-  phase outside reset and low in every reset cycle, so no transfer completes
-  while the block is in reset.
+  phase outside reset.
 * A read returns the register contents as they stand in the setup-phase cycle
   (the values loaded at the rising edge that starts that cycle). The data is
   held on ``o_prdata`` for the whole access phase. ``o_prdata`` is zero
@@ -2277,14 +2295,16 @@ and ``i_penable`` high), each one cycle long.
   value. For a shadowed register the lanes merge into the shadow copy, not the
   active copy. ``PSTRB`` is ignored on reads and by a WC register.
 * Bits that a register does not implement read as zero and ignore writes.
-* A transfer whose setup phase fell in a reset cycle answers ``PSLVERR`` in its
-  access phase and changes nothing. A transfer whose setup phase is cycle 0
-  (the first cycle after reset) is served normally.
 * A transfer whose setup phase is outside reset and whose access phase falls
-  in a reset cycle does not complete there, because ``o_pready`` is low. The
-  master is reset with the block and drops the transfer. A write dropped this
+  in a reset cycle does not complete there, because ``o_pready`` is low. A
+  master that is reset with the block drops the transfer. A write dropped this
   way changes nothing, and after a dropped ``DRP_EVENT_LOG`` read the log is
   empty, because the reset empties it.
+* An access phase in cycle 0 answers ``PSLVERR`` and changes nothing, because
+  no setup phase outside reset comes before it. This holds when its setup
+  phase fell in a reset cycle and when the master held ``i_psel`` and
+  ``i_penable`` high from a reset cycle into cycle 0. A transfer whose setup
+  phase is cycle 0 is served normally.
 
 ``o_pslverr`` is driven in the access phase only, and only for the
 conditions below. An access that answers ``PSLVERR`` changes no state at
@@ -2324,7 +2344,7 @@ clear strobe).
        including ``LIM_COMMIT`` while ``LOCK.LIM`` is set
      - served
      - ``PSLVERR``
-   * - Setup phase in reset
+   * - No setup phase outside reset in the cycle before the access phase
      - ``PSLVERR``
      - ``PSLVERR``
 
@@ -2360,7 +2380,8 @@ Access types
 Two reads change state. A served read of ``DRP_EVENT_LOG`` pops an entry (see
 Droop event log), and a read of the low word of a 64-bit value loads that
 value's holding register (see 64-bit values). A script that reads every
-register must allow for both.
+register must allow for both. The register header marks these registers
+with a ``READ_EFFECT`` macro.
 
 Where a unit event sets a W1C bit in the same cycle as a write clears it, the
 set wins and the bit reads 1 afterwards.
@@ -2495,7 +2516,10 @@ bit set, which is also the cycle in which ``o_irq`` can rise.
 ``TLM_MISSING_LO``/``_HI`` and ``TLM_OOS_LO``/``_HI`` keep a sticky W1C bit
 per core (core ``c`` in bit ``c`` of the low word for ``c < 32`` and bit
 ``c - 32`` of the high word), set by that core's pulse from the telemetry
-tree.
+tree. The words and ``IRQ_STATUS`` bits 0 and 1 are set by the same pulses
+but cleared separately. A clear of either ``IRQ_STATUS`` bit leaves both
+words as they are, and a clear of word bits leaves the ``IRQ_STATUS`` bits
+set, so an interrupt handler must clear both.
 
 64-bit values
 ~~~~~~~~~~~~~
