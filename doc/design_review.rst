@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed independently before any RTL was written, and
 concrete cases were worked through it. A second review of the
-plan added five cases, and rows 18 to 20 are faults found later in the
+plan added five cases, and rows 18 to 23 are faults found later in the
 design itself. Each row below is a case that held for the plan,
 its severity, the change that fixed it, and the test or run that covers it
 now. Test names are those of ``make test`` (top-level tests without a
@@ -28,9 +28,10 @@ prefix, unit tests as ``<bench>:<test>``) and proofs are those of
      - Critical
      - Each voltage domain keeps a low bound and each frequency domain a high
        bound, tightened only by a completed handshake. Every PLL goes to the
-       boot frequency after reset. A fresh handshake completes after an error
-       clear before any raise. The VF table is writable only while DVFS is
-       disabled and idle.
+       boot P-state after reset, or to P-state 0 when the boot P-state does
+       not fit the lowest voltage of the table. A fresh handshake completes
+       after an error clear before any raise. The VF table is writable only
+       while DVFS is disabled and idle.
      - ``dvfs_reg_ack_after_withdraw``, ``dvfs_reg_held_through_reset``,
        ``dvfs_vf_write_busy``, ``dvfs:rail_faults``,
        ``dvfs:ivr_faults``, proof ``dvfs_freq``
@@ -46,9 +47,9 @@ prefix, unit tests as ``<bench>:<test>``) and proofs are those of
        ``dvfs_pll_stuck_high``, ``dvfs_reg_timeout_twice``, proof
        ``dvfs_vreq``
    * - 3
-     - Epoch n's power is acted on from cycle 700 of epoch n+1, so after a
-       50 to 100 percent activity step at least 1.7 epochs run at the old
-       operating point. A long-window shift of 4 or more settles in over 40
+     - Epoch n's power is acted on from epoch cycle 645 of epoch n+1, so
+       after a 50 to 100 percent activity step at least 1.6 epochs run at the
+       old operating point. A long-window shift of 4 or more settles in over 40
        epochs.
      - Critical
      - The allocator quantizes against full-activity prices and the grant is
@@ -96,7 +97,7 @@ prefix, unit tests as ``<bench>:<test>``) and proofs are those of
      - ``cur_limit``, ``droop:current``, proof ``droop_ramp``
    * - 9
      - A re-arm code at or below the trip code (as in the write of 0x2A to
-       ``DRP_THRESH[5]``) makes the cluster trip every other cycle.
+       ``DRP_THRESH(5)``) makes the cluster trip every other cycle.
      - High
      - The effective re-arm code is the larger of the programmed one and the
        trip code plus one.
@@ -195,6 +196,49 @@ prefix, unit tests as ``<bench>:<test>``) and proofs are those of
      - The shipped gains are Kp 0x1400 and Ki 0x0600, checked by the SciPy
        model for both the activity step and long-limit steps down and up.
      - ``ep_limit_step``, ``ep_closed_loop``
+   * - 21
+     - Under a VF table whose frequency codes fall, a PLL could be raised
+       within the ceiling of its regulator's old voltage while the regulator
+       moved to a P-state of lower frequency. At the acknowledge the ceiling
+       fell under that PLL, which then ran above the table's frequency for
+       the acknowledged voltage.
+     - Critical
+     - Each regulator keeps a pending frequency code, the lowest frequency
+       of the acknowledged voltage and of every voltage requested since, and
+       its ceiling is the lower of that code and the frequency of its low
+       bound. The ceiling therefore cannot fall at an acknowledge.
+     - ``dvfs_vf_falling``, ``dvfs_vf_falling_locked``,
+       ``dvfs_vf_falling_ivr``, ``ep_vf_falling`` and the ceiling assertions
+       of ``lat_dvfs_vdom`` and ``lat_dvfs_fdom``. This is checked in
+       simulation only, because the proof ``dvfs_freq`` assumes a table whose
+       frequency codes do not fall. With the pending code in place
+       ``dvfs_vf_falling`` no longer sees its PLL raised during the move, so
+       it checks the ceiling in every cycle without reaching the raise that
+       showed the fault
+   * - 22
+     - Under a VF table whose frequency falls from P0 to the boot P-state, a
+       ``DVFS_BOOT_PSTATE`` write during the boot, after a PLL of the
+       regulator had locked at P0, left the regulator in boot mode for good.
+       Its boot request fitted only when every PLL on it ran at or below the
+       boot P-state's frequency.
+     - High
+     - A regulator in boot mode requests P-state 0 when a PLL on it runs
+       above the boot P-state's frequency, and reaches the boot P-state later
+       by the normal rules. A table write that lowers the P0 frequency below
+       a locked PLL still leaves the regulator in boot mode.
+     - ``dvfs_boot_falling`` (rail build only), assertions ``a_boot_starts``
+       and ``a_boot_choice`` of ``lat_dvfs_vdom``
+   * - 23
+     - In the ivr netlist simulated from X, the level search's running sum
+       and the ivr front's pricing accumulator carried their power-up X past
+       the first-beat select. The first allocator run after reset published X
+       in every ``ALLOC_TARGET``, ``ALLOC_FLOOR_SUM_MW`` and ``ALLOC_STATUS``,
+       and the X reached the regulator and PLL ports.
+     - Medium
+     - Both registers have a synchronous reset.
+     - The loop run of ``make gls`` in both builds. It follows four-state X,
+       not the dependence of each result on a power-up value, so it does not
+       show whether silicon could have published a wrong first result
 
 Time-shared allocator
 ---------------------
@@ -216,15 +260,16 @@ the cases found.
      - Covered by
    * - A1
      - The budget counted from a grant at epoch cycle 362 while the schedule
-       allowed the grant until 400. A grant at 395 plus a 330-cycle run ends
-       at 725, past the 700 at which the targets are due.
+       then allowed the grant until 400. A grant at 395 plus a 330-cycle run
+       ended at 725, past the 700 at which the targets were then due.
      - Serious
-     - The grant comes by epoch cycle 362 (asserted), and the allocator's
-       fixed latency of 320 cycles puts its targets at epoch cycle 682 at the
-       latest.
-     - Assertions ``a_start_in_schedule``, ``a_valid_latency`` and
-       ``a_valid_in_schedule`` of ``lat_alloc_publish``, in every top-level
-       test of both builds and in every ``alloc`` unit test
+     - The grant comes in epoch cycle 325, and the allocator's fixed latency
+       of 320 cycles puts its targets in epoch cycle 645.
+     - Assertion ``a_valid_latency`` of ``lat_alloc_publish``, in every
+       top-level test of both builds and in every ``alloc`` unit test, and
+       ``result_timing`` for the epoch cycle of the grant. The assertions
+       ``a_start_in_schedule`` and ``a_valid_in_schedule`` still check the
+       grant and the targets only against epoch cycles 362 and 700
    * - A2
      - A walk of aligned rows from the row that holds p = 37 (16 lanes)
        visits domains 32 to 36 first. With 32 and 37 both candidates at
@@ -270,5 +315,6 @@ the cases found.
      - Minor
      - The rail build's lane counts follow from its cell bound, and its
        cycle budget per phase includes the lowering and the walks.
-     - ``make synth`` per-module cell counts, and the latency assertions of
-       the rail allocator
+     - The cell counts of the allocator partitions from
+       ``make pnr PNR_STEP=synth``, and the phase assertions
+       (``a_*_at_spec``) of ``lat_alloc_rail``
