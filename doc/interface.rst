@@ -641,9 +641,10 @@ when ``i_rst_n`` was high in each of the cycles ``t-3`` to ``t-1``, and 0
 otherwise. The same rule, with 0 for a cycle touched by reset, holds for the
 other two lanes.
 
-``o_core_thr_update[c]`` is high in exactly the cycles where
-``o_core_thr_level[c]`` differs from its value in the previous cycle. It is
-0 in the first cycle after reset. Because the lower stages broadcast, every
+Outside reset, ``o_core_thr_update[c]`` is high in exactly the cycles where
+``o_core_thr_level[c]`` differs from its value in the previous cycle. The
+first reset edge clears the level without a strobe, and the strobe is 0 in
+cycle 0. Because the lower stages broadcast, every
 core of a group changes level in the same cycle.
 
 P-state lane

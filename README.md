@@ -103,7 +103,7 @@ the two test runs ends, because beside both test runs they starve the bench
 builds past their 30-minute limit. Each step writes its log to
 `build/ci_*.log`, and `.ci/run` prints the logs when the steps end.
 The flows expect Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
-SymbiYosys and eqy with yices, OpenROAD-flow-scripts with the ASAP7 platform
+SymbiYosys and eqy with yices and bitwuzla, OpenROAD-flow-scripts with the ASAP7 platform
 and Python 3.11 with NumPy and SciPy. The testbench, the reference model and the
 mutants are described in Latina-PMC verification, Epoch-loop reference model
 and Latina-PMC mutants. The ports and registers are specified in the
@@ -179,7 +179,7 @@ the fast corner (BC), unrouted nets and router DRC count. It fails on a
 missing report, an unparsed line or any violation. `make pnr` runs outside
 CI.
 
-Neither build fits the flow whole (rail 251,696 and ivr 402,839 cells in
+Neither build fits the flow whole (rail 254,715 and ivr 420,258 cells in
 `make synth`, against 40,000), so the flow takes the block unit by unit from
 one `syn/config.mk` and one `syn/lat_pmc.sdc`. A partition is the module at
 one instance of the build, with the build's parameters, and with its child
