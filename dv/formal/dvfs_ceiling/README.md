@@ -1,0 +1,134 @@
+# DVFS ceiling proof
+
+The proof checks the rule of the interface specification (DVFS sequencer,
+Safe bounds) that a PLL code never exceeds the ceiling of its regulator,
+whatever the VF table. It instantiates `lat_dvfs_core`, as the frequency proof
+does, but places no rule on the content of a table. Any table that the
+register block accepts is taken, including tables whose frequency codes fall
+with the P-state and tables that put the ceiling below the code a PLL is
+locked at.
+
+## Shapes
+
+The shapes are those of the frequency proof.
+
+| Task | Build | `NVD` | `FPV` | `PS_MODE` |
+|---|---|---|---|---|
+| `rail` | rail | 1 | 2 | `PS_MODE_CLUSTER` |
+| `rail_nvd2` | rail | 2 | 2 | `PS_MODE_CLUSTER` |
+| `ivr` | ivr | 2 | 1 | `PS_MODE_CORE` |
+| `ivr_fpv2` | ivr | 2 | 2 | `PS_MODE_CORE` |
+
+`make formal VARIANT=rail` runs the `rail` and `rail_nvd2` tasks of
+`dvfs_ceiling.sby` and `dvfs_ceiling_cover.sby`, and `VARIANT=ivr` runs the
+`ivr` and `ivr_fpv2` tasks.
+
+## Properties
+
+The wrapper keeps the low bound `vlb` and the pending code `pend` of each
+regulator by the table of safe bounds in the specification. Reset sets them
+to 0 and 0xFF. A start to index `q` sets `vlb` to `min(vlb, q)` and `pend`
+to `min(ceiling, vf[q].fcode)`, and an acknowledge sets `vlb` to the index of
+the last start and `pend` to 0xFF. A start is internal to the regulator, so
+its strobe (`vstart`) and index (`want_idx`) are read from the core. The
+acknowledge is taken at the ports. The ceiling is `min(vf[vlb].fcode, pend)`
+over the table held in the same cycle.
+
+| Assertion | Checks |
+|---|---|
+| `a_request_ceiling` | While `o_pll_req[f]` is high, `o_pll_code[f]` is at most the ceiling of regulator `f/FPV` |
+| `a_ceiling_port` | The core's ceiling link of each regulator equals the ceiling kept by the wrapper |
+| `a_vlb_kept`, `a_pend_kept`, `a_req_idx_kept` | The regulator's `vlb_r`, `pend_fcode_r` and `req_idx_r` equal the bounds and the index kept by the wrapper |
+| `a_held_code` | A PLL engine that holds a request holds a code at most the ceiling |
+| `a_code_fhb` | The code of a PLL engine is at most the PLL's high bound `fhb` |
+| `a_held_ceiling`, and the check after it | While a regulator holds a request to index `q`, its ceiling and the `fhb` of every PLL on it are at most `vf[q].fcode` |
+| `a_vhs_state`, `a_vhs_idle`, `a_vhs_held`, `a_vreq_rise` and the `a_fhs_` and `a_pll_req_rise` checks | Each engine's state is a used code, it holds a request in Rise and Fall and none in Idle and Error, and its request is high exactly in Rise |
+
+Only `a_request_ceiling` and `a_ceiling_port` state the rule. The other
+checks are invariants that make it inductive in one step, and the wrapper
+gives the reason for each. A held request (the engine's `held_r`) is the one
+that a retry can raise again without the checks of a start, and a held
+request keeps the core busy, so the table cannot change under it.
+
+The wrapper names registers and nets inside the core (`vstart`, `fhb`,
+`ceiling`, `want_idx`, `vlb_r`, `pend_fcode_r`, `req_idx_r`, `known_r` and the
+engines' `state_r` and `held_r`), so renaming one of them breaks the proof.
+
+The rule holds for a code while it is requested. The code that an idle engine
+still holds, and the frequency that a locked PLL runs at, can exceed the
+ceiling once a table is taken that lowers `vf[vlb].fcode` below them, and
+stay there until the PLL locks again. The invariants under the `FORMAL` define
+in `lat_dvfs_fdom` bound exactly these, so this proof does not set `FORMAL`.
+With `FORMAL` set, a bounded run of the `rail` task (depth 20, smtbmc
+bitwuzla) fails them at step 8, after a write in step 7 lowers `vf[0].fcode`
+from 203 to 202 under two PLLs locked at 203.
+
+## Environment
+
+Targets, acknowledges, error clears, grants, the enable, reset, the epoch
+position and the boot P-state are free, as in the frequency proof. The
+timeouts are 3 cycles (regulator) and 2 cycles (PLL), and the request gap is
+2 cycles. The table of the first cycle is free, and a table write carries any
+voltage and frequency codes in all 16 entries. A write is taken only under
+the `DVFS_VF` rule of the register block: the enable is low, the core is not
+busy and no regulator or PLL error flag is set. The wrapper has no assumption.
+
+The cover file shows that falling tables are reached and used. Each PLL locks
+after a falling table was taken while it was locked, and after a taken table
+that put the ceiling below its high bound. Each PLL requests while the pending
+code sets the ceiling, and each regulator acknowledges after a falling table
+was taken with one of its PLLs locked.
+
+## Depth and run times
+
+`make formal` runs the proof as k-induction of depth 1 with smtbmc and
+bitwuzla, and the cover as a bounded search of depth 40 with smtbmc and
+yices. The times below were measured with
+`python3 dv/formal/run_formal.py --variant all --only dvfs_ceiling --jobs 2`
+while two layout runs loaded the machine.
+
+| Check | Engine | Depth | Result | Wall time | Process time |
+|---|---|---|---|---|---|
+| `dvfs_ceiling.sby rail` | smtbmc bitwuzla | k-induction, 1 | pass | 2.0 s | 2.1 s |
+| `dvfs_ceiling.sby rail_nvd2` | smtbmc bitwuzla | k-induction, 1 | pass | 2.8 s | 3.0 s |
+| `dvfs_ceiling.sby ivr` | smtbmc bitwuzla | k-induction, 1 | pass | 1.7 s | 1.7 s |
+| `dvfs_ceiling.sby ivr_fpv2` | smtbmc bitwuzla | k-induction, 1 | pass | 2.6 s | 2.7 s |
+| `dvfs_ceiling_cover.sby rail` | smtbmc yices | cover, 40 | all 7 reached | 2.3 s | 2.3 s |
+| `dvfs_ceiling_cover.sby rail_nvd2` | smtbmc yices | cover, 40 | all 14 reached | 5.7 s | 6.3 s |
+| `dvfs_ceiling_cover.sby ivr` | smtbmc yices | cover, 40 | all 8 reached | 2.8 s | 3.0 s |
+| `dvfs_ceiling_cover.sby ivr_fpv2` | smtbmc yices | cover, 40 | all 14 reached | 6.8 s | 7.7 s |
+
+The covers are reached at steps 9 and 10 in every shape.
+
+## Table writes during a domain error
+
+The `rail_noref` and `ivr_noref` tasks set the wrapper's `ERR_REFUSE`
+parameter to 0, which takes a table write also while an error flag is set.
+`make formal` does not run them. You can run one with
+`sby -f dvfs_ceiling.sby rail_noref` in this folder. Both pass with smtbmc
+bitwuzla (k-induction, 1) in about 2 s, so the rule does not rest on the
+error refusal. An engine in error holds no request, and the rest of the core
+must still be idle for the write to be taken.
+
+## Fault check
+
+To show that the proof can fail, it was run on a copy of the sequencer
+sources in a build folder in which the ceiling of `lat_dvfs_vdom` leaves out
+the pending code (`o_ceiling = i_vf[vlb_r].fcode`). The fault was never
+applied to `rtl/`.
+
+| Task | Wrapper | Engine | Check | Result on the copy |
+|---|---|---|---|---|
+| `rail`, `ivr` | this folder | smtbmc bitwuzla | k-induction, 1 | induction step fails on `a_ceiling_port`, no proof |
+| `rail` | this folder | smtbmc bitwuzla | bounded, 20 | `a_ceiling_port` fails at step 7 |
+| `ivr` | this folder | smtbmc bitwuzla | bounded, 20 | `a_ceiling_port` of both regulators fails at step 7 |
+| `rail` | without `a_ceiling_port` and `a_pend_kept` | smtbmc bitwuzla | bounded, 20 | `a_request_ceiling`, `a_held_code` and the held `fhb` check of PLL 1 fail at step 8 |
+| `ivr` | without `a_ceiling_port` and `a_pend_kept` | smtbmc bitwuzla | bounded, 20 | `a_held_code` and the held `fhb` check of PLL 1 fail at step 8 |
+
+Each run took under 4 s. In the `rail` trace the table is falling, with
+`vf[0].fcode` 146, `vf[8].fcode` 129, `vf[9].fcode` 0 and `vf[14].fcode` 16.
+Both PLLs boot at P-state 9 (step 5), the boot P-state becomes 14, and in
+step 7 the regulator requests and is acknowledged at P-state 14. The
+pending code makes the ceiling 16 from step 7, but the faulty ceiling stays
+at `vf[0].fcode`, so PLL 1 starts a move from P-state 9 to 8 in step 7. In
+step 8 it requests code 129 against a ceiling of 16.
