@@ -2169,8 +2169,11 @@ lowest voltage the regulator may hold. With any other table the pending code
 keeps the ceiling at or below the frequency of the acknowledged voltage and of
 every voltage requested since. A request that fits lowers the ceiling only to
 a code at or above every ``fhb[f]``, and an acknowledge raises it to
-``vf[q].fcode``, which is at or above the pending code. A PLL code therefore
-never exceeds the ceiling of its regulator, whatever the table.
+``vf[q].fcode``, which is at or above the pending code. A PLL request
+therefore never exceeds the ceiling of its regulator, whatever the table. A
+table rewrite that breaks the rule given under Enable, busy and errors can
+lower the ceiling below a locked PLL, which then runs above it until its
+next lock.
 
 Cycle timing
 ~~~~~~~~~~~~

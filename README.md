@@ -127,7 +127,7 @@ and no power figure is measured.
 | Closed-loop stability of the shipped gains Kp 0x1400, Ki 0x0600 (SciPy, floating-point plant with two epochs of dead time, regulator and PLL times and P-state quantization) | Stable, pole radius at most 0.927 (fast window at plant gain 1, with the targets now 320 cycles after the grant), activity step settling in 20 epochs in both builds | `make test`, `ep_closed_loop` (runs `dv/model/pi_check.py`) |
 | A command that enters the throttle tree at t is at every addressed port at t+3 and at no other | Proved, k-induction depth 6, both builds | `make formal`, `thr_tree` |
 | The release ramp never skips a level or leaves a level before its dwell | Proved, unbounded (abc pdr), dwell 0 to 4 | `make formal`, `droop_ramp` |
-| Frequency never exceeds the VF-table entry for the acknowledged voltage | Proved on `lat_dvfs_core`, k-induction depth 1 (bitwuzla), in each build at its own shape (one regulator with two PLLs in rail, two regulators with one PLL each in ivr) and at two regulators with two PLLs each, with VF-table writes under the register rule and tables whose frequency codes do not decrease. Under tables whose codes fall, the bound of the locked frequency is checked in simulation only (`dvfs_vf_falling`, `dvfs_vf_falling_locked`, `dvfs_vf_falling_ivr`, `dvfs_boot_falling`, `ep_vf_falling`) | `make formal`, `dvfs_freq` |
+| Frequency never exceeds the VF-table entry for the acknowledged voltage | Proved on `lat_dvfs_core`, k-induction depth 1 (bitwuzla), in each build at its own shape (one regulator with two PLLs in rail, two regulators with one PLL each in ivr) and at two regulators with two PLLs each, with VF-table writes under the register rule that keep the table safe for the bounds held (frequency codes that do not decrease, entry 0 unchanged, and each regulator's code at its low bound at or above the high bounds of its PLLs), and with the timeouts and the gap held at 3, 2 and 2 cycles. Under tables whose codes fall, the bound of the locked frequency is checked in simulation only (`dvfs_vf_falling`, `dvfs_vf_falling_locked`, `dvfs_vf_falling_ivr`, `dvfs_boot_falling`, `ep_vf_falling`) | `make formal`, `dvfs_freq` |
 | A PLL request never exceeds the ceiling of its regulator, `min(vf[vlb].fcode, pend)`, whatever the VF table | Proved on `lat_dvfs_core`, k-induction depth 1 (bitwuzla), at the shapes of `dvfs_freq`, with any table that the register rule accepts, falling ones included, and also with table writes taken during a domain error. A code held by an idle engine and a locked frequency can exceed the ceiling after a table write until the next lock, and the proof does not bound them | `make formal`, `dvfs_ceiling` |
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles, with the timeout and the gap each held at a constant from 0 to 5 | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
