@@ -4,7 +4,12 @@ Design review
 The plan was reviewed independently before any RTL was written, and
 concrete cases were worked through it. A second review of the
 plan added five cases, and rows 18 to 23 are faults found later in the
-design itself. Each row below is a case that held for the plan,
+design itself. After the changes of rows 21 and 22, the DVFS sequencer's
+specification and RTL were read again by a reader who had no part in them,
+working through the cycles in which an acknowledge, a timeout, a register
+write, a grant or a reset meet. That read found no departure from the
+specification. It found that a table rewrite which breaks the
+specification's rewrite rule still leaves a regulator in boot mode (row 22). Each row below is a case that held for the plan,
 its severity, the change that fixed it, and the test or run that covers it
 now. Test names are those of ``make test`` (top-level tests without a
 prefix, unit tests as ``<bench>:<test>``) and proofs are those of
@@ -225,7 +230,9 @@ prefix, unit tests as ``<bench>:<test>``) and proofs are those of
      - A regulator in boot mode requests P-state 0 when a PLL on it runs
        above the boot P-state's frequency, and reaches the boot P-state later
        by the normal rules. A table write that lowers the P0 frequency below
-       a locked PLL still leaves the regulator in boot mode.
+       a locked PLL, which the specification's rewrite rule forbids, still
+       leaves the regulator in boot mode (``dvfs_boot_vf_rewrite``, a listed
+       known issue).
      - ``dvfs_boot_falling`` (rail build only), assertions ``a_boot_starts``
        and ``a_boot_choice`` of ``lat_dvfs_vdom``
    * - 23
