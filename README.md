@@ -264,7 +264,7 @@ and comments changed after their layout, which synthesis does not read.
 | `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 34,167 | 4,506 | 17.3 | 11.0 | 0.0 | 9.7 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero, at 15% utilization for its 6,663 pins. Its first run missed setup by 22.8 ps (TNS -113.0) on the check flag from alloc_publish (settling at 20%) into the increment flops. Its worst path is now the grant into the publish start (settling at 30%). Not laid out again after the front's pricing accumulator was given a reset: that layout's detailed route was killed at the machine's memory limit beside other layouts, after its global route had estimated -25.9 ps of setup on the grant into the publish start. Its synthesis now gives 33,576 cells |
 | `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,676 | 3,939 | 51.4 | 172.2 | 0.0 | 14.5 | 0 | 0 | clean, at 45% utilization for its pins, laid out again after its running sum was given a reset |
 | `alloc_ptab` | ivr | lat_alloc_ptab | NMAX 1 | 3,232 | 489 | 65.3 | 145.6 | 0.0 | 18.4 | 0 | 0 | clean |
-| `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,912 | 1,818 | 51.7 | 72.9 | 0.0 | 16.3 | 0 | 0 | clean, at 45% utilization for its pins, laid out again after the promotion walk's staged control was given a reset |
+| `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,912 | 1,818 | 51.7 | 73.4 | 0.0 | 16.2 | 0 | 0 | clean, at 45% utilization for its pins, laid out again with the run start settling at 40% |
 | `dvfs` | ivr | lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs (lat_dvfs_ivr holds no logic) | NVD 16 of 64, FPV 1 | 44,140 | 5,116 | 56.5 | 33.0 | 0.0 | 13.8 | 0 | 0 | clean, laid out again with the regulators' pending frequency code and boot fallback. Its detailed route was killed once at the machine's memory limit beside other layouts and restarted. An earlier layout, with the error clears at 85%, missed setup by 197.9 ps on the clear into the handshake counters |
 
 ## Known issues
