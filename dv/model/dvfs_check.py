@@ -25,15 +25,14 @@ ALLOC_LATENCY = 320
 # Landings the test must check in each build
 LANDING_FLOOR = {"rail": 600, "ivr": 2000}
 
-# The grant can come no earlier than epoch cycle 325 (estimate at 292, one cycle in
-# the averager, 32 in the capping controller), the allocator publishes 320 cycles
-# after it, and the sequencer uses a target from the cycle after it is loaded. The
-# epoch schedule promises the targets only by epoch cycle 700, so from cycle 646
-# to 700 either target may be in force. The schedule gives every result at a fixed
-# epoch cycle, so the first cycle with the new targets is one epoch cycle for the
-# whole run, and the starts of every epoch narrow it together.
-TARGET_FROM = ep_check.ALLOC_START + ALLOC_LATENCY + 1
-TARGET_TO = 700
+# The allocator's o_valid is the sequencer's i_target_valid, so the targets published
+# in epoch cycle 645 are used from epoch cycle 646 on and never before (DVFS sequencer,
+# Domain modes). A start in cycle 646 already follows them.
+TARGET_CYCLE = ep_check.ALLOC_START + ALLOC_LATENCY + 1
+
+# Epoch cycles in which the checks once accepted either target, for the count of the
+# starts that the exact cycle decides
+OLD_WINDOW_END = 700
 
 # A read or a refusal is compared only where no engine changes this close to it
 MARGIN = 2
@@ -57,9 +56,7 @@ class DvfsChecker:
         self.vf_notes = []
         self.starts = None
         self.target_runs = None
-        self.switch = {}
-        self.switch_cycle = (TARGET_FROM, TARGET_TO + 1)
-        self.narrowed = False
+        self.decided = 0
         if lines is None:
             with open(case / "bench.log", errors="replace") as handle:
                 self.read_extra(handle)
@@ -237,38 +234,40 @@ class DvfsChecker:
         return self.reg("DVFS_BOOT_PSTATE", cycle) & 0xF
 
     def window(self, cycle):
-        """First and last epoch cycle in which either the old or the new targets may be used."""
-        low, high = self.switch_cycle if self.narrowed else (TARGET_FROM, TARGET_TO + 1)
-        return (low, high - 1) if low <= high else (TARGET_FROM, TARGET_TO)
+        """Bounds for target_choices that leave no epoch cycle with both targets."""
+        return TARGET_CYCLE, TARGET_CYCLE - 1
 
     def choices(self, f, cycle):
-        """Targets of PLL f that may be in force in a cycle."""
+        """Targets of PLL f in force in a cycle."""
         if self.target_runs is None:
             self.target_runs = self.targets()
         return [self.boot_of(cycle) if t is None else t[f]
                 for t in dv.target_choices(self.target_runs, cycle, *self.window(cycle))]
 
     def sides(self, cycle, value):
-        """What a start would request under the old and under the new targets, inside the window."""
+        """What a start would request under the targets before and after this epoch's load."""
         if self.target_runs is None:
             self.target_runs = self.targets()
-        options = dv.target_choices(self.target_runs, cycle, TARGET_FROM, TARGET_TO)
-        if len(options) != 2:
-            return None
         boot = self.boot_of(cycle)
+        options = dv.target_choices(self.target_runs, cycle, 0, EPOCH - 1)
         return [value([boot] * self.nf if t is None else t) for t in options]
 
-    def note_switch(self, cycle, wants, q):
-        """Narrow the cycle from which the new targets are used, from a start to q."""
-        if wants is None or (q == wants[0]) == (q == wants[1]):
-            return
-        epoch, offset = divmod(cycle, EPOCH)
-        low, high = self.switch.get(epoch, (TARGET_FROM, TARGET_TO + 1))
-        if q == wants[1]:
-            high = min(high, offset)
-        else:
-            low = max(low, offset + 1)
-        self.switch[epoch] = (low, high)
+    def target_side(self, cycle, wants, q):
+        """Note for a failure when the start followed the targets of the other side of 646,
+        and a count of the starts that the exact cycle decides."""
+        old, new = wants
+        offset = cycle % EPOCH
+        if old == new:
+            return ""
+        if TARGET_CYCLE <= offset <= OLD_WINDOW_END and q == new:
+            self.decided += 1
+        if offset >= TARGET_CYCLE and q == old:
+            return (f", the targets before epoch cycle {TARGET_CYCLE}, although the new "
+                    f"ones are in force from it")
+        if offset < TARGET_CYCLE and q == new:
+            return (f", the targets published in this epoch, which are in force only from "
+                    f"epoch cycle {TARGET_CYCLE}")
+        return ""
 
     def ceiling(self, d, cycle):
         """Ceiling of regulator d, the frequency of its low bound or its pending code if lower."""
@@ -337,12 +336,13 @@ class DvfsChecker:
                         self.fail(f"{where}: a PLL of the regulator is still in boot mode")
                 elif m == "normal" and q == index.at(start):
                     self.fail(f"{where}: requests P{q}, which it already holds")
+                side = ""
+                if m == "normal":
+                    side = self.target_side(start, self.sides(
+                        start, lambda t, plls=plls: max(t[f] for f in plls)), q)
                 if q not in wanted:
                     self.fail(f"{where} ({m} mode): requests P{q}, expected "
-                              f"{' or '.join(f'P{w}' for w in sorted(wanted))}")
-                if m == "normal":
-                    self.note_switch(start, self.sides(
-                        start, lambda t, plls=plls: max(t[f] for f in plls)), q)
+                              f"{' or '.join(f'P{w}' for w in sorted(wanted))}{side}")
                 for f in plls:
                     fhb = self.fstate[f][1].at(start)
                     if fhb > table[q][1]:
@@ -392,14 +392,15 @@ class DvfsChecker:
                     if m == "normal" and q > held and vmode.at(start) != "normal":
                         self.fail(f"{where}: raises to P{q} with regulator {d} in "
                                   f"{vmode.at(start)} mode")
+                side = ""
+                if m == "normal":
+                    side = self.target_side(start, self.sides(start, lambda t, f=f: t[f]), q)
+                elif m == "fresh":
+                    side = self.target_side(start, self.sides(start, lambda t, f=f, held=held:
+                                                              min(t[f], held)), q)
                 if q not in wanted:
                     self.fail(f"{where} ({m} mode): requests P{q}, expected "
-                              f"{' or '.join(f'P{w}' for w in sorted(wanted))}")
-                if m == "normal":
-                    self.note_switch(start, self.sides(start, lambda t, f=f: t[f]), q)
-                elif m == "fresh":
-                    self.note_switch(start, self.sides(start, lambda t, f=f, held=held:
-                                                       min(t[f], held)), q)
+                              f"{' or '.join(f'P{w}' for w in sorted(wanted))}{side}")
 
                 # A raise needs an acknowledged voltage that carries its frequency. The
                 # ceiling comes from the low bound, which never sits above the acknowledged
@@ -428,31 +429,10 @@ class DvfsChecker:
                  if key.split("_")[-1] in ("boot", "fresh", "normal")}
         print(f"dvfs_check: starts by mode {modes}", flush=True)
 
-        self.narrow_switch()
-
-    def narrow_switch(self):
-        """One target load at one epoch cycle serves every domain, so one cycle must explain
-        every start of the run."""
-        for epoch, (low, high) in sorted(self.switch.items()):
-            if low > high:
-                self.fail(f"epoch {epoch}: starts use the new targets in epoch cycle {high} "
-                          f"and the old ones in epoch cycle {low - 1}")
-        if self.switch:
-            late = max(self.switch, key=lambda e: self.switch[e][0])
-            early = min(self.switch, key=lambda e: self.switch[e][1])
-            low, high = self.switch[late][0], self.switch[early][1]
-            self.switch_cycle = (low, high)
-            if low > high and late != early:
-                self.fail(f"starts use the new targets in epoch cycle {high} of epoch {early} "
-                          f"and the old ones in epoch cycle {low - 1} of epoch {late}")
-        exact = sorted(e for e, (low, high) in self.switch.items() if low == high)
-        low, high = self.switch_cycle
-        print(f"dvfs_check: new targets first used in epoch cycle {TARGET_FROM} to "
-              f"{TARGET_TO + 1} by the specification, narrowed by the starts of "
-              f"{len(self.switch)} epochs to {low} to {high} for the run, and to one cycle "
-              f"in {len(exact)} epochs on their own {sorted({self.switch[e][0] for e in exact})}",
-              flush=True)
-        self.narrowed = True
+        self.count("target_cycle_decided", self.decided)
+        print(f"dvfs_check: new targets in force from epoch cycle {TARGET_CYCLE}, "
+              f"{self.decided} starts from epoch cycle {TARGET_CYCLE} to {OLD_WINDOW_END} "
+              f"followed new targets that differ from the old ones", flush=True)
 
     # Prompt starts
 
@@ -477,19 +457,14 @@ class DvfsChecker:
         for write in self.log.writes:
             points.add(write["cycle"] + 1)
         for epoch in range(self.end // EPOCH + 2):
-            low, high = self.window(epoch * EPOCH)
-            points.update({epoch * EPOCH, epoch * EPOCH + TARGET_FROM,
-                           epoch * EPOCH + TARGET_TO + 1, epoch * EPOCH + low,
-                           epoch * EPOCH + high + 1})
+            points.update({epoch * EPOCH, epoch * EPOCH + TARGET_CYCLE})
         return sorted(points)
 
     def check_prompt_starts(self):
         """A domain whose start conditions hold in an Idle cycle starts in that cycle.
 
-        The conditions are those of Starting a request. Inside the window in
-        which the allocator's targets may change, as narrowed by the starts, a
-        cycle counts only when the conditions hold for the old and the new
-        targets alike.
+        The conditions are those of Starting a request, with the targets of
+        each epoch in force from epoch cycle 646.
         """
         targets = self.targets()
         vstarts = [{start for start, _ in e.starts} for e in self.vreg]

@@ -399,9 +399,9 @@ def target_choices(targets, cycle, valid_from, valid_to):
     """Allocator targets that may be in force in a cycle (Domain modes).
 
     targets maps an epoch to the allocator's targets of that epoch, and
-    None stands for the boot P-state before the first run. The
-    specification puts the update by epoch cycle 700, so from valid_from
-    to valid_to both the old and the new targets are accepted.
+    None stands for the boot P-state before the first run. From
+    valid_from to valid_to both the old and the new targets are given, and
+    bounds with valid_to below valid_from give exactly one.
     """
     epoch, offset = divmod(cycle, EPOCH)
 

@@ -138,17 +138,14 @@ the voltage of the new P-state is acknowledged first. Inside a pair of
 P-states that share a frequency, the PLL can raise before the new voltage
 is acknowledged.
 
-The epoch schedule gives the new allocator targets only a range. The grant
-cannot come before epoch cycle 325 (the estimate at 292, one cycle in the
-averager and 32 in the capping controller), the allocator publishes 320
-cycles later, and the sequencer uses a target from the cycle after it is
-loaded. The new targets are therefore first used in an epoch cycle from 646
-to 701. Inside that range a start may follow the old or the new targets.
-Every domain loads its targets in the same cycle, and the schedule gives
-every result at a fixed epoch cycle, so the starts of the whole run must
-agree on one first epoch cycle. The checker narrows that cycle from the
-starts of every epoch together, fails when no cycle fits them all, and then
-checks for late starts against the narrowed range in every epoch.
+The allocator's valid strobe loads the sequencer's targets, so the targets
+that the allocator publishes in epoch cycle 645 are in force from epoch cycle
+646, as the DVFS sequencer's domain modes give it. Every start before epoch
+cycle 646 must follow the targets of the previous epoch and every start from
+646 on the new ones, and the prompt-start check takes the new targets from
+646 as well. The checker counts the starts from epoch cycle 646 to 700 whose
+new and old targets differ, because those are the starts that the exact cycle
+decides.
 
 ## Plant and gains
 
