@@ -315,6 +315,49 @@ package lat_tb_pkg;
       busy = 0;
     endtask
 
+    // Back-to-back reads of a list of addresses, setup phases in setup_tick, +2, +4 and so on
+    task read_list(logic [11:0] addrs[$], longint unsigned setup_tick,
+                   output logic [31:0] values[$], output bit errors[$],
+                   output longint unsigned setups[$]);
+      values = {};
+      errors = {};
+      setups = {};
+      while (busy) @(negedge vif.clk);
+      busy = 1;
+      do begin
+        @(negedge vif.clk);
+        #1;
+      end while (env.tick < setup_tick);
+      if (env.tick != setup_tick)
+        env.log.error(env.tick, $sformatf("read list meant for tick %0d started late", setup_tick));
+      foreach (addrs[i]) begin
+        vif.psel = 1'b1;
+        vif.penable = 1'b0;
+        vif.pwrite = 1'b0;
+        vif.paddr = addrs[i];
+        vif.pwdata = '0;
+        vif.pstrb = '0;
+        vif.pprot = default_prot;
+        setups.push_back(env.tick);
+        @(negedge vif.clk);
+        #1;
+        vif.penable = 1'b1;
+        #(HALF_PERIOD_PS - SAMPLE_BEFORE_EDGE_PS - 1);
+        if (vif.pready !== 1'b1)
+          env.log.error(env.tick, $sformatf("read of 0x%03x in a list: PREADY %b", addrs[i],
+                                            vif.pready));
+        values.push_back(vif.prdata);
+        errors.push_back(vif.pslverr === 1'b1);
+        env.log.line($sformatf("RD %0d %03x %08x %0d %0d", env.tick, addrs[i], vif.prdata,
+                               default_prot, vif.pslverr));
+        env.log_event_read(setups[i], addrs[i], vif.prdata, vif.pslverr === 1'b1);
+        @(negedge vif.clk);
+        #1;
+      end
+      idle();
+      busy = 0;
+    endtask
+
     // Write, with the setup phase in setup_tick when it is not 0
     task write(logic [11:0] addr, logic [31:0] data, output bit slverr,
                input logic [3:0] strb = 4'hf, input int prot = -1,
