@@ -197,7 +197,7 @@ class SpecChecker(ep_check.Checker):
 
     # Throttle tree P-state lane
 
-    def spec_arbiter(self):
+    def spec_arbiter(self, retry_pll=None):
         """Every P-state landing against the round-robin arbiter fed from the PLL acknowledges.
 
         A PLL acknowledge first high at the port in cycle p is seen in p + 2,
@@ -226,16 +226,20 @@ class SpecChecker(ep_check.Checker):
         pointer = 0
         position = 0
         cycle = requests[0][0] if requests else 0
-        cases = {"waited": 0, "not_lowest": 0, "repeat": 0, "largest": 0}
+        cases = {"waited": 0, "not_lowest": 0, "repeat": 0, "largest": 0, "retry_waiting": 0}
         codes = [0] * ref.NCORE
         while position < len(requests) or pending:
             while position < len(requests) and requests[position][0] == cycle:
                 _, f, q = requests[position]
+                position += 1
+                if f in pending and retry_pll is not None:
+                    # a retry seen while the command waits leaves that command in place
+                    cases["retry_waiting"] += 1
+                    continue
                 if f in pending:
                     self.fail(f"PLL {f} acknowledged again at cycle {cycle - 3} before its "
                               f"command was granted")
                 pending[f] = (q, cycle)
-                position += 1
             if not pending:
                 cycle = requests[position][0]
                 continue
@@ -262,9 +266,31 @@ class SpecChecker(ep_check.Checker):
         self.compare("P-state landings in the run", len(seen), len(expected))
         print(f"spec_ep_check: {len(expected)} P-state commands replayed through the arbiter "
               f"from {len(requests)} PLL acknowledges, {cases}", flush=True)
-        for name in ("waited", "not_lowest", "repeat"):
+        wanted = ("waited", "not_lowest", "repeat") if retry_pll is None else \
+            ("waited", "repeat", "retry_waiting")
+        for name in wanted:
             if cases[name] == 0:
                 self.fail(f"no command reached the {name} case")
+        if retry_pll is not None:
+            self.spec_retry_landings(retry_pll, seen)
+
+    def spec_retry_landings(self, f, seen):
+        """The retried PLL locked twice at one P-state, and its cores saw one update."""
+        ack = self.log.pack[f]
+        rises = [c for c, v in zip(ack.cycles[1:], ack.values[1:])
+                 if v == 1 and self.log.preq[f].at(c)[0] == 1]
+        cores = range(4 * f, 4 * f + 4) if self.na == 16 else [f]
+        mask = sum(1 << c for c in cores)
+        updates = [c for c, m, _ in seen if m & mask]
+        print(f"spec_ep_check: PLL {f} acknowledged its request in port cycles {rises}, its "
+              f"cores updated in cycles {updates}", flush=True)
+        if len(rises) != 2:
+            self.fail(f"PLL {f} acknowledged {len(rises)} requests, the retry needs two")
+        self.compare(f"P-state updates at the cores of PLL {f}", len(updates), 1)
+        if len(rises) == 2 and updates:
+            # seen two cycles after the port, granted three cycles before the landing
+            self.compare(f"retry of PLL {f} seen before the grant of its command",
+                         rises[1] + 2 < updates[0] - 3, True)
 
     # Averager
 
@@ -310,6 +336,8 @@ def main():
         checker.spec_est_saturation(spec["est_expected"])
     elif "arbiter" in spec:
         checker.spec_arbiter()
+    elif "retry_pll" in spec:
+        checker.spec_arbiter(spec["retry_pll"])
     elif "shift0_epochs" in spec:
         checker.spec_shift0(spec["shift0_epochs"])
     else:

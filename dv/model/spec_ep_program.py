@@ -432,6 +432,37 @@ def prog_thr_arbiter(prog):
     prog.meta["spec"] = {"arbiter": True}
 
 
+# PLL whose device holds its acknowledge, last in the arbiter's order from reset
+RETRY_PLL = 15
+RETRY_HOLD = 3
+RETRY_TIMEOUT = 4
+RETRY_GAP = 1
+RETRY_ENABLE = 400
+
+
+def prog_pstate_retry(prog):
+    """Boot locks of every PLL in one cycle, one of them retried while its command waits.
+
+    Every PLL locks in the cycle after its request rises, and the held
+    acknowledge of one PLL times out its Fall phase. With a gap of 1 the
+    retry is acknowledged while the command of the first lock still waits
+    behind the others in the arbiter.
+    """
+    prog.add("PLLTIME 0 0")
+    prog.write("DVFS_PLL_TIMEOUT", RETRY_TIMEOUT)
+    prog.write("DVFS_REQ_GAP", RETRY_GAP)
+    prog.write("ALLOC_MANUAL", 1)
+    prog.commit()
+    commit_by_boundary(prog, 1)
+    probe(prog)
+    prog.add(f"PHOLD {RETRY_PLL} {RETRY_HOLD}")
+    prog.at(RETRY_ENABLE)
+    prog.write("DVFS_CTRL", 1)
+    ep.run_epochs(prog, 1, 3)
+    prog.meta["check"] = {"chain": True}
+    prog.meta["spec"] = {"retry_pll": RETRY_PLL}
+
+
 PROGRAMS = {
     "spec_cap_no_limit": prog_cap_no_limit,
     "spec_cap_tie": prog_cap_tie,
@@ -441,6 +472,7 @@ PROGRAMS = {
     "spec_est_leak_example": prog_est_leak_example,
     "spec_thr_arbiter": prog_thr_arbiter,
     "spec_avg_shift0": prog_avg_shift0,
+    "spec_pstate_retry_wait": prog_pstate_retry,
 }
 
 
