@@ -303,7 +303,8 @@ completion tick of a transfer is its access-phase tick (`last_tick`), so a
 direct setting written in tick t applies from tick t+1. Both tasks take an
 optional `setup_tick` that places the setup phase in an exact tick, and
 `burst_read(addr, count, setup_tick, values, setups)` reads back to back,
-one setup phase every other tick. When reset falls in the access phase the
+one setup phase every other tick, and `read_list(addrs, setup_tick, values, errors, setups)`
+does the same over a list of addresses. When reset falls in the access phase the
 agent drops the transfer, logs `ABORT` and sets `last_aborted`. The agent
 fails the test when `o_pready` stays low for 64 cycles, is high in a reset
 cycle, or the response has X.
@@ -461,6 +462,7 @@ tests are listed in `dv/tests/top/corner.tests`.
 | Floor clamp and recovery | `ep_floor_clamp_recovery` | Floors summing to 120,000 mW with the short limit at 80,000 mW and full activity, so the grant sits at the floor sum with low saturation for at least three epochs and the integrator never winds below it. After the load falls to 10% the first epoch with a positive headroom must lift the grant off the clamp |
 | VF write during a domain error | `vf_write_domain_error` | With the sequencer disabled and idle and one regulator in error, every `DVFS_VF` write answers `PSLVERR` and the table is unchanged. After the repair, the clear and a fresh handshake the new table is written with every domain at P0 and the domains are moved again. Every PLL then runs at the new table's frequency for its P-state, and the safety monitor checks the new table in every cycle |
 | Rail promotion against sibling ceilings (rail build) | `ep_rail_sibling_ceiling` | The grant is pinned with `CAP_MIN_MW = CAP_MAX_MW` to a budget at which promoting one cluster raises its rail voltage past a sibling's ceiling. No target may put a cluster that was inside its ceiling at the old rail voltage over it at the new one |
+| PLL retry while its P-state command waits (rail build) | `spec_pstate_retry_wait` | With `DVFS_PLL_TIMEOUT` 4 and `DVFS_REQ_GAP` 1, every PLL locks in the cycle after its boot request rises, so the 16 boot commands contend. The device of PLL 15, last in the arbiter's order, keeps its acknowledge up for three cycles after its request falls, so Fall times out and the same code is requested and acknowledged again while the first command still waits. Every landing is compared with the arbiter replayed from the acknowledges, in which a second acknowledge of a waiting PLL leaves its command in place, and the cores of PLL 15 must see exactly one update, granted after the retry was seen. The program and the checks are those of the `spec_ep_loop` tests, and the class adds the `PLLTIME` (PLL lock and drop latency) and `PHOLD` (acknowledge held after the next fall of one PLL request) commands |
 | Handshake engine corners | `dvfs_engine_corners` | A regulator acknowledge held high from reset through two gaps and two timeouts puts the domain in error with no request raised and no other flag set. A clear of every regulator and PLL error bit then clears that one flag and leaves every other engine as it was, and the domains reach new targets. A regulator that stays acknowledged past the Fall timeout and is repaired in the gap retries with the same code and ends with no error |
 
 ## Interrupt and status tests
@@ -501,6 +503,7 @@ from the specification.
 | `spec_avg_shift0` | Both window shifts at 0 with windows of one epoch, each shift moved to 15 and back to 0, with the activity moved every epoch. At shift 0 each window average must equal the epoch power of the same epoch |
 | `spec_thr_arbiter` | Manual targets that make every PLL lock in one cycle at boot and at a raise, and that lower two or three domains at once, so that their P-state commands contend. Every landing at the core ports (cycle, update mask and the codes of all 64 cores) is compared with the round-robin arbiter of the specification replayed from the PLL acknowledges at the ports: a command request is high from three cycles after the acknowledge is first high at the port and lands three cycles after its grant. The run must hold a command that waits, a grant that passes over a lower-numbered requester, and a command that repeats the held code (the boot commands to P-state 0) |
 | `spec_reg_reset_table` | `dv/model/spec_reset_table.py` parses the register tables of the specification into every element's address and reset value, and the test reads them all after reset, the live words first: the start-up gap's `DVFS_STATUS` first, then every RO and W1C word before the first result. `TIMEBASE_LO` must read the cycle of its setup phase |
+| `spec_cap_reset_run` | Seven segments, each reset in epoch 3, three times in epoch cycle 310 (a capping run in progress) and three times in epoch cycle 325 (its result cycle), for 1 to 4 cycles. Each segment sets the estimator weights, a fast limit of 52,000 mW and floors summing to 48,000 mW, and is checked against the model by `spec_cap_reset_check.py` as in `ep_alloc_reset`. Back-to-back reads placed by a `READS` line, two cycles apart and in alternating parity, read `CAP_GRANT_MW` with the setup phase in cycles 1344 to 1352 and `RESULT_STATUS` in 1346 to 1352 after each reset. The grant must read 0 up to cycle 1348 and the model's grant from `I = 0` and a floor sum of 0 from cycle 1349, and `RESULT_STATUS` 0x3 up to cycle 1348 and 0x7 from 1350. The test fails when the integrator or the floor sum of the segment before the reset would give the same first grant |
 | `spec_reset_first_cycle` | Every output that has a reset value is checked just before the first clock edge at power-up and in the first cycle of three resets made with throttle levels, P-states and `o_irq` raised, one of them in epoch cycle 3 with `o_core_epoch` high |
 
 ## Droop model

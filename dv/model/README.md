@@ -27,6 +27,7 @@ results with it on every epoch.
 | `dvfs_clear_check.py` | Post script of `dvfs_err_clear`, which replays every handshake of the log through the engines of `dvfs_ref.py` and checks the error flags and `IRQ_STATUS.DVFS_ERR` in the setup cycle of every read and `o_irq` in every cycle |
 | `dvfs_phase_check.py` | Post script of `dvfs_phase_writes` and `dvfs_phase_writes_rise_below`, which replays every handshake of each stretch through the engines of `dvfs_ref.py` and checks the timing writes that the test places inside each phase |
 | `ep_reset_program.py`, `ep_reset_check.py` | Pre and post scripts of `ep_alloc_reset`, which plan the resets from the model's schedule and check each segment and the grant and publish cycles |
+| `spec_cap_reset_program.py`, `spec_cap_reset_check.py` | Pre and post scripts of `spec_cap_reset_run`, which reset the block during a capping run and in its result cycle and check every segment and the reads placed around the first grant after each reset |
 | `table_check.py` | Post script of `table_random`, which replays the register writes, commits, locks and resets of the log through its own map of the estimator and allocator tables, written from the register tables of the specification and compared with the software header, and checks every read and `PSLVERR` |
 | `build_id.py` | Pre script of `build_id`, packs the `BUILD_ID` fields from the model's domain counts |
 
@@ -100,9 +101,10 @@ earlier than its cycle.
 | `STATUS`, `WINDOWS` | Read the telemetry status words, or the window registers |
 | `PLANT <ack> <drop> <lock> <drop> <slew>` | Global regulator acknowledge and drop latencies, PLL lock and drop latencies, in cycles, and the regulator slew in cycles a code (`dvfs_devices`) |
 | `RESET <limit> <offset> <cycles> <vcode>` | Wait up to `limit` cycles for a request, then `offset` more, and hold reset for `cycles`, with the bench regulators booting at `vcode` (`dvfs_devices`). Cycles of the lines that follow count from the release |
-| `RESET <cycles> <FIXED, GRANT or PUBLISH>` | Reset at the line's cycle for `cycles` cycles, moved by the difference between the seen and the planned grant or publish cycle when placed from one of them (`ep_alloc_reset`) |
+| `RESET <cycles> <FIXED, GRANT or PUBLISH>` | Reset at the line's cycle for `cycles` cycles, moved by the difference between the seen and the planned grant or publish cycle when placed from one of them (`ep_alloc_reset`, and `FIXED` in `spec_cap_reset_run`) |
 | `WATCH <GRANT or PUBLISH> <cycle>` | Take the grant or publish cycle from the next rise of `o_irq`, planned at epoch cycle `cycle` (`ep_alloc_reset`) |
 | `TARGETS` | Read every `ALLOC_TARGET` entry (`ep_alloc_reset`) |
+| `READS <name>[:<element>] ...` | Read the registers back to back, the first setup phase in the line's cycle and each next one two cycles later, logged as `RAT <setup cycle> <name> <element> <value> <pslverr>` (`spec_cap_reset_run`) |
 
 ### Log lines
 
