@@ -31,6 +31,9 @@ PUBLISH_CYCLE = ALLOC_START + ALLOC_CYCLES
 CAP_SET_FIRST = 325
 CAP_SET_LAST = 333
 FLOOR_SET_LAST = 682
+# IRQ_STATUS reads the run bits set from A + 33 and t0 + 321, by the setup phase
+CAP_READ_FIRST = CAP_START + 33
+FLOOR_READ_FIRST = ALLOC_START + ALLOC_CYCLES + 1
 IRQ_CAP_BITS = 0x0C
 IRQ_FLOOR_BIT = 0x10
 IRQ_RUN_BITS = IRQ_CAP_BITS | IRQ_FLOOR_BIT
@@ -427,6 +430,61 @@ class Checker:
                 self.fail(f"no epoch covered the run-bit case {name}")
         if not rises["cap"] or not rises["floor"]:
             self.fail("o_irq did not rise for both the capping and the floor-limit bits")
+
+    def check_irq_first_reads(self):
+        """IRQ_STATUS read in the first cycle that returns each run bit set, or in the cycle before.
+
+        The bits are cleared at epoch cycle 150, so a read in the cycle before
+        the first one must return them clear, and a read in the first one must
+        return the model's flags of the epoch's runs.
+        """
+        status_addr = self.hdr.addr("IRQ_STATUS")
+        planned = {int(epoch): cycles for epoch, cycles in
+                   self.meta.get("irq_first_reads", {}).items()}
+        if not planned:
+            self.fail("the program placed no IRQ_STATUS read at the first set cycles")
+            return
+        reads = {}
+        for cycle, addr, value in self.log.timed_reads:
+            if addr == status_addr:
+                reads[cycle] = value
+        cover = {(name, when): 0 for name in ("sat_hi", "sat_lo", "floor")
+                 for when in ("before", "first")}
+        compared = 0
+        for epoch in self.epochs:
+            if epoch not in planned:
+                continue
+            if epoch not in self.cap_runs or epoch not in self.floor_limits:
+                self.fail(f"epoch {epoch}: no model run to compare the IRQ_STATUS reads with")
+                continue
+            base = epoch * EPOCH
+            flags = {"sat_hi": self.cap_runs[epoch]["sat_hi"],
+                     "sat_lo": self.cap_runs[epoch]["sat_lo"],
+                     "floor": self.floor_limits[epoch]}
+            for offset in planned[epoch]:
+                if base + offset not in reads:
+                    self.fail(f"epoch {epoch}: no IRQ_STATUS read set up in epoch cycle {offset}")
+                    continue
+                cap_set = offset >= CAP_READ_FIRST
+                floor_set = offset >= FLOOR_READ_FIRST
+                expected = ((flags["sat_hi"] and cap_set) << 2 |
+                            (flags["sat_lo"] and cap_set) << 3 |
+                            (flags["floor"] and floor_set) << 4)
+                compared += 1
+                self.compare(f"epoch {epoch} IRQ_STATUS run bits read in epoch cycle {offset}",
+                             reads[base + offset] & IRQ_RUN_BITS, expected)
+                names = ("sat_hi", "sat_lo") if offset < FLOOR_READ_FIRST - 1 else ("floor",)
+                first = offset in (CAP_READ_FIRST, FLOOR_READ_FIRST)
+                for name in names:
+                    if flags[name]:
+                        cover[(name, "first" if first else "before")] += 1
+        print(f"ep_check: IRQ_STATUS read in {compared} of the cycles at and before "
+              f"{CAP_READ_FIRST} and {FLOOR_READ_FIRST}, epochs with the flag high {cover}",
+              flush=True)
+        for (name, when), seen in cover.items():
+            if seen == 0:
+                self.fail(f"no epoch with the {name} flag high was read in the cycle "
+                          f"{'of' if when == 'first' else 'before'} its first set read")
 
     # Gating inside the allocator run
 
@@ -970,6 +1028,7 @@ def check_case(checker, meta, variant):
         checker.check_sibling_ceiling()
     if checks.get("irq_flags"):
         checker.check_irq_flags()
+        checker.check_irq_first_reads()
     if checks.get("gate_in_run"):
         checker.check_gate_in_run()
     if checks.get("vf_falling"):

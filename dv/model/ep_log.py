@@ -87,6 +87,7 @@ class BenchLog:
         self.writes = []
         self.results = defaultdict(dict)
         self.reads = []
+        self.timed_reads = []
         self.pg = Timeline(0)
         self.beats = defaultdict(dict)
         self.therm = defaultdict(list)
@@ -143,6 +144,9 @@ class BenchLog:
             if epoch >= 1:
                 self.results[epoch][(name, elem)] = value
             self.reads.append((cycle, name, elem, value))
+        elif kind == "RDAT":
+            # reads placed in an exact cycle, logged with the cycle of their setup phase
+            self.timed_reads.append((int(f[1]), int(f[2], 16), int(f[3], 16)))
         elif kind == "S_PG":
             self.pg.set(int(f[1]), int(f[2], 16))
         elif kind == "S_BEAT":

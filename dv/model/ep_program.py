@@ -25,6 +25,11 @@ IRQ_READ_CYCLE = 960
 IRQ_CAP_BITS = 0x0C
 IRQ_FLOOR_BIT = 0x10
 IRQ_RUN_BITS = IRQ_CAP_BITS | IRQ_FLOOR_BIT
+# IRQ_STATUS reads 1 from A + 33 for the capping bits and t0 + 321 for FLOOR_LIMIT
+IRQ_CAP_FIRST_READ = 326
+IRQ_FLOOR_FIRST_READ = 646
+IRQ_HOOK_CYCLE = 330
+IRQ_QUIET = ((300, IRQ_HOOK_CYCLE), (620, 650))
 
 
 class Program:
@@ -512,11 +517,13 @@ def prog_rail_sibling_ceiling(prog):
     prog.meta["check"] = {"chain": True, "sibling_ceiling": True}
 
 
-def prog_random(prog, faults=False, last=20):
+def prog_random(prog, faults=False, last=20, hook_cycle=HOOK_CYCLE, quiet=()):
     """Random epoch-group settings, limits, gating and activity every epoch.
 
     With faults, regulators and PLLs also acknowledge late at random, so
     handshakes time out, retry and end in errors that are cleared later.
+    The error clears are kept out of the quiet windows of epoch cycles, so
+    a read placed there finds the bus free.
     """
     setup_tables(prog)
     rng = prog.rng
@@ -532,9 +539,15 @@ def prog_random(prog, faults=False, last=20):
             return rng.choice([0, 1, rng.randrange(1 << 16), 0x800, 0xFFFF])
         return 0
 
+    def outside_quiet(cycle):
+        for first, end in quiet:
+            if first <= cycle < end:
+                return end
+        return cycle
+
     def hook(p, epoch):
         base = epoch * EPOCH
-        p.at(base + HOOK_CYCLE)
+        p.at(base + hook_cycle)
         writes = 0
         if rng.random() < 0.6:
             p.write("LIM_FAST_MW", pick("mw"))
@@ -601,7 +614,7 @@ def prog_random(prog, faults=False, last=20):
             else:
                 p.add(f"PFAULT {rng.randrange(p.na)} {kind} {extra}")
             if rng.random() < 0.4:
-                p.at(base + rng.randrange(EPOCH))
+                p.at(base + outside_quiet(rng.randrange(EPOCH)))
                 p.write("DVFS_VREG_ERR_LO", 0xFFFFFFFF)
                 p.write("DVFS_PLL_ERR_LO", 0xFFFFFFFF)
                 if p.na > 32:
@@ -617,11 +630,17 @@ def prog_irq_flags(prog):
 
     Even epochs enable only the capping bits and odd epochs only the floor
     limit, so each rise of o_irq belongs to one source. The lower clamp is
-    moved every epoch so that both saturation flags occur.
+    moved every epoch so that both saturation flags occur. Two epochs in
+    four read IRQ_STATUS in epoch cycles 326 and 646, the first cycles
+    that return the bits set, and the other two one cycle earlier. The
+    random settings are written from epoch cycle 330 and no error clear
+    starts near those reads, so the bus is free for them.
     """
     last = 32
-    prog_random(prog, faults=True, last=last)
+    prog_random(prog, faults=True, last=last, hook_cycle=IRQ_HOOK_CYCLE, quiet=IRQ_QUIET)
     rng = random.Random(prog.meta["seed"] * 7919 + 13)
+    status = prog.hdr.addr("IRQ_STATUS")
+    first_reads = {}
     for epoch in range(1, last + 1):
         base = epoch * EPOCH
         prog.at(base + IRQ_CLEAR_CYCLE)
@@ -629,8 +648,17 @@ def prog_irq_flags(prog):
         prog.write("IRQ_ENABLE", IRQ_CAP_BITS if epoch % 2 == 0 else IRQ_FLOOR_BIT)
         if epoch < last:
             prog.write("CAP_MIN_MW", rng.choice([0, 0xFFFFF, rng.randrange(1 << 20)]))
+
+        # read in the first cycle that returns the run bits set, or in the cycle before
+        early = (epoch // 2) % 2
+        cycles = [IRQ_CAP_FIRST_READ - early, IRQ_FLOOR_FIRST_READ - early]
+        for cycle in cycles:
+            prog.at(base + cycle - 2)
+            prog.add(f"READ_AT {status:03x} {base + cycle}")
+        first_reads[epoch] = cycles
         prog.at(base + IRQ_READ_CYCLE)
         prog.add("STATUS", 15)
+    prog.meta["irq_first_reads"] = first_reads
     prog.meta["check"] = {"chain": True, "irq_flags": True}
 
 

@@ -109,6 +109,16 @@ virtual class test_ep_loop_base extends lat_test_base;
     env.log.line($sformatf("RES %0d %0d %s %0d %08x", epoch, cycle, reg_name, element, value));
   endtask
 
+  // Read one address with its setup phase in a given cycle and log the cycle it had
+  task read_at(logic [11:0] addr, longint unsigned setup_cycle);
+    logic [31:0] value;
+    bit slverr;
+    env.apb.read(addr, value, slverr, -1, env.reset_release_tick + setup_cycle);
+    if (slverr) error($sformatf("read of 0x%03x set up in cycle %0d: PSLVERR", addr, setup_cycle));
+    env.log.line($sformatf("RDAT %0d %03x %08x", env.apb.last_setup_tick - env.reset_release_tick,
+                           addr, value));
+  endtask
+
   // Read every result of an epoch before the estimator of the next one updates
   task read_results(longint epoch);
     longint unsigned start;
@@ -244,6 +254,7 @@ virtual class test_ep_loop_base extends lat_test_base;
         env.pll.fault[a] = fault_e'(b);
         env.pll.fault_extra[a] = c;
       end
+      "READ_AT": read_at(12'(fields[2].atohex()), longint'(fields[3].atoi()));
       "RESULTS": read_results(longint'(a));
       "STATUS": read_status();
       "PROBE": read_probe();

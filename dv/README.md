@@ -478,6 +478,7 @@ drives or sees at a port.
 | `dvfs_index_timing` | Every domain moved P0, P3, P6, P1, P0 by manual targets. `DVFS_VIDX[0]` and `DVFS_FIDX[0]` are read with the setup phase two cycles after the acknowledge of regulator 0 or PLL 0 rises at its port (the old index) in one move of each direction and three cycles after it (the new index) in the other |
 | `irq_epoch_flags` | `IRQ_STATUS.CAP_SAT_HI`, `CAP_SAT_LO` and `FLOOR_LIMIT`, cleared at epoch cycle 100 and read at 900, with `CAP_STATUS`, `ALLOC_STATUS` and `ALLOC_FLOOR_SUM_MW`, over seven epochs: the first run unsaturated at exactly the fast limit, high saturation from the second, floors of 320,000 mW above every grant, then a thermal slot at gain 0xFFFF binding below `CAP_MIN_MW` |
 | `dvfs_ack_unexpected` | With the sequencer disabled, so that no request rises, an acknowledge is raised at the port of regulator 0, of the last regulator, of PLL 0 and of the last PLL while its engine is Idle. With only `ACK_UNEXPECTED` enabled, `o_irq` must be low up to three cycles after the acknowledge rises at the port and high in the fourth (seen two cycles after the port, flagged in the next cycle and set at the end of that one). A clear while the same level stays high must leave the bit clear, and the next level, three cycles long, must set it again at the same distance. Acknowledges of regulator 0 inside the request gap after reset and of PLL 1 from the gap into Low set nothing, and `DVFS_ERR` stays clear |
+| `spec_therm_all_clusters` | The bench's thermal model, held still, sends every cluster a different code once every 1,024 cycles. After the reset limits and after a limit is written for every cluster, every `CT_THERM_LATEST` element and `CT_THERM_OVER` are read, and each limit write is followed by a read of `CT_THERM_OVER` in the next cycle. In four rounds every cluster then moves to a new code on the other side of its limit, some codes equal to the limit. Around each sample the code or the over word is read twice, two cycles apart, with the first read set up in the sample cycle or in the cycle before it, so that across the rounds each cluster's load and over edge is read on both sides of the cycle after the sample. Every element is read again after each round, and while a code that would flip each over bit lies on every port with its valid low. Limit writes then set or clear every cluster's over bit. Each read is compared with the last code sent with its valid high before the read's setup phase and the limit in force there |
 
 ## Estimator, averager, capping and reset tests
 

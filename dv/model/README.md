@@ -56,7 +56,7 @@ unless the line says otherwise.
 | `ep_limit_step` | The same activity step, then `LIM_LONG_MW` stepped from 160,000 to 120,000 mW at the long boundary of epoch 80 and back at epoch 128. The activity step is judged against the targets. The settling and overshoot of the limit steps are printed beside it as measured figures, and the test fails only when a step is not in force on its planned boundary or has not settled by the end of the run |
 | `ep_floor_clamp_recovery` | Every domain at its floor with the short limit exceeded, then a load drop. The grant must leave the floor clamp on the first epoch with a positive headroom |
 | `ep_rail_sibling_ceiling` | Rail build only. A pinned grant at which promotion raises a rail past a sibling's ceiling. No design target may lift a sibling over its ceiling |
-| `ep_irq_flags` | The program of `ep_random_b` over 32 epochs, with `CAP_MIN_MW` drawn from 0, 0xFFFFF and a random value every epoch so that both saturation flags occur. Every epoch clears the three run bits of `IRQ_STATUS` at epoch cycle 150, enables only the capping bits in even epochs and only `FLOOR_LIMIT` in odd ones, and reads `IRQ_STATUS` at 960. Each read must hold the model's `sat_hi`, `sat_lo` and floor-limit flags of that epoch's runs. `o_irq` must be low from the cycle after each clear and rise exactly once when the enabled flag is high in the model, never otherwise, at one fixed epoch cycle for each source. The capping bits must be set from epoch cycle 325 to 333 and the floor limit from 320 cycles after the capping bits to 682, the cycles the schedule of the specification allows, so `o_irq` rises one cycle later. The latest run saw 326 and 646 in both builds. The test class also compares every regulator, PLL, core and `o_irq` output just after each rising edge with its value just before the next one |
+| `ep_irq_flags` | The program of `ep_random_b` over 32 epochs, with `CAP_MIN_MW` drawn from 0, 0xFFFFF and a random value every epoch so that both saturation flags occur. Every epoch clears the three run bits of `IRQ_STATUS` at epoch cycle 150, enables only the capping bits in even epochs and only `FLOOR_LIMIT` in odd ones, and reads `IRQ_STATUS` at 960. Each read must hold the model's `sat_hi`, `sat_lo` and floor-limit flags of that epoch's runs. `o_irq` must be low from the cycle after each clear and rise exactly once when the enabled flag is high in the model, never otherwise, at one fixed epoch cycle for each source. The capping bits must be set from epoch cycle 325 to 333 and the floor limit from 320 cycles after the capping bits to 682, the cycles the schedule of the specification allows, so `o_irq` rises one cycle later. `IRQ_STATUS` is also read with its setup phase in epoch cycles 326 and 646, the first cycles in which the interrupt table lets it return the capping bits and `FLOOR_LIMIT` set, in two epochs of every four, and in 325 and 645 in the other two. A read in 325 or 645 must return the bit it comes before clear, and a read in 326 or 646 must return the model's flag of that epoch's run. The test fails unless each of the three flags is high in at least one epoch read in each of the two cycles. The random settings of each epoch are written from epoch cycle 330, and no error clear starts from 300 to 329 or from 620 to 649, so the bus is free for these reads The test class also compares every regulator, PLL, core and `o_irq` output just after each rising edge with its value just before the next one |
 | `ep_gate_in_run` | 24 epochs in which a whole domain and a single core are gated or ungated at three cycles: one seen by the design in the grant cycle or in the cycle after it (in turn) and two inside the allocator run. The targets are compared with the model run on the core counts of the grant cycle, and the test fails unless, for each of one cycle before the grant and 1, 40, 160 and 319 cycles after it, at least one epoch's targets would differ with the core counts of that cycle. The outputs are watched inside every cycle as in `ep_irq_flags` |
 | `ep_vf_falling` | A VF table written before the sequencer is enabled, with the frequency code falling at P6 and P11 and the voltage code at P9, and manual targets drawn every epoch from P0 and P4 to P12. Every PLL request must stay under the frequency of its regulator's low bound, which here can lie below that of a lower index. The test fails unless some PLL requests start at such a low bound and some PLL targets lie between that ceiling and the highest frequency at or below the low bound, where a monotonic reading of the table would let them start. The bench's safety monitor is off, because it reads the table as monotonic, and the outputs are watched inside every cycle as in `ep_irq_flags` |
 | `dvfs_traffic` | 60 epochs of budget, limit, activity and gating changes with device faults and VF-table writes. Every handshake is replayed through the specification's engine, every start is checked against the start rules and the model's targets, and every landing against its lock. The test fails below 600 (rail) or 2,000 (ivr) landings |
