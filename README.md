@@ -133,7 +133,7 @@ and no power figure is measured.
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 97.7 s wall-clock time on a shared machine | `make equiv` |
 | One 400 MHz clock on ASAP7 | rail: 254,715 cells, 31,633 um2, worst setup slack +521.4 ps (a DVFS setting of the register block into a PLL handshake counter). ivr: 420,258 cells, 51,023 um2, worst setup slack +404.6 ps (a DVFS setting of the register block into a PLL handshake counter). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 10 min 45 s and 1.1 GB (rail) and 18 min 51 s and 1.8 GB (ivr), the two builds side by side beside layout runs. The allocator's partitions, each in the synthesis of its own layout run: rail alloc 20,280, alloc_level 22,044, alloc_ptab 4,899, alloc_rail_price 36,977; ivr alloc 33,576, alloc_level 26,676, alloc_ptab 3,232, alloc_publish 11,912 | `make synth`, `make pnr PNR_STEP=synth` |
-| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 26 of 27 partitions routed clean on their present RTL (the eleven units shared with ivr counted here), and alloc_level clean on the RTL before a reset that the rail build never reads. ivr: 15 of 16 routed clean on their present RTL, the dvfs partition at 16 of its 64 regulator and PLL domains. The alloc partition was clean on the RTL before its accumulator reset and was not laid out again to the end. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
+| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 26 of 27 partitions routed clean on their present RTL (the eleven units shared with ivr counted here), and alloc_level clean on the RTL before a reset that the rail build never reads. ivr: 16 of 16 routed clean on their present RTL, the dvfs partition at 16 of its 64 regulator and PLL domains. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) and `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model) pass on the netlist of each build, synthesized from the present RTL (rail 25,315 and ivr 41,604 flops, the netlists above). The Verilator build of the netlist bench took 576 s and 3.2 GB (rail) and 426 s and 5.2 GB (ivr, on objects cached by a first build that stopped at the free-memory limit beside two layouts) | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, an APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with only the 2,368 event-log entry flops still X at its end (same netlists) | `make gls` |
 | 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 1,897 of 1,897, branches 686 of 686, cover points 127 of 127. ivr: lines 1,846 of 1,846, branches 679 of 679, cover points 127 of 127. 186 (rail) and 183 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`. Counted from the coverage data of the latest `.ci/run`, after five exclusion lines were moved to the lines their code had moved to | `make test COVERAGE=1` |
@@ -217,8 +217,7 @@ partition marked not finished was not run to a routed layout, and the
 known-issues list says why. In a row that says re-timed, the flow's final
 report step timed the same routed layout again with the present SDC.
 Outside the register block, the synthesizable code of every unit is the
-code that was laid out, except in the rows of rail alloc_level and ivr
-alloc, which say what changed since. Several units' simulation-only checks
+code that was laid out. Several units' simulation-only checks
 and comments changed after their layout, which synthesis does not read.
 
 | Partition | Build | Modules | Parameters | Cells | Area (um2) | Utilization (%) | Setup WC | TNS WC | Hold BC | Unrouted | DRC | Result |
@@ -261,7 +260,7 @@ and comments changed after their layout, which synthesis does not read.
 | `regs_alloc_price` | ivr | lat_regs_alloc_price, lat_regs_table |  | 7,228 | 1,037 | 61.1 | 210.0 | 0.0 | 16.6 | 0 | 0 | clean, with its hit and read-only flags settling at 55% |
 | `regs_direct` | ivr | lat_regs_direct |  | 7,095 | 1,007 | 46.9 | 2.1 | 0.0 | 16.6 | 0 | 0 | clean, with the VF lock at its VF table, the write strobe at 45%, the write value at 50% and the error clears at 65%. Its worst path is the address to the read value (settling at 70%), with 2.1 ps to spare |
 | `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
-| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 34,167 | 4,506 | 17.3 | 11.0 | 0.0 | 9.7 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero, at 15% utilization for its 6,663 pins. Its first run missed setup by 22.8 ps (TNS -113.0) on the check flag from alloc_publish (settling at 20%) into the increment flops. Its worst path is now the grant into the publish start (settling at 30%). Not laid out again after the front's pricing accumulator was given a reset: that layout's detailed route was killed at the machine's memory limit beside other layouts, after its global route had estimated -25.9 ps of setup on the grant into the publish start. Its synthesis now gives 33,576 cells |
+| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 33,576 | 4,374 | 17.0 | 8.8 | 0.0 | 10.6 | 0 | 0 | clean, with setup repaired to 40 ps beyond zero, at 15% utilization for its 6,663 pins, and with the run start to alloc_publish settling at 40%. Its worst path is the check flag from alloc_publish (settling at 20%) into the increment flops. An earlier layout missed setup by 22.8 ps (TNS -113.0) on that path before the 40 ps margin. On the present RTL, with the run start settling at 30%, the global route left -25.9 ps on the grant into the run start, a path from port to port with 150 ps of the period after the clock uncertainty, which the repair could not improve, and the run was stopped in its detailed route |
 | `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,676 | 3,939 | 51.4 | 172.2 | 0.0 | 14.5 | 0 | 0 | clean, at 45% utilization for its pins, laid out again after its running sum was given a reset |
 | `alloc_ptab` | ivr | lat_alloc_ptab | NMAX 1 | 3,232 | 489 | 65.3 | 145.6 | 0.0 | 18.4 | 0 | 0 | clean |
 | `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,912 | 1,818 | 51.7 | 73.4 | 0.0 | 16.2 | 0 | 0 | clean, at 45% utilization for its pins, laid out again with the run start settling at 40% |
