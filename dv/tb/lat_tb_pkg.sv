@@ -173,6 +173,10 @@ package lat_tb_pkg;
     longint unsigned last_setup_tick;
     bit last_aborted;
 
+    // Keep PSEL and PENABLE high through reset instead of dropping the transfer
+    bit hold_through_reset;
+    int last_held_cycles;
+
     function new(virtual lat_pmc_if vif, lat_env env);
       this.vif = vif;
       this.env = env;
@@ -218,9 +222,20 @@ package lat_tb_pkg;
       vif.penable = 1'b1;
       waited = 0;
       last_aborted = 0;
+      last_held_cycles = 0;
       forever begin
         #(HALF_PERIOD_PS - SAMPLE_BEFORE_EDGE_PS - 1);
         if (vif.pready === 1'b1 && vif.rst_n === 1'b1) break;
+
+        // Hold the access phase through reset when asked, as a master outside the block's reset would
+        if (vif.rst_n !== 1'b1 && hold_through_reset) begin
+          if (vif.pready !== 1'b0) env.log.error(env.tick, "o_pready is not low in a reset cycle");
+          env.log.line($sformatf("HELD %0d %03x", env.tick, addr));
+          last_held_cycles++;
+          @(negedge vif.clk);
+          #1;
+          continue;
+        end
 
         // A reset ends the transfer, as a master would drop it
         if (vif.rst_n !== 1'b1) begin

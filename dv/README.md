@@ -305,7 +305,10 @@ optional `setup_tick` that places the setup phase in an exact tick, and
 `burst_read(addr, count, setup_tick, values, setups)` reads back to back,
 one setup phase every other tick, and `read_list(addrs, setup_tick, values, errors, setups)`
 does the same over a list of addresses. When reset falls in the access phase the
-agent drops the transfer, logs `ABORT` and sets `last_aborted`. The agent
+agent drops the transfer, logs `ABORT` and sets `last_aborted`. With
+`hold_through_reset` set, the agent instead keeps `PSEL` and `PENABLE` high in
+every reset cycle, logs `HELD` for each, counts them in `last_held_cycles` and
+completes the transfer in cycle 0. The agent
 fails the test when `o_pready` stays low for 64 cycles, is high in a reset
 cycle, or the response has X.
 
@@ -387,6 +390,7 @@ PLL may run at.
 | `VREG <tick> <d> <req> <code> <ack> <volt>` | Regulator port change, with the plant voltage code |
 | `PLL <tick> <f> <req> <code> <ack> <freq>` | PLL port change, with the highest frequency code it may run at |
 | `ABORT <tick> <addr>` | APB transfer dropped because reset rose in its access phase |
+| `HELD <tick> <addr>` | Access phase held in a reset cycle by an agent with `hold_through_reset` set |
 | `EVR <tick> <addr> <data> <err>` | Read of an event-log register or `IRQ_STATUS`, with the tick of its setup phase |
 | `IRQ <tick> <0/1>` | `o_irq` in cycle 0 and at every change (when a test adds a `lat_irq_logger` hook) |
 | `MARK <tick> <text>` | Test progress |
@@ -440,6 +444,8 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `win_live` | The short and long boundary words read with setup phases two cycles apart around each boundary T. The next boundary still reads T in T + 1 and T + 2 and moves in T + 3, and a length committed before a boundary sets the distance to the next one |
 | `droop_ramp_writes` | `DRP_RELEASE_DWELL` lowered below the count already reached in a level, a `DRP_SCOPE` write that brings a tripped cluster into scope during a ramp, and a trip code of 63 with re-arm 0, each written in the tick before the first sample it applies to. The droop model checks every port |
 | `apb_bus_cycles` | 1,500 transfers driven straight on the bus, 40 percent of them set up in the cycle after the last access phase and the rest after one to four idle cycles: reads and writes of `IRQ_ENABLE` with random strobes, shadow writes and reads of `ALLOC_WEIGHT`, reads of `ID`, `LIM_PENDING` and `LIM_COMMIT`, writes to read-only registers, unprivileged reads and writes and reads and writes of every unmapped word, with random address bits [1:0] and protection. A reset of one to three cycles every 150 transfers lands on setup phases, access phases and idle cycles. Just before every rising edge `o_pready` must equal `PSEL & PENABLE` outside reset and be low in reset, `o_prdata` must be zero in every idle and setup cycle, in every served write's access phase and in every access phase that answers `PSLVERR`, and `o_pslverr` must be low outside access phases. Each served read must return the value of the register map, and each access phase `PSLVERR` as the refusal table gives it. The test fails when any kind of cycle or transfer is too rare |
+| `spec_apb_reset_hold` | Nine transfers whose access phase is cycle 0: writes and reads of `IRQ_ENABLE`, reads of `ID` and a write of `LOCK`, set up in the last reset cycle, set up in an earlier reset cycle and held with `PSEL` and `PENABLE` high into cycle 0, or set up before the reset and held through it. Each must answer `PSLVERR` with zero read data, and `IRQ_ENABLE` and `LOCK` must read their reset values afterwards and still take a write. `o_pready`, `o_pslverr` and `o_prdata` are checked just before every rising edge of every reset cycle |
+| `spec_dvfs_code_hold` | Every `o_vreg_code` and `o_pll_code` in every cycle: 0 in every reset cycle after the first and from cycle 0 to the first request after reset (over 1,000 cycles with the sequencer disabled), a code of the VF table when a request rises, and that code in every later cycle until the next request rises, also while the request is low. Two boots with moves through P-states 9, 2, 12 and 0, and a reset in traffic between them |
 
 Every test with `post=dv/model/droop_model.py` has each throttle event at
 the ports checked by the droop model. Every test runs the handshake checks,
@@ -464,6 +470,7 @@ tests are listed in `dv/tests/top/corner.tests`.
 | Rail promotion against sibling ceilings (rail build) | `ep_rail_sibling_ceiling` | The grant is pinned with `CAP_MIN_MW = CAP_MAX_MW` to a budget at which promoting one cluster raises its rail voltage past a sibling's ceiling. No target may put a cluster that was inside its ceiling at the old rail voltage over it at the new one |
 | PLL retry while its P-state command waits (rail build) | `spec_pstate_retry_wait` | With `DVFS_PLL_TIMEOUT` 4 and `DVFS_REQ_GAP` 1, every PLL locks in the cycle after its boot request rises, so the 16 boot commands contend. The device of PLL 15, last in the arbiter's order, keeps its acknowledge up for three cycles after its request falls, so Fall times out and the same code is requested and acknowledged again while the first command still waits. Every landing is compared with the arbiter replayed from the acknowledges, in which a second acknowledge of a waiting PLL leaves its command in place, and the cores of PLL 15 must see exactly one update, granted after the retry was seen. The program and the checks are those of the `spec_ep_loop` tests, and the class adds the `PLLTIME` (PLL lock and drop latency) and `PHOLD` (acknowledge held after the next fall of one PLL request) commands |
 | Handshake engine corners | `dvfs_engine_corners` | A regulator acknowledge held high from reset through two gaps and two timeouts puts the domain in error with no request raised and no other flag set. A clear of every regulator and PLL error bit then clears that one flag and leaves every other engine as it was, and the domains reach new targets. A regulator that stays acknowledged past the Fall timeout and is repaired in the gap retries with the same code and ends with no error |
+| VF entry 0 written back before the boot (rail build) | `dvfs_boot_vf_restore` | The write of `dvfs_boot_vf_rewrite`, which lowers `vf[0].fcode` by 8 below the PLLs locked at boot, followed 50 cycles later by entry 0 written back with the sequencer still disabled. With P-state 3 committed for every domain and the sequencer enabled, every `DVFS_VIDX` and `DVFS_FIDX` entry must read 3 within 3 epochs plus three handshakes of 6T + G cycles (39,980 cycles at the reset timeouts and gap), and no domain error may be set |
 
 ## Interrupt and status tests
 
@@ -479,6 +486,7 @@ drives or sees at a port.
 | `irq_epoch_flags` | `IRQ_STATUS.CAP_SAT_HI`, `CAP_SAT_LO` and `FLOOR_LIMIT`, cleared at epoch cycle 100 and read at 900, with `CAP_STATUS`, `ALLOC_STATUS` and `ALLOC_FLOOR_SUM_MW`, over seven epochs: the first run unsaturated at exactly the fast limit, high saturation from the second, floors of 320,000 mW above every grant, then a thermal slot at gain 0xFFFF binding below `CAP_MIN_MW` |
 | `dvfs_ack_unexpected` | With the sequencer disabled, so that no request rises, an acknowledge is raised at the port of regulator 0, of the last regulator, of PLL 0 and of the last PLL while its engine is Idle. With only `ACK_UNEXPECTED` enabled, `o_irq` must be low up to three cycles after the acknowledge rises at the port and high in the fourth (seen two cycles after the port, flagged in the next cycle and set at the end of that one). A clear while the same level stays high must leave the bit clear, and the next level, three cycles long, must set it again at the same distance. Acknowledges of regulator 0 inside the request gap after reset and of PLL 1 from the gap into Low set nothing, and `DVFS_ERR` stays clear |
 | `spec_therm_all_clusters` | The bench's thermal model, held still, sends every cluster a different code once every 1,024 cycles. After the reset limits and after a limit is written for every cluster, every `CT_THERM_LATEST` element and `CT_THERM_OVER` are read, and each limit write is followed by a read of `CT_THERM_OVER` in the next cycle. In four rounds every cluster then moves to a new code on the other side of its limit, some codes equal to the limit. Around each sample the code or the over word is read twice, two cycles apart, with the first read set up in the sample cycle or in the cycle before it, so that across the rounds each cluster's load and over edge is read on both sides of the cycle after the sample. Every element is read again after each round, and while a code that would flip each over bit lies on every port with its valid low. Limit writes then set or clear every cluster's over bit. Each read is compared with the last code sent with its valid high before the read's setup phase and the limit in force there |
+| `spec_tlm_clear_link` | A missing beat and an out-of-slot valid in each half of the telemetry words, twice. A clear of `IRQ_STATUS` bit 0 and then bit 1 leaves all four words set, and a clear of the words, one word at a time, leaves both `IRQ_STATUS` bits set and `o_irq` high |
 
 ## Estimator, averager, capping and reset tests
 
@@ -506,6 +514,8 @@ from the specification.
 | `spec_reg_reset_table` | `dv/model/spec_reset_table.py` parses the register tables of the specification into every element's address and reset value, and the test reads them all after reset, the live words first: the start-up gap's `DVFS_STATUS` first, then every RO and W1C word before the first result. `TIMEBASE_LO` must read the cycle of its setup phase |
 | `spec_cap_reset_run` | Seven segments, each reset in epoch 3, three times in epoch cycle 310 (a capping run in progress) and three times in epoch cycle 325 (its result cycle), for 1 to 4 cycles. Each segment sets the estimator weights, a fast limit of 52,000 mW and floors summing to 48,000 mW, and is checked against the model by `spec_cap_reset_check.py` as in `ep_alloc_reset`. Back-to-back reads placed by a `READS` line, two cycles apart and in alternating parity, read `CAP_GRANT_MW` with the setup phase in cycles 1344 to 1352 and `RESULT_STATUS` in 1346 to 1352 after each reset. The grant must read 0 up to cycle 1348 and the model's grant from `I = 0` and a floor sum of 0 from cycle 1349, and `RESULT_STATUS` 0x3 up to cycle 1348 and 0x7 from 1350. The test fails when the integrator or the floor sum of the segment before the reset would give the same first grant |
 | `spec_reset_first_cycle` | Every output that has a reset value is checked just before the first clock edge at power-up and in the first cycle of three resets made with throttle levels, P-states and `o_irq` raised, one of them in epoch cycle 3 with `o_core_epoch` high |
+| `spec_reset_edges` | Every output other than the APB response in every reset cycle and in cycle 0, over the power-up reset and three resets in traffic. In the first reset cycle the outputs must show what operation without the reset gives: a droop crossing placed so that its landing and epoch cycle 3 fall in that cycle (every core at the new level with its update bit high, `o_core_epoch` high), held P-states, `o_irq`, regulator and PLL codes, and a regulator and a PLL request raised three cycles before the reset. In every later reset cycle and in cycle 0 every output is 0, `o_vreg_code` and `o_pll_code` included. `o_pready`, `o_pslverr` and `o_prdata` are checked just before every rising edge of every reset cycle, with a read of `ID` in the access phase of each first reset cycle |
+| `spec_drp_status_timing` | `DRP_TRIPPED` and `DRP_GROUP_LEVEL` read in pairs set up two cycles apart around a crossing at sample t, the re-arm that follows it and a rail-current trip in cycle s: `DRP_TRIPPED` reads the old state in t + 1 and the new one in t + 2 for a trip and for a re-arm, and `DRP_GROUP_LEVEL` the old level in t + 2 and the new one in t + 3, and for the current trip the old level in s and the new one in s + 1 |
 
 ## Droop model
 
