@@ -19,8 +19,9 @@ The reset is synchronous. Every output other than the APB response is driven
 by a flop that loads its reset value at the first rising edge of ``i_clk``
 at which ``i_rst_n`` is low (the first reset edge). Such an output shows its
 reset value in every later reset cycle and in cycle 0. In the first reset
-cycle, which ends with the first reset edge, it still shows the value it had
-before the reset, and at power-up that value is undefined. ``o_pready``,
+cycle, which ends with the first reset edge, it shows what normal operation
+loaded at the edge before (a throttle landing or an epoch strobe due in that
+cycle appears), and at power-up that value is undefined. ``o_pready``,
 ``o_pslverr`` and ``o_prdata`` are gated by ``i_rst_n`` without a flop and
 are 0 in every cycle in which ``i_rst_n`` is low, the first one included,
 even when the master drives a read access phase. Every input valid is
