@@ -290,44 +290,16 @@ package lat_tb_pkg;
     // Back-to-back reads of one address, setup phases in setup_tick, +2, +4 and so on
     task burst_read(logic [11:0] addr, int count, longint unsigned setup_tick,
                     output logic [31:0] values[$], output longint unsigned setups[$]);
-      values = {};
-      setups = {};
-      while (busy) @(negedge vif.clk);
-      busy = 1;
-      do begin
-        @(negedge vif.clk);
-        #1;
-      end while (env.tick < setup_tick);
-      if (env.tick != setup_tick)
-        env.log.error(env.tick, $sformatf("burst read meant for tick %0d started late", setup_tick
-                      ));
-      for (int i = 0; i < count; i++) begin
-        vif.psel = 1'b1;
-        vif.penable = 1'b0;
-        vif.pwrite = 1'b0;
-        vif.paddr = addr;
-        vif.pwdata = '0;
-        vif.pstrb = '0;
-        vif.pprot = default_prot;
-        setups.push_back(env.tick);
-        @(negedge vif.clk);
-        #1;
-        vif.penable = 1'b1;
-        #(HALF_PERIOD_PS - SAMPLE_BEFORE_EDGE_PS - 1);
-        if (vif.pready !== 1'b1 || vif.pslverr !== 1'b0)
-          env.log.error(env.tick, $sformatf(
-                        "burst read of 0x%03x: PREADY %b PSLVERR %b", addr, vif.pready, vif.pslverr
-                        ));
-        values.push_back(vif.prdata);
-        env.log.line(
-            $sformatf(
-            "RD %0d %03x %08x %0d %0d", env.tick, addr, vif.prdata, default_prot, vif.pslverr));
-        env.log_event_read(setups[i], addr, vif.prdata, vif.pslverr === 1'b1);
-        @(negedge vif.clk);
-        #1;
-      end
-      idle();
-      busy = 0;
+      logic [11:0] addrs[$];
+      bit errors[$];
+      repeat (count) addrs.push_back(addr);
+      read_list(addrs, setup_tick, values, errors, setups);
+
+      // Fail a burst read that answers PSLVERR
+      foreach (errors[i])
+        if (errors[i])
+          env.log.error(env.tick, $sformatf("burst read of 0x%03x set up in tick %0d: PSLVERR 1",
+                                            addr, setups[i]));
     endtask
 
     // Back-to-back reads of a list of addresses, setup phases in setup_tick, +2, +4 and so on
