@@ -73,7 +73,7 @@ Top-level ports
      - Controller clock, synchronous active-low reset
    * - ``i_psel``, ``i_penable``, ``i_pwrite``, ``i_paddr``, ``i_pwdata``, ``i_pstrb``, ``i_pprot``
      - in
-     - 1, 1, 1, 12, 32, 4, 3
+     - 1, 1, 1, 14, 32, 4, 3
      - APB4 request
    * - ``o_prdata``, ``o_pready``, ``o_pslverr``
      - out
@@ -103,6 +103,10 @@ Top-level ports
      - in
      - 64, 64 x 32, 64
      - Telemetry beat per core, core power-gated
+   * - ``i_issue_rate``
+     - in
+     - 64 x 4
+     - Issue rate per core, 0 to 15, sampled every cycle (see Early droop warning)
    * - ``o_vreg_req``, ``o_vreg_code``, ``i_vreg_ack``
      - out, out, in
      - NV, NV x 8, NV
@@ -533,10 +537,426 @@ outputs are 0 in the first two cycles after reset, the earliest sample that
 can raise a level is the sample of cycle 0, which reaches ``o_level`` in
 cycle 3.
 
+The early droop warning adds a floor to this table (see Early droop
+warning). With no warning flag high the table above holds as it stands.
+
 A current trip uses ``cur_level`` in force in its sample cycle, since the
 trip is formed combinationally from the sample port. A current trip with
 ``cur_level`` 0 raises nothing. A crossing always raises the level to at
 least 1, because a tripped cluster has a severity of at least 1.
+
+Early droop warning
+-------------------
+
+A rise in the cores' issue rate draws a current step, and the supply droops
+a few tens of cycles later. The warning unit (``lat_droop_warn``) watches
+the issue rate of every cluster and, when it rises fast, raises the
+throttle level of the groups in its scope to a low floor before the droop
+detectors cross. It is a third kind of source of the sequencer's group
+channels, beside droop trips and rail-current trips. The droop path is not
+changed: a droop crossing still reaches the core ports six cycles after its
+sample.
+
+In this section the sample of cycle ``t`` is the value on ``i_issue_rate``
+and ``i_core_pg`` in that cycle. A sample is taken at the end of every cycle
+in which ``i_rst_n`` is high.
+
+.. list-table:: Warning pipeline
+   :header-rows: 1
+
+   * - Register
+     - Cycle visible
+     - Contents
+   * - W1
+     - ``t+1``
+     - Cluster rates of sample ``t``
+   * - W2
+     - ``t+2``
+     - Fast and slow average of each cluster, through sample ``t``
+   * - W3
+     - ``t+3``
+     - Warning flag ``o_warn`` and hold count of each cluster after sample
+       ``t``, blanking count of each group
+   * - Sequencer R3
+     - ``t+4``
+     - ``o_level`` of the sequencer, shared with the droop path
+   * - Tree stages 1 to 3
+     - ``t+5`` to ``t+7``
+     - Throttle distribution tree, ``o_core_thr_level`` at ``t+7``
+   * - W4
+     - ``t+4``
+     - Statistics events of sample ``t`` (trip, hit, unwarned crossing)
+   * - Counters
+     - ``t+5``
+     - ``WARN_COUNT``, ``WARN_HIT``, ``DRP_UNWARNED`` and
+       ``IRQ_STATUS.WARN_TRIP`` in the register block
+
+A warning trip of sample ``t`` that raises the level of a group therefore
+changes ``o_core_thr_level`` of every core of that group in cycle ``t+7``,
+all such cores in the same cycle, and ``o_core_thr_update`` of those cores
+is high in that cycle.
+
+Ports
+~~~~~
+
+.. list-table:: Warning unit ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``warn_cfg_t``
+     - Warning settings in force in this cycle
+   * - ``i_issue_rate``
+     - in
+     - 64 x 4
+     - Issue rate per core, the top-level port
+   * - ``i_core_pg``
+     - in
+     - 64
+     - Core power-gated, the top-level port
+   * - ``i_cross``
+     - in
+     - 16
+     - Droop crossing of the front end, sample ``t`` in cycle ``t+2``
+   * - ``i_grp_level``
+     - in
+     - 4 x 3
+     - ``o_level`` of the sequencer
+   * - ``o_warn``
+     - out
+     - 16
+     - Warning flag per cluster (W3), sample ``t`` in cycle ``t+3``
+   * - ``o_fast``, ``o_slow``
+     - out
+     - 16 x 14, 16 x 14
+     - Averages per cluster (W2), through sample ``t`` in cycle ``t+2``
+   * - ``o_trip_evt``, ``o_hit_evt``, ``o_unwarned_evt``
+     - out
+     - 16, 16, 16
+     - Statistics pulses per cluster (W4), sample ``t`` in cycle ``t+4``
+
+The sequencer gains the inputs ``i_warn`` (16, the unit's ``o_warn``) and
+``i_warn_cfg`` (``warn_cfg_t``, of which ``scope_group`` and ``level`` are
+used). The register block drives ``warn_cfg_t``, reads ``o_warn`` for
+``WARN_TRIPPED`` and ``o_fast`` and ``o_slow`` for ``WARN_AVG``, and counts
+the three pulses.
+
+Settings
+~~~~~~~~
+
+Every warning setting (``warn_cfg_t``) takes effect from the cycle after
+the write that completes it, like the droop settings, and has no shadow
+copy. Each is used in the cycle named below, with the value in force in
+that cycle. A setting is never carried along the pipeline with its sample.
+
+.. list-table:: Warning settings
+   :header-rows: 1
+
+   * - Field
+     - Register
+     - Width
+     - Use
+   * - ``enable``
+     - ``WARN_CTRL`` [0]
+     - 1
+     - Warnings on. 0 releases every flag and stops every trip
+   * - ``scope_group``
+     - ``WARN_SCOPE`` [0]
+     - 1
+     - 0: a warning of any cluster reaches every group. 1: cluster ``k``
+       reaches group ``k/4`` only. Used by the sequencer
+   * - ``level``
+     - ``WARN_LEVEL`` [2:0]
+     - 3
+     - Floor level of a warning, 1 to 7. 0 makes warnings count, set the
+       interrupt bit and throttle nothing. Used by the sequencer
+   * - ``fast_shift``
+     - ``WARN_SHIFT`` [1:0]
+     - 2
+     - Shift of the fast average, 0 to 3, used at the update
+   * - ``slow_shift``
+     - ``WARN_SHIFT`` [6:4]
+     - 3
+     - Shift of the slow average, used at the update as
+       ``max(slow_shift, fast_shift + 1)``
+   * - ``hold``
+     - ``WARN_HOLD`` [11:0]
+     - 12
+     - Hold count loaded at a trip
+   * - ``blank``
+     - ``WARN_BLANK`` [11:0]
+     - 12
+     - Blanking count loaded at a level decrease
+   * - ``window``
+     - ``WARN_WINDOW`` [11:0]
+     - 12
+     - Window count loaded at a trip, for the statistics
+   * - ``rise[k]``
+     - ``WARN_THRESH(k)`` [5:0]
+     - 6
+     - Rise code of cluster ``k``. 0 turns the cluster's warning off
+   * - ``rearm[k]``
+     - ``WARN_THRESH(k)`` [13:8]
+     - 6
+     - Programmed re-arm code of cluster ``k``
+
+Cluster rate
+~~~~~~~~~~~~
+
+Each core drives a 4-bit issue rate, 0 to 15. For cluster ``k`` the rate of
+sample ``t`` is
+
+.. code-block:: text
+
+   r_k(t) = sum over c = 4k .. 4k+3 of (i_core_pg[c] ? 0 : i_issue_rate[c])
+
+a value of 0 to 60 held in W1 (6 bits). A gated core counts as 0 whatever
+its issue rate, so a core that wakes shows as a rise. W1 resets to 0 and
+holds a valid flag, low after reset and high from cycle 1, which marks the
+first rate.
+
+Averages
+~~~~~~~~
+
+Each cluster keeps a fast average ``F`` and a slow average ``S``, each a
+14-bit unsigned value with 8 fractional bits (a rate of ``r`` is ``256 r``).
+Both reset to 0. In cycle ``u`` the unit updates both from the W1 rate
+``r`` (the rate of sample ``u-1``):
+
+* In the first cycle in which W1 holds a valid rate (cycle 1 after reset)
+  both averages load ``256 r``. The averages in W2 in cycle 2 are therefore
+  both ``256 r_k(0)``, so a reset in mid-traffic leaves no rise.
+* In every later cycle, with ``s`` the shift in force in cycle ``u``
+  (``fast_shift`` for ``F``, ``max(slow_shift, fast_shift + 1)`` for ``S``):
+
+  .. code-block:: text
+
+     A_next = A - (A >> s) + (r << (8 - s))
+
+  where ``>>`` is a logical shift (the floor of ``A / 2^s``) and
+  ``r << (8 - s)`` is exact, since ``s`` is at most 7.
+
+Each average stays in 0 to 15360 (``256 * 60``): the value ``A - (A >> s)``
+never falls as ``A`` rises, and ``A = 15360`` with ``r = 60`` gives 15360
+again. A fast shift of 0 makes ``F`` the latest rate. A shift written while
+the unit runs applies from the next update and leaves both averages as they
+are. The averages run whether warnings are enabled or not, so an enable
+starts from settled values.
+
+The rise of cluster ``k`` in cycle ``u`` is the whole part of ``F - S`` from
+W2, ``floor((F - S) / 256)``, which is negative when the rate falls. The
+compares below are made on ``D = F - S`` as a signed 15-bit value:
+``rise >= R`` is ``D >= 256 R`` and ``rise < A`` is ``D < 256 A``.
+
+Trip, hold and re-arm
+~~~~~~~~~~~~~~~~~~~~~
+
+Each cluster has a warning flag ``w`` (the unit's ``o_warn[k]``, W3) and a
+12-bit hold count ``h``, both reset to 0 (armed). Each group ``g`` has a
+12-bit blanking count ``b``, reset to 0. In cycle ``u`` the unit decides
+for sample ``u-2`` with ``D`` from W2, ``R = rise[k]`` and the settings in
+force in cycle ``u``, and W3 shows the result in cycle ``u+1``:
+
+.. list-table:: Warning flag update of cluster ``k`` in cycle ``u``
+   :header-rows: 1
+
+   * - Condition (first match)
+     - New ``w``
+     - New ``h``
+   * - ``enable`` is 0, or ``R`` is 0
+     - 0
+     - 0
+   * - ``w`` is 0, ``b`` of group ``k/4`` is 0 and ``D >= 256 R`` (trip)
+     - 1
+     - ``hold``
+   * - ``w`` is 0
+     - 0
+     - 0
+   * - ``h`` is 0 and ``D < 256 A``, with ``A = max(1, min(rearm[k], R))``
+       (re-arm)
+     - 0
+     - 0
+   * - ``h`` is not 0
+     - 1
+     - ``h - 1``
+   * - otherwise
+     - 1
+     - 0
+
+A flag is therefore high for at least ``hold + 1`` cycles after its trip.
+The effective re-arm code is at least 1 and at most the rise code, so a
+cluster can never trip and re-arm on one rise, and under a constant rate
+``D`` falls to 0 or below, so every flag re-arms in a bounded time once its
+hold has run out, even at a saturated rate. Clearing ``enable`` or writing a
+rise code of 0 drops the flag in the cycle after the setting is in force,
+whatever its hold count, and no trip is possible while either holds.
+
+Blanking
+~~~~~~~~
+
+The rate is the issued rate, so every step down of a group's throttle level
+raises its cores' rates. Trips of the four clusters of a group are blanked
+after every level decrease of that group. In cycle ``u`` the unit compares
+the sequencer's ``o_level`` of group ``g`` with its value in cycle ``u-1``:
+
+.. code-block:: text
+
+   b_next = (level(u) < level(u-1)) ? blank : (b != 0 ? b - 1 : 0)
+
+with ``blank`` in force in cycle ``u``. A decrease seen in cycle ``u`` thus
+blanks the trip decisions of cycles ``u+1`` to ``u+blank``, and a decision
+in cycle ``u`` itself is not blanked. A decrease while a count runs loads
+the count again. The averages keep running while blanked, and blanking
+neither drops a flag nor stops a re-arm. A decrease in the cycle after
+reset cannot happen, since the level is 0, and ``level(u-1)`` is taken as 0
+in cycle 0. ``blank`` of 0 turns blanking off. The reset value, 256 cycles,
+is twice the time in which the slow average at its reset shift settles to
+within one rate unit of a full-scale step (129 cycles).
+
+Sequencer floor
+~~~~~~~~~~~~~~~
+
+The sequencer takes the W3 flags as a floor. In cycle ``u`` the channel of
+group ``g`` sees the flags of sample ``u-3``. Cluster ``k`` is in warning
+scope for group ``g`` when ``scope_group`` in force in cycle ``u`` is 0, or
+when it is 1 and ``k/4 = g``. The floor ``W`` of the channel is ``level``
+in force in cycle ``u`` when any in-scope flag is high, and 0 otherwise.
+The channel update table of the sequencer becomes:
+
+.. list-table:: Channel update in cycle ``u`` with the warning floor
+   :header-rows: 1
+
+   * - Condition (first match)
+     - New ``L``
+     - New ``n``
+   * - trip or escalation
+     - ``max(target, W)``
+     - 0
+   * - ``W > L`` (warning raise)
+     - ``W``
+     - 0
+   * - hold, or ``L <= W``
+     - ``L``
+     - 0
+   * - ``n + 1 >= D``
+     - ``L - 1``
+     - 0
+   * - otherwise
+     - ``L``
+     - ``n + 1``
+
+With every flag low ``W`` is 0 and the table is the one of the sequencer
+section (``L <= 0`` is ``L = 0``). It follows that:
+
+* A trip raises a channel below the warning level to it, four cycles after
+  the sample at ``o_level`` and seven at the core ports.
+* While an in-scope flag is high the channel never releases below ``W``. A
+  channel at ``W`` holds there with its dwell counter at 0, and its first
+  dwell cycle is the first cycle with every in-scope flag low.
+* A channel above ``W``, raised by a droop or a current trip, releases
+  through the dwell ramp as if no warning held, down to ``W``. A warning
+  never restarts the dwell of a channel above its level.
+* A droop during a warning escalates at once. A droop crossing in sample
+  ``t`` still reaches the ports in cycle ``t+6``, and the release ramp rule
+  (one level per dwell) holds for every decrease.
+* A write of ``WARN_LEVEL`` or ``WARN_SCOPE`` while a flag is high applies
+  from the cycle after the write completes: a higher floor raises the
+  channel, and a lower one lets it ramp down from the next dwell.
+
+Statistics
+~~~~~~~~~~
+
+For tuning, each cluster counts in 16-bit saturating counters its trips
+(``WARN_COUNT``), the droop crossings that followed a trip of the cluster
+within ``window`` cycles (``WARN_HIT``), and the crossings with no trip of
+the cluster in the ``window`` cycles before (``DRP_UNWARNED``). Both kinds
+of event are taken per sample: the trip of sample ``t`` (decided in cycle
+``t+2``) and the droop crossing of sample ``t`` (``o_cross`` of the front
+end, cycle ``t+2``) are both events of sample ``t``. The unit delays the
+crossing by one cycle so that both reach its statistics stage in cycle
+``t+3``.
+
+Each cluster has a 12-bit window count ``c`` and a credit flag ``p``, both
+reset to 0. For sample ``t``, with ``T`` the trip of sample ``t``, ``X`` its
+crossing and ``window`` in force in cycle ``t+3``:
+
+.. code-block:: text
+
+   warned   = (c != 0)
+   hit      = X and warned and p
+   unwarned = X and not warned
+   c_next   = T ? window : (c != 0 ? c - 1 : 0)
+   p_next   = T ? 1 : (hit ? 0 : p)
+
+A crossing ``j`` samples after the latest trip (``j`` at least 1) is
+therefore warned when ``j <= window``, and the first warned crossing after a
+trip is its hit. Each trip earns at most one hit, and a later trip takes
+the credit of an earlier one: trips at samples 0 and 40 and a crossing at
+sample 60 with a window of 100 give ``WARN_COUNT`` 2 and ``WARN_HIT`` 1. A
+crossing in the same sample as a trip was not warned by it: it counts as
+unwarned unless an earlier trip warns it, and the new trip keeps its credit
+for a later crossing. A window of 0 makes every crossing unwarned.
+
+``T``, ``hit`` and ``unwarned`` leave the unit as one-cycle pulses in cycle
+``t+4`` (W4). The register block adds each pulse to its cluster's counter at
+the end of that cycle, so a read whose setup phase is cycle ``t+5`` is the
+first to show it. A counter stops at 0xFFFF. A write of any value to a
+counter (WC) clears it at the end of its access-phase cycle. A pulse in that
+same cycle is counted after the clear, so the counter reads 1 afterwards,
+and 0 when no pulse came. A trip pulse also sets ``IRQ_STATUS.WARN_TRIP``
+(bit 11) at the end of cycle ``t+4``.
+
+Reset
+~~~~~
+
+A reset clears the rates, averages, flags, hold, blanking and window counts,
+credit flags, statistics pulses and counters at once, like the rest of the
+block. The averages load the rate of sample 0 in cycle 1, so the earliest
+sample that can trip is sample 1, whose flag is in W3 in cycle 4. A reset
+in mid-warning drops the floor with the level: ``o_level`` is 0 from cycle
+0 on.
+
+Outcomes in one cycle
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events in one cycle
+     - Outcome
+   * - A write of a warning setting completes in cycle ``u``, a trip,
+       re-arm, update or floor decision is made in ``u``
+     - The decision uses the old value. The new one is used from ``u+1``
+   * - ``WARN_HOLD``, ``WARN_BLANK`` or ``WARN_WINDOW`` written while its
+       count runs
+     - The running count is not changed. The new value loads at the next
+       trip or decrease
+   * - ``WARN_THRESH(k)`` rise code written to 0, or ``WARN_CTRL.ENABLE`` to
+       0, while the flag is high
+     - The flag is low from the second cycle after the write's access phase
+       (in force in the cycle after, dropped at its end)
+   * - A trip decision and a level decrease of the cluster's group in cycle
+       ``u``
+     - The decision is not blanked, and the count loads for ``u+1`` on
+   * - Blanking ends: ``b`` is 1 in cycle ``u``
+     - Cycle ``u`` is blanked, ``u+1`` is not
+   * - A warning trip and a droop crossing of one cluster in one sample
+     - Both count. The crossing is unwarned unless an earlier trip warns it,
+       and the new trip keeps its credit
+   * - A warning raise and a droop trip or escalation of one channel in one
+       cycle
+     - The channel takes the larger of the two levels and restarts its dwell
+   * - A counter clear and a statistics pulse of the same counter
+     - The counter reads 1
+   * - A counter clear and ``IRQ_STATUS`` clear of ``WARN_TRIP`` in one
+       transfer
+     - Impossible, they are different registers. Each is cleared apart
+   * - A reset cycle and any of the above
+     - The reset wins: every count, flag and counter is 0 after it
 
 Throttle distribution tree
 --------------------------
@@ -2272,8 +2692,11 @@ regulator stays in boot mode until that PLL has been cleared and has locked.
 Registers
 ---------
 
-Firmware sees Latina-PMC as an APB4 slave with a 12-bit byte address and
-32-bit data. Every register is one 32-bit word at a word-aligned address, and
+Firmware sees Latina-PMC as an APB4 slave with a 14-bit byte address and
+32-bit data. The map of 0x0000 to 0x0FFF holds the registers of the
+controller. Each later feature takes its own 1 KB page from 0x1000, the
+early droop warning the page at 0x1000 to 0x13FF. Every address outside
+these, 0x1400 to 0x3FFF included, is unmapped. Every register is one 32-bit word at a word-aligned address, and
 ``i_paddr[1:0]`` is ignored. The register header (``lat_pmc_regs.h``) gives
 every address, reset value, access type, commit class and field of this map in
 machine-readable form, and it is the reference when you script against the
@@ -2323,7 +2746,8 @@ clear strobe).
      - Read
      - Write
    * - Address unmapped or reserved (including per-domain entries beyond the
-       build's domain count)
+       build's domain count, the unlisted words of the warning page and every
+       address from 0x1400 up)
      - ``PSLVERR``
      - ``PSLVERR``
    * - ``i_pprot[0]`` low (unprivileged)
@@ -2395,8 +2819,8 @@ Commit classes
 ~~~~~~~~~~~~~~
 
 Every writable setting belongs to one class, shown in the register tables.
-``LIM_COMMIT``, the W1C words and ``DRP_EVENT_DROPPED`` are actions rather
-than settings and have no class. They act at the rising edge that ends the
+``LIM_COMMIT``, the W1C words, ``DRP_EVENT_DROPPED`` and the warning
+counters are actions rather than settings and have no class. They act at the rising edge that ends the
 access phase.
 
 .. list-table::
@@ -2406,8 +2830,8 @@ access phase.
      - Registers
      - Takes effect
    * - Direct
-     - Droop, current and thermal limiter, DVFS control and VF table,
-       interrupt enable, ``LOCK``
+     - Droop, early droop warning, current and thermal limiter, DVFS control
+       and VF table, interrupt enable, ``LOCK``
      - At the rising edge that ends the access phase
    * - Epoch
      - ``LIM_FAST_MW``, ``LIM_ENABLE``, ``CAP_*``, ``EST_*``, ``ALLOC_*``
@@ -2517,6 +2941,10 @@ bit set, which is also the cycle in which ``o_irq`` can rise.
      - ``EVT_OVERFLOW``
      - At least one droop crossing is dropped from the full event log
      - Crossing cycle ``T`` plus 4
+   * - 11
+     - ``WARN_TRIP``
+     - Any warning trip pulse of the statistics stage (W4) is high
+     - Sample cycle ``t`` of the trip plus 5
 
 ``TLM_MISSING_LO``/``_HI`` and ``TLM_OOS_LO``/``_HI`` keep a sticky W1C bit
 per core (core ``c`` in bit ``c`` of the low word for ``c < 32`` and bit
@@ -2620,7 +3048,9 @@ are served.
    * - 0
      - ``DRP``
      - ``DRP_THRESH``, ``DRP_FILTER``, ``DRP_SEV_DEPTH``, ``DRP_SCOPE``,
-       ``DRP_RELEASE_DWELL``
+       ``DRP_RELEASE_DWELL``, and the warning settings ``WARN_CTRL``,
+       ``WARN_SCOPE``, ``WARN_LEVEL``, ``WARN_SHIFT``, ``WARN_HOLD``,
+       ``WARN_BLANK``, ``WARN_WINDOW``, ``WARN_THRESH``
    * - 1
      - ``CT``
      - ``CT_CUR_LIMIT``, ``CT_THERM_LIMIT``, ``CT_TRIP_COUNT``,
@@ -2647,8 +3077,9 @@ are served.
        ``DVFS_PLL_TIMEOUT``, ``DVFS_REQ_GAP``, ``DVFS_VF``
 
 Status and W1C registers (``IRQ_STATUS``, ``TLM_MISSING``, ``TLM_OOS``,
-``DVFS_VREG_ERR``, ``DVFS_PLL_ERR``), ``IRQ_ENABLE``, ``LOCK`` itself and the
-event log stay writable while any bit is set.
+``DVFS_VREG_ERR``, ``DVFS_PLL_ERR``), ``IRQ_ENABLE``, ``LOCK`` itself, the
+event log and the warning counters (``WARN_COUNT``, ``WARN_HIT``,
+``DRP_UNWARNED``) stay writable while any bit is set.
 
 A lock never stops a commit that was already made. A group that is pending
 when its lock is set still applies at its boundary, with the shadow values
@@ -2787,13 +3218,13 @@ its word.
      - W1C
      - --
      - 0
-     - [10:0] interrupt sources
+     - [11:0] interrupt sources
    * - 0x044
      - ``IRQ_ENABLE``
      - RW
      - Direct
      - 0
-     - [10:0] interrupt enables
+     - [11:0] interrupt enables
    * - 0x050, 0x054
      - ``TLM_MISSING_LO``, ``_HI``
      - W1C
@@ -3283,6 +3714,106 @@ so cluster 5 re-arms at 0x2B, the trip code plus one.
      - --
      - 0
      - [9:0] latest thermal code of cluster k
+
+.. list-table:: Early droop warning (page 0x1000)
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Class
+     - Reset
+     - Contents
+   * - 0x1000
+     - ``WARN_CTRL``
+     - RW
+     - Direct
+     - 0
+     - [0] ``ENABLE``, warnings on
+   * - 0x1004
+     - ``WARN_SCOPE``
+     - RW
+     - Direct
+     - 0
+     - [0] ``GROUP``, a warning throttles only its own group
+   * - 0x1008
+     - ``WARN_LEVEL``
+     - RW
+     - Direct
+     - 2
+     - [2:0] floor level of a warning, 0 throttles nothing
+   * - 0x100C
+     - ``WARN_SHIFT``
+     - RW
+     - Direct
+     - 0x52
+     - [1:0] ``FAST`` shift, [6:4] ``SLOW`` shift
+   * - 0x1010
+     - ``WARN_HOLD``
+     - RW
+     - Direct
+     - 64
+     - [11:0] hold count loaded at a trip
+   * - 0x1014
+     - ``WARN_BLANK``
+     - RW
+     - Direct
+     - 256
+     - [11:0] blanking count loaded at a level decrease
+   * - 0x1018
+     - ``WARN_WINDOW``
+     - RW
+     - Direct
+     - 128
+     - [11:0] window of a trip for the statistics
+   * - 0x1040 + 4k
+     - ``WARN_THRESH(k)``, k = 0 to 15
+     - RW
+     - Direct
+     - 0x0408
+     - [5:0] ``RISE`` code, [13:8] ``REARM`` code of cluster k
+   * - 0x1080
+     - ``WARN_TRIPPED``
+     - RO
+     - --
+     - 0
+     - [15:0] warning flag of each cluster (W3, live)
+   * - 0x10C0 + 4k
+     - ``WARN_AVG(k)``, k = 0 to 15
+     - RO
+     - --
+     - 0
+     - [13:0] ``FAST`` average, [29:16] ``SLOW`` average of cluster k (W2,
+       live, 8 fractional bits)
+   * - 0x1100 + 4k
+     - ``WARN_COUNT(k)``, k = 0 to 15
+     - WC
+     - --
+     - 0
+     - [15:0] saturating count of the trips of cluster k
+   * - 0x1140 + 4k
+     - ``WARN_HIT(k)``, k = 0 to 15
+     - WC
+     - --
+     - 0
+     - [15:0] saturating count of the trips of cluster k followed by a
+       crossing in the window
+   * - 0x1180 + 4k
+     - ``DRP_UNWARNED(k)``, k = 0 to 15
+     - WC
+     - --
+     - 0
+     - [15:0] saturating count of the crossings of cluster k with no trip in
+       the window before
+
+``WARN_TRIPPED`` reads ``o_warn`` of W3 live: a read whose setup phase is
+cycle ``t+3`` is the first to show the flag raised by sample ``t``.
+``WARN_AVG(k)`` reads the averages of W2 live, for tuning the rise codes: a
+read whose setup phase is cycle ``t+2`` returns the averages through sample
+``t``. With the
+reset settings the fast average has a shift of 2 and the slow one of 5, a
+rise of 8 rate units trips a cluster, a rise below 4 re-arms it, and the
+floor is level 2. Warnings are off until ``WARN_CTRL.ENABLE`` is written.
 
 Results and status words read the units' outputs live, so their reset value
 is the units' own reset value and they can change without a write. The

@@ -110,6 +110,30 @@ package lat_pkg;
     dwell_t                   release_dwell;
   } drp_cfg_t;
 
+  // Early droop warning: cluster rates of 0 to 60, averages with 8 fractional bits
+  typedef logic [3:0] issue_rate_t;
+  localparam int WARN_RATE_W = 6;
+  localparam int WARN_FRAC = 8;
+  localparam int WARN_AVG_W = WARN_RATE_W + WARN_FRAC;
+  typedef logic [WARN_RATE_W-1:0] warn_rate_t;
+  typedef logic [WARN_AVG_W-1:0] warn_avg_t;
+  typedef logic [11:0] warn_count_t;
+  typedef logic [5:0] warn_code_t;
+
+  // Early droop warning settings, in force from the cycle after the write
+  typedef struct packed {
+    logic                      enable;
+    logic                      scope_group;
+    thr_level_t                level;
+    logic [1:0]                fast_shift;
+    logic [2:0]                slow_shift;
+    warn_count_t               hold;
+    warn_count_t               blank;
+    warn_count_t               window;
+    warn_code_t [NCLUSTER-1:0] rise;
+    warn_code_t [NCLUSTER-1:0] rearm;
+  } warn_cfg_t;
+
   // Current and thermal limiter settings, in force from the cycle after the write
   typedef struct packed {
     cur_code_t [NRAIL-1:0]      cur_limit;

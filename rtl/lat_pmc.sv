@@ -12,7 +12,7 @@ module lat_pmc
     input  logic        i_psel,
     input  logic        i_penable,
     input  logic        i_pwrite,
-    input  logic [11:0] i_paddr,
+    input  logic [13:0] i_paddr,
     input  logic [31:0] i_pwdata,
     input  logic [ 3:0] i_pstrb,
     input  logic [ 2:0] i_pprot,
@@ -35,6 +35,9 @@ module lat_pmc
     input logic [NCORE-1:0]       i_tlm_valid,
     input logic [NCORE-1:0][31:0] i_tlm_data,
     input logic [NCORE-1:0]       i_core_pg,
+
+    // Core issue rates
+    input issue_rate_t [NCORE-1:0] i_issue_rate,
 
     // Regulators
     output logic   [NV-1:0] o_vreg_req,
@@ -83,6 +86,15 @@ module lat_pmc
   drp_code_t    [  NCLUSTER-1:0] drp_evt_code;
   timebase_t                     drp_evt_time;
   thr_lane_t                     grp_level;
+
+  // Early droop warning
+  warn_cfg_t                     warn_cfg;
+  logic         [  NCLUSTER-1:0] warn_flag;
+  warn_avg_t    [  NCLUSTER-1:0] warn_fast;
+  warn_avg_t    [  NCLUSTER-1:0] warn_slow;
+  logic         [  NCLUSTER-1:0] warn_trip_evt;
+  logic         [  NCLUSTER-1:0] warn_hit_evt;
+  logic         [  NCLUSTER-1:0] warn_unwarned_evt;
 
   // Droop event log
   logic                          evt_pop;
@@ -211,6 +223,7 @@ module lat_pmc
       .i_short_next    (short_next),
       .i_long_next     (long_next),
       .o_drp_cfg       (drp_cfg),
+      .o_warn_cfg      (warn_cfg),
       .o_ct_cfg        (ct_cfg),
       .o_avg_cfg       (avg_cfg),
       .o_win_cfg       (win_cfg),
@@ -223,6 +236,12 @@ module lat_pmc
       .i_drp_cross     (drp_cross),
       .i_drp_tripped   (drp_tripped),
       .i_grp_level     (grp_level),
+      .i_warn          (warn_flag),
+      .i_warn_fast     (warn_fast),
+      .i_warn_slow     (warn_slow),
+      .i_warn_trip_evt (warn_trip_evt),
+      .i_warn_hit_evt  (warn_hit_evt),
+      .i_warn_unwarned_evt(warn_unwarned_evt),
       .i_cur_trip      (cur_trip),
       .i_cur_hold      (cur_hold),
       .i_cur_latest    (cur_latest),
@@ -292,18 +311,37 @@ module lat_pmc
       .o_overflow  (evt_overflow)
   );
 
+  // Early droop warning from the core issue rates
+  lat_droop_warn u_droop_warn (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (warn_cfg),
+      .i_issue_rate  (i_issue_rate),
+      .i_core_pg     (i_core_pg),
+      .i_cross       (drp_cross),
+      .i_grp_level   (grp_level),
+      .o_warn        (warn_flag),
+      .o_fast        (warn_fast),
+      .o_slow        (warn_slow),
+      .o_trip_evt    (warn_trip_evt),
+      .o_hit_evt     (warn_hit_evt),
+      .o_unwarned_evt(warn_unwarned_evt)
+  );
+
   // Droop response sequencer
   lat_droop_seq u_droop_seq (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_drp_cfg (drp_cfg),
-      .i_ct_cfg  (ct_cfg),
-      .i_cross   (drp_cross),
-      .i_tripped (drp_tripped),
-      .i_severity(drp_severity),
-      .i_cur_trip(cur_trip),
-      .i_cur_hold(cur_hold),
-      .o_level   (grp_level)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_drp_cfg  (drp_cfg),
+      .i_ct_cfg   (ct_cfg),
+      .i_warn_cfg (warn_cfg),
+      .i_cross    (drp_cross),
+      .i_tripped  (drp_tripped),
+      .i_severity (drp_severity),
+      .i_cur_trip (cur_trip),
+      .i_cur_hold (cur_hold),
+      .i_warn     (warn_flag),
+      .o_level    (grp_level)
   );
 
   // Current and thermal limiter

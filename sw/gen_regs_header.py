@@ -23,9 +23,9 @@ r("WIN_LONG_NEXT_LO", 0x030, "RO", "NONE", "0x4000u", "0xFFFFFFFFu", read="HOLD"
 r("WIN_LONG_NEXT_HI", 0x034, "RO", "NONE", "0x0u", "0xFFFFFFFFu")
 build = [("CORES",0,8),("FDOMS",8,8),("VDOMS",16,8),("MINOR",24,4),("MAJOR",28,3),("VARIANT",31,1)]
 r("BUILD_ID", 0x038, "RO", "NONE", {"rail": "0x10041040u", "ivr": "0x90404040u"}, "0xFFFFFFFFu", fields=build)
-irq = [("TLM_MISSING",0,1),("TLM_OOS",1,1),("CAP_SAT_HI",2,1),("CAP_SAT_LO",3,1),("FLOOR_LIMIT",4,1),("DVFS_ERR",5,1),("ACK_UNEXPECTED",6,1),("THERM_OVER",7,1),("CUR_TRIP",8,1),("DRP_CROSS",9,1),("EVT_OVERFLOW",10,1)]
-r("IRQ_STATUS", 0x040, "W1C", "NONE", "0x0u", "0x000007FFu", fields=irq)
-r("IRQ_ENABLE", 0x044, "RW", "DIRECT", "0x0u", "0x000007FFu", fields=irq)
+irq = [("TLM_MISSING",0,1),("TLM_OOS",1,1),("CAP_SAT_HI",2,1),("CAP_SAT_LO",3,1),("FLOOR_LIMIT",4,1),("DVFS_ERR",5,1),("ACK_UNEXPECTED",6,1),("THERM_OVER",7,1),("CUR_TRIP",8,1),("DRP_CROSS",9,1),("EVT_OVERFLOW",10,1),("WARN_TRIP",11,1)]
+r("IRQ_STATUS", 0x040, "W1C", "NONE", "0x0u", "0x00000FFFu", fields=irq)
+r("IRQ_ENABLE", 0x044, "RW", "DIRECT", "0x0u", "0x00000FFFu", fields=irq)
 r("TLM_MISSING_LO", 0x050, "W1C", "NONE", "0x0u", "0xFFFFFFFFu")
 r("TLM_MISSING_HI", 0x054, "W1C", "NONE", "0x0u", "0xFFFFFFFFu")
 r("TLM_OOS_LO", 0x058, "W1C", "NONE", "0x0u", "0xFFFFFFFFu")
@@ -103,6 +103,20 @@ r("CT_CUR_LATEST", 0xF80, "RO", "NONE", "0x0u", "0x00000FFFu", count="4")
 r("CT_THERM_OVER", 0xF90, "RO", "NONE", "0x0u", "0x0000FFFFu")
 r("CT_CUR_HOLD", 0xF94, "RO", "NONE", "0x0u", "0x0000000Fu")
 r("CT_THERM_LATEST", 0xFC0, "RO", "NONE", "0x0u", "0x000003FFu", count="16")
+# Early droop warning page
+r("WARN_CTRL", 0x1000, "RW", "DIRECT", "0x0u", "0x00000001u", fields=[("ENABLE",0,1)])
+r("WARN_SCOPE", 0x1004, "RW", "DIRECT", "0x0u", "0x00000001u", fields=[("GROUP",0,1)])
+r("WARN_LEVEL", 0x1008, "RW", "DIRECT", "0x2u", "0x00000007u")
+r("WARN_SHIFT", 0x100C, "RW", "DIRECT", "0x52u", "0x00000073u", fields=[("FAST",0,2),("SLOW",4,3)])
+r("WARN_HOLD", 0x1010, "RW", "DIRECT", "0x40u", "0x00000FFFu")
+r("WARN_BLANK", 0x1014, "RW", "DIRECT", "0x100u", "0x00000FFFu")
+r("WARN_WINDOW", 0x1018, "RW", "DIRECT", "0x80u", "0x00000FFFu")
+r("WARN_THRESH", 0x1040, "RW", "DIRECT", "0x0408u", "0x00003F3Fu", count="16", fields=[("RISE",0,6),("REARM",8,6)])
+r("WARN_TRIPPED", 0x1080, "RO", "NONE", "0x0u", "0x0000FFFFu")
+r("WARN_AVG", 0x10C0, "RO", "NONE", "0x0u", "0x3FFF3FFFu", count="16", fields=[("FAST",0,14),("SLOW",16,14)], volatile=True)
+r("WARN_COUNT", 0x1100, "WC", "NONE", "0x0u", "0x0000FFFFu", count="16")
+r("WARN_HIT", 0x1140, "WC", "NONE", "0x0u", "0x0000FFFFu", count="16")
+r("DRP_UNWARNED", 0x1180, "WC", "NONE", "0x0u", "0x0000FFFFu", count="16")
 
 out = []
 w = out.append

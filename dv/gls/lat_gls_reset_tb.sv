@@ -21,7 +21,7 @@ module lat_gls_reset_tb;
   logic                  psel;
   logic                  penable;
   logic                  pwrite;
-  logic [          11:0] paddr;
+  logic [          13:0] paddr;
   logic [          31:0] pwdata;
   logic [           3:0] pstrb;
   logic [           2:0] pprot;
@@ -38,6 +38,7 @@ module lat_gls_reset_tb;
   logic [     NCORE-1:0] tlm_valid;
   logic [  NCORE*32-1:0] tlm_data;
   logic [     NCORE-1:0] core_pg;
+  logic [   NCORE*4-1:0] issue_rate;
   wire  [        NV-1:0] vreg_req;
   wire  [      NV*8-1:0] vreg_code;
   logic [        NV-1:0] vreg_ack;
@@ -72,6 +73,7 @@ module lat_gls_reset_tb;
       .i_tlm_valid         (tlm_valid),
       .i_tlm_data          (tlm_data),
       .i_core_pg           (core_pg),
+      .i_issue_rate        (issue_rate),
       .o_vreg_req          (vreg_req),
       .o_vreg_code         (vreg_code),
       .i_vreg_ack          (vreg_ack),
@@ -218,7 +220,7 @@ module lat_gls_reset_tb;
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
-    paddr   = 12'(addr);
+    paddr   = 14'(addr);
     pwdata  = write ? data : 32'h0;
     pstrb   = write ? 4'hF : 4'h0;
     @(negedge clk);
@@ -615,6 +617,7 @@ module lat_gls_reset_tb;
     tlm_valid   = '0;
     tlm_data    = '0;
     core_pg     = '0;
+    issue_rate  = '0;
     vreg_ack    = '0;
     pll_ack     = '0;
     cur_valid   = '0;
@@ -693,7 +696,7 @@ module lat_gls_reset_tb;
     rst_n = 1'b1;
     if (do_read) begin
       psel  = 1'b1;
-      paddr = 12'(read_addr);
+      paddr = 14'(read_addr);
     end
 
     // Run the loop alongside the output checks, or check the idle outputs alone

@@ -11,7 +11,7 @@ interface lat_pmc_if
   logic                             psel;
   logic                             penable;
   logic                             pwrite;
-  logic        [        11:0]       paddr;
+  logic        [        13:0]       paddr;
   logic        [        31:0]       pwdata;
   logic        [         3:0]       pstrb;
   logic        [         2:0]       pprot;
@@ -34,6 +34,7 @@ interface lat_pmc_if
   logic        [   NCORE-1:0]       tlm_valid;
   logic        [   NCORE-1:0][31:0] tlm_data;
   logic        [   NCORE-1:0]       core_pg;
+  issue_rate_t [   NCORE-1:0]       issue_rate;
 
   // Regulators and PLLs
   logic        [      NV-1:0]       vreg_req;

@@ -151,7 +151,7 @@ package lat_tb_pkg;
   typedef struct {
     longint unsigned tick;
     bit write;
-    logic [11:0] addr;
+    logic [13:0] addr;
     logic [31:0] data;
     logic [3:0] strb;
     logic [2:0] prot;
@@ -193,7 +193,7 @@ package lat_tb_pkg;
     endfunction
 
     // Run one transfer, setup phase from the next falling edge
-    task transfer(bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb,
+    task transfer(bit write, logic [13:0] addr, logic [31:0] wdata, logic [3:0] strb,
                   logic [2:0] prot, output logic [31:0] rdata, output bit slverr,
                   input longint unsigned setup_tick = 0);
       int waited;
@@ -288,9 +288,9 @@ package lat_tb_pkg;
     endtask
 
     // Back-to-back reads of one address, setup phases in setup_tick, +2, +4 and so on
-    task burst_read(logic [11:0] addr, int count, longint unsigned setup_tick,
+    task burst_read(logic [13:0] addr, int count, longint unsigned setup_tick,
                     output logic [31:0] values[$], output longint unsigned setups[$]);
-      logic [11:0] addrs[$];
+      logic [13:0] addrs[$];
       bit errors[$];
       repeat (count) addrs.push_back(addr);
       read_list(addrs, setup_tick, values, errors, setups);
@@ -303,7 +303,7 @@ package lat_tb_pkg;
     endtask
 
     // Back-to-back reads of a list of addresses, setup phases in setup_tick, +2, +4 and so on
-    task read_list(logic [11:0] addrs[$], longint unsigned setup_tick,
+    task read_list(logic [13:0] addrs[$], longint unsigned setup_tick,
                    output logic [31:0] values[$], output bit errors[$],
                    output longint unsigned setups[$]);
       values = {};
@@ -346,7 +346,7 @@ package lat_tb_pkg;
     endtask
 
     // Write, with the setup phase in setup_tick when it is not 0
-    task write(logic [11:0] addr, logic [31:0] data, output bit slverr,
+    task write(logic [13:0] addr, logic [31:0] data, output bit slverr,
                input logic [3:0] strb = 4'hf, input int prot = -1,
                input longint unsigned setup_tick = 0);
       logic [31:0] unused;
@@ -354,7 +354,7 @@ package lat_tb_pkg;
                setup_tick);
     endtask
 
-    task read(logic [11:0] addr, output logic [31:0] data, output bit slverr, input int prot = -1,
+    task read(logic [13:0] addr, output logic [31:0] data, output bit slverr, input int prot = -1,
               input longint unsigned setup_tick = 0);
       transfer(1'b0, addr, 32'h0, 4'h0, prot < 0 ? default_prot : 3'(prot), data, slverr,
                setup_tick);
@@ -1062,7 +1062,7 @@ package lat_tb_pkg;
     endfunction
 
     // Log event-log and IRQ_STATUS reads with the tick of their setup phase
-    function void log_event_read(longint unsigned setup_tick, logic [11:0] addr,
+    function void log_event_read(longint unsigned setup_tick, logic [13:0] addr,
                                  logic [31:0] data, bit slverr);
       string names[6] = '{
           "DRP_EVENT_LOG",
@@ -1133,6 +1133,7 @@ package lat_tb_pkg;
       vif.tlm_valid = '0;
       vif.tlm_data = '0;
       vif.core_pg = '0;
+      vif.issue_rate = '0;
       vif.vreg_ack = '0;
       vif.pll_ack = '0;
       vif.cur_valid = '0;
@@ -1628,7 +1629,7 @@ package lat_tb_pkg;
     task write(string reg_name, logic [31:0] data, int element = 0, bit expect_error = 0,
                longint unsigned setup_tick = 0);
       bit slverr;
-      env.apb.write(12'(reg_addr(reg_name, element)), data, slverr, 4'hf, -1, setup_tick);
+      env.apb.write(14'(reg_addr(reg_name, element)), data, slverr, 4'hf, -1, setup_tick);
       if (slverr != expect_error)
         error($sformatf(
               "write %s[%0d] = 0x%08x: PSLVERR %0d, expected %0d",
@@ -1642,7 +1643,7 @@ package lat_tb_pkg;
 
     task read(string reg_name, output logic [31:0] data, input int element = 0);
       bit slverr;
-      env.apb.read(12'(reg_addr(reg_name, element)), data, slverr);
+      env.apb.read(14'(reg_addr(reg_name, element)), data, slverr);
       if (slverr) error($sformatf("read %s[%0d]: PSLVERR", reg_name, element));
     endtask
 

@@ -32,6 +32,7 @@ module lat_tb_top;
       .i_tlm_valid         (bus.tlm_valid),
       .i_tlm_data          (bus.tlm_data),
       .i_core_pg           (bus.core_pg),
+      .i_issue_rate        (bus.issue_rate),
       .o_vreg_req          (bus.vreg_req),
       .o_vreg_code         (bus.vreg_code),
       .i_vreg_ack          (bus.vreg_ack),

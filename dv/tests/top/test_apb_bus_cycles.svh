@@ -136,7 +136,7 @@ class test_apb_bus_cycles extends lat_test_base;
   // One transfer, setup phase in the next tick
   task transfer(kind_e kind);
     bit write;
-    logic [11:0] addr;
+    logic [13:0] addr;
     logic [31:0] wdata;
     logic [3:0] strb;
     logic [2:0] prot;
@@ -153,17 +153,17 @@ class test_apb_bus_cycles extends lat_test_base;
     want_data = 32'h0;
     want_error = 0;
     case (kind)
-      READ_ENABLE, WRITE_ENABLE: addr = 12'(reg_addr("IRQ_ENABLE"));
-      READ_ID: addr = 12'(reg_addr("ID"));
+      READ_ENABLE, WRITE_ENABLE: addr = 14'(reg_addr("IRQ_ENABLE"));
+      READ_ID: addr = 14'(reg_addr("ID"));
       READ_SHADOWED, WRITE_SHADOWED: begin
         element = pick.range(0, NA - 1);
-        addr = 12'(reg_addr("ALLOC_WEIGHT", element));
+        addr = 14'(reg_addr("ALLOC_WEIGHT", element));
       end
-      READ_WO: addr = 12'(reg_addr("LIM_COMMIT"));
-      READ_PENDING: addr = 12'(reg_addr("LIM_PENDING"));
-      WRITE_RO: addr = 12'(reg_addr(pick.chance(500) ? "ID" : "LIM_PENDING"));
-      WRITE_UNPRIVILEGED, READ_UNPRIVILEGED: addr = 12'(reg_addr("IRQ_ENABLE"));
-      default: addr = 12'(unmapped[pick.range(0, unmapped.size() - 1)]);
+      READ_WO: addr = 14'(reg_addr("LIM_COMMIT"));
+      READ_PENDING: addr = 14'(reg_addr("LIM_PENDING"));
+      WRITE_RO: addr = 14'(reg_addr(pick.chance(500) ? "ID" : "LIM_PENDING"));
+      WRITE_UNPRIVILEGED, READ_UNPRIVILEGED: addr = 14'(reg_addr("IRQ_ENABLE"));
+      default: addr = 14'(unmapped[pick.range(0, unmapped.size() - 1)]);
     endcase
 
     // The two low address bits are ignored

@@ -1,7 +1,7 @@
 // Build identification register
 class test_build_id extends test_drp_base;
 
-  logic [11:0] addr;
+  logic [13:0] addr;
   logic [31:0] expected;
   int rounds = 3;
   int reads;
@@ -39,7 +39,7 @@ class test_build_id extends test_drp_base;
       error($sformatf("%s does not hold an address and a word", path));
       return 0;
     end
-    addr = 12'(file_addr);
+    addr = 14'(file_addr);
     expected = file_word;
     note($sformatf("expecting BUILD_ID 0x%08x at 0x%03x", expected, addr));
     return 1;

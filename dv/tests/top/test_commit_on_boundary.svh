@@ -74,7 +74,7 @@ class test_commit_on_boundary extends lat_test_base;
     longint unsigned cycle;
     first = apply - 5;
     if (longint'(first) <= longint'(env.cycle) + 1) first = env.cycle + 2;
-    env.apb.burst_read(12'(reg_addr(name)), 6, tick_of(first), values, setups);
+    env.apb.burst_read(14'(reg_addr(name)), 6, tick_of(first), values, setups);
     foreach (values[i]) begin
       cycle = setups[i] - env.reset_release_tick;
       if (values[i] !== (cycle <= apply ? old_value : new_value))

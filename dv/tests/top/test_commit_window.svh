@@ -11,7 +11,7 @@ class test_commit_window extends lat_test_base;
     logic [31:0] values[$];
     longint unsigned setups[$];
     longint unsigned cycle;
-    env.apb.burst_read(12'(reg_addr(name)), 7, tick_of(boundary - 6 + longint'(offset)), values,
+    env.apb.burst_read(14'(reg_addr(name)), 7, tick_of(boundary - 6 + longint'(offset)), values,
                        setups);
     foreach (values[i]) begin
       cycle = setups[i] - env.reset_release_tick;

@@ -19,7 +19,7 @@ class test_ct_timing extends test_strobe_base;
                 logic [31:0] second, logic [31:0] mask = 32'hFFFF_FFFF);
     logic [31:0] values[$];
     longint unsigned setups[$];
-    env.apb.burst_read(12'(reg_addr(name, element)), 2, setup, values, setups);
+    env.apb.burst_read(14'(reg_addr(name, element)), 2, setup, values, setups);
     foreach (values[i]) begin
       logic [31:0] want;
       want = i == 0 ? first : second;

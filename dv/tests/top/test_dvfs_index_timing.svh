@@ -31,7 +31,7 @@ class test_dvfs_index_timing extends test_drp_base;
     string name = pll ? "DVFS_FIDX" : "DVFS_VIDX";
     ack_rise(pll, 6000, p);
     if (p == 0) return;
-    env.apb.read(12'(reg_addr(name)), value, slverr, -1, p + longint'(offset));
+    env.apb.read(14'(reg_addr(name)), value, slverr, -1, p + longint'(offset));
     if (slverr) error($sformatf("%s[0] read answered PSLVERR", name));
     note($sformatf("%s 0 acknowledge rose at the port in tick %0d, %s[0] set up in tick %0d reads P%0d",
                    pll ? "PLL" : "regulator", p, name, p + longint'(offset), value));

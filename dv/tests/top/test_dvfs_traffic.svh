@@ -42,7 +42,7 @@ class test_dvfs_traffic extends test_ep_loop_base;
     bit slverr;
     logic [31:0] word;
     word = {16'h0, env.safety.vf[entry].vcode, env.safety.vf[entry].fcode};
-    env.apb.write(12'(reg_addr("DVFS_VF", entry)), word, slverr);
+    env.apb.write(14'(reg_addr("DVFS_VF", entry)), word, slverr);
     env.log.line($sformatf(
                  "DV_VF %0d %s %0d", env.apb.last_tick - env.reset_release_tick, why, slverr));
   endtask
@@ -60,9 +60,9 @@ class test_dvfs_traffic extends test_ep_loop_base;
       env.log.line($sformatf("DV_VF %0d none 0", env.cycle));
       return;
     end
-    env.apb.write(12'(reg_addr("DVFS_CTRL")), 32'h0, slverr);
+    env.apb.write(14'(reg_addr("DVFS_CTRL")), 32'h0, slverr);
     write_vf_same(entry, "busy");
-    env.apb.write(12'(reg_addr("DVFS_CTRL")), 32'h1, slverr);
+    env.apb.write(14'(reg_addr("DVFS_CTRL")), 32'h1, slverr);
   endtask
 
   // Run the commands of this test, and hand the others to the base

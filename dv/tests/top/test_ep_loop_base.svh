@@ -110,7 +110,7 @@ virtual class test_ep_loop_base extends lat_test_base;
   endtask
 
   // Read one address with its setup phase in a given cycle and log the cycle it had
-  task read_at(logic [11:0] addr, longint unsigned setup_cycle);
+  task read_at(logic [13:0] addr, longint unsigned setup_cycle);
     logic [31:0] value;
     bit slverr;
     env.apb.read(addr, value, slverr, -1, env.reset_release_tick + setup_cycle);
@@ -233,7 +233,7 @@ virtual class test_ep_loop_base extends lat_test_base;
       "W", "WERR": begin
         a = fields[2].atohex();
         value = 32'(fields[3].atohex());
-        env.apb.write(12'(a), value, slverr);
+        env.apb.write(14'(a), value, slverr);
         if (command == "W" && slverr)
           error($sformatf("program write 0x%03x = 0x%08x answered PSLVERR", a, value));
         if (command == "WERR" && !slverr)
@@ -254,7 +254,7 @@ virtual class test_ep_loop_base extends lat_test_base;
         env.pll.fault[a] = fault_e'(b);
         env.pll.fault_extra[a] = c;
       end
-      "READ_AT": read_at(12'(fields[2].atohex()), longint'(fields[3].atoi()));
+      "READ_AT": read_at(14'(fields[2].atohex()), longint'(fields[3].atoi()));
       "RESULTS": read_results(longint'(a));
       "STATUS": read_status();
       "PROBE": read_probe();

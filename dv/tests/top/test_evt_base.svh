@@ -70,7 +70,7 @@ virtual class test_evt_base extends test_drp_base;
   task read_at(string name, longint unsigned setup_tick, output logic [31:0] data,
                input bit expect_error = 0);
     bit slverr;
-    env.apb.read(12'(reg_addr(name)), data, slverr, -1, setup_tick);
+    env.apb.read(14'(reg_addr(name)), data, slverr, -1, setup_tick);
     if (slverr != expect_error)
       error($sformatf("read %s at tick %0d: PSLVERR %0d, expected %0d", name, setup_tick, slverr,
                       expect_error));

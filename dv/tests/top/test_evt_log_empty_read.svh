@@ -33,7 +33,7 @@ class test_evt_log_empty_read extends test_evt_base;
     begin
       logic [31:0] values[$];
       longint unsigned setups[$];
-      env.apb.burst_read(12'(reg_addr("DRP_EVENT_LOG")), 4, env.tick + 2, values, setups);
+      env.apb.burst_read(14'(reg_addr("DRP_EVENT_LOG")), 4, env.tick + 2, values, setups);
       foreach (values[i]) check_eq("back-to-back empty read", values[i], 0);
     end
 
@@ -49,7 +49,7 @@ class test_evt_log_empty_read extends test_evt_base;
     begin
       logic [31:0] values[$];
       longint unsigned setups[$];
-      env.apb.burst_read(12'(reg_addr("DRP_EVENT_LOG")), 3, t + 2, values, setups);
+      env.apb.burst_read(14'(reg_addr("DRP_EVENT_LOG")), 3, t + 2, values, setups);
       check_eq("read in the crossing's second cycle", values[0], 0);
       check_eq("read in the crossing's fourth cycle", values[1], 32'h8000_0000 | 15 << 16);
       check_eq("read after the only entry", values[2], 0);

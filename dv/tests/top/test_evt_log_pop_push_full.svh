@@ -78,7 +78,7 @@ class test_evt_log_pop_push_full extends test_evt_base;
     begin
       logic [31:0] values[$];
       longint unsigned setups[$];
-      env.apb.burst_read(12'(reg_addr("DRP_EVENT_LOG")), 8, t + 3, values, setups);
+      env.apb.burst_read(14'(reg_addr("DRP_EVENT_LOG")), 8, t + 3, values, setups);
       foreach (values[i]) check_eq("VALID of a pop at a full log", values[i][31], 1);
     end
     env.wait_cycles(4);

@@ -50,7 +50,7 @@ class test_evt_log_reset_traffic extends test_evt_base;
     env.reset_at(t + 5, 3);
     begin
       bit slverr;
-      env.apb.read(12'(reg_addr("DRP_EVENT_LOG")), value, slverr, -1, t + 4);
+      env.apb.read(14'(reg_addr("DRP_EVENT_LOG")), value, slverr, -1, t + 4);
       if (!env.apb.last_aborted) error("read with its access phase in reset was not aborted");
     end
     read_at("DRP_EVENT_LOG", t + 8, value);

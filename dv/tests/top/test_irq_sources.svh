@@ -59,7 +59,7 @@ class test_irq_sources extends test_drp_base;
   task status(string what, logic [31:0] expected, longint unsigned setup_tick = 0);
     logic [31:0] value;
     bit slverr;
-    env.apb.read(12'(reg_addr("IRQ_STATUS")), value, slverr, -1, setup_tick);
+    env.apb.read(14'(reg_addr("IRQ_STATUS")), value, slverr, -1, setup_tick);
     if (slverr) error($sformatf("%s: IRQ_STATUS read answered PSLVERR", what));
     if ((value & QUIET_BITS) != 0)
       error($sformatf("%s: IRQ_STATUS 0x%08x has a bit set that no event of the test sets", what,

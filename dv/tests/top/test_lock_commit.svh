@@ -15,7 +15,7 @@ class test_lock_commit extends test_lock_base;
                     logic [31:0] new_value);
     logic [31:0] values[$];
     longint unsigned setups[$];
-    env.apb.burst_read(12'(reg_addr(name)), 2, tick_of(boundary), values, setups);
+    env.apb.burst_read(14'(reg_addr(name)), 2, tick_of(boundary), values, setups);
     check_eq($sformatf("%s in boundary cycle %0d", name, boundary), values[0], old_value);
     check_eq($sformatf("%s in cycle %0d", name, boundary + 2), values[1], new_value);
   endtask
@@ -85,7 +85,7 @@ class test_lock_commit extends test_lock_base;
     boundary = next_epoch();
     begin
       bit slverr;
-      env.apb.write(12'(reg_addr("LOCK")), 32'h1 << 2, slverr, 4'hf, -1, tick_of(boundary - 1));
+      env.apb.write(14'(reg_addr("LOCK")), 32'h1 << 2, slverr, 4'hf, -1, tick_of(boundary - 1));
       if (slverr) error("LOCK write answered PSLVERR");
     end
     env.wait_cycles(4);

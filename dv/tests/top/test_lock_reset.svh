@@ -12,7 +12,7 @@ class test_lock_reset extends test_lock_base;
     write("LOCK", 32'h7F);
     cycle_zero = env.tick + 10 + 4;
     env.reset_at(env.tick + 10, 4);
-    env.apb.write(12'(reg_addr("DRP_RELEASE_DWELL")), 40, slverr, 4'hF, -1, cycle_zero);
+    env.apb.write(14'(reg_addr("DRP_RELEASE_DWELL")), 40, slverr, 4'hF, -1, cycle_zero);
     check_eq("PSLVERR of a DRP write in cycle 0", slverr, 0);
     check_eq("reset release tick", env.reset_release_tick, cycle_zero);
     expect_reg("DRP_RELEASE_DWELL", 40);
@@ -23,7 +23,7 @@ class test_lock_reset extends test_lock_base;
     write("LOCK", 32'h7F);
     cycle_zero = env.tick + 10 + 2;
     env.reset_at(env.tick + 10, 2);
-    env.apb.read(12'(reg_addr("LOCK")), value, slverr, -1, cycle_zero);
+    env.apb.read(14'(reg_addr("LOCK")), value, slverr, -1, cycle_zero);
     check_eq("PSLVERR of a LOCK read in cycle 0", slverr, 0);
     check_eq("LOCK in cycle 0", value, 0);
 
@@ -31,7 +31,7 @@ class test_lock_reset extends test_lock_base;
     note("LOCK write with its setup phase in reset");
     cycle_zero = env.tick + 10 + 3;
     env.reset_at(env.tick + 10, 3);
-    env.apb.write(12'(reg_addr("LOCK")), 32'h7F, slverr, 4'hF, -1, cycle_zero - 1);
+    env.apb.write(14'(reg_addr("LOCK")), 32'h7F, slverr, 4'hF, -1, cycle_zero - 1);
     check_eq("PSLVERR of a LOCK write set up in reset", slverr, 1);
     expect_reg("LOCK", 0);
 

@@ -21,12 +21,12 @@ class test_lock_write_zero extends test_lock_base;
     expect_reg("LOCK", 32'h9);
 
     // A byte strobe that leaves lane 0 out sets nothing
-    env.apb.write(12'(reg_addr("LOCK")), 32'hFFFF_FFFF, slverr, 4'hE);
+    env.apb.write(14'(reg_addr("LOCK")), 32'hFFFF_FFFF, slverr, 4'hE);
     check_eq("PSLVERR of a LOCK write without lane 0", slverr, 0);
     expect_reg("LOCK", 32'h9);
 
     // An unprivileged write is refused and sets nothing
-    env.apb.write(12'(reg_addr("LOCK")), 32'h7F, slverr, 4'hF, 0);
+    env.apb.write(14'(reg_addr("LOCK")), 32'h7F, slverr, 4'hF, 0);
     check_eq("PSLVERR of an unprivileged LOCK write", slverr, 1);
     expect_reg("LOCK", 32'h9);
 

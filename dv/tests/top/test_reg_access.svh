@@ -57,7 +57,7 @@ class test_reg_access extends lat_test_base;
     expect_error = pending_group;
     if ((label[addr] == "WIN_SHORT_LEN[0]" || label[addr] == "WIN_LONG_LEN[0]") && merged == 0)
       expect_error = 1;
-    env.apb.write(12'(addr), data, slverr, strb);
+    env.apb.write(14'(addr), data, slverr, strb);
     if (slverr != expect_error)
       error($sformatf(
             "write %s = 0x%08x strobes %04b: PSLVERR %0d, expected %0d",
@@ -80,7 +80,7 @@ class test_reg_access extends lat_test_base;
     int wrong;
     foreach (active[addr]) begin
       if (skipped(label[addr].substr(0, label[addr].len() - 4))) continue;
-      env.apb.read(12'(addr), value, slverr);
+      env.apb.read(14'(addr), value, slverr);
       if (slverr || value !== active[addr]) begin
         wrong++;
         if (wrong <= 10)
@@ -101,10 +101,10 @@ class test_reg_access extends lat_test_base;
   task refused(int unsigned addr, bit read_too, int prot = -1);
     logic [31:0] value;
     bit slverr;
-    env.apb.write(12'(addr), 32'hFFFF_FFFF, slverr, 4'hf, prot);
+    env.apb.write(14'(addr), 32'hFFFF_FFFF, slverr, 4'hf, prot);
     if (!slverr) error($sformatf("write to 0x%03x was not refused", addr));
     if (read_too) begin
-      env.apb.read(12'(addr), value, slverr);
+      env.apb.read(14'(addr), value, slverr);
       if (!slverr) error($sformatf("read of 0x%03x was not refused", addr));
       if (value !== 32'h0) error($sformatf("refused read of 0x%03x returned 0x%08x", addr, value));
     end
@@ -153,11 +153,11 @@ class test_reg_access extends lat_test_base;
     refused(reg_addr("DRP_TRIPPED"), 0);
     refused(reg_addr("DRP_RELEASE_DWELL"), 0, 0);
     refused(reg_addr("DRP_THRESH", 4), 0, 2);
-    env.apb.read(12'(reg_addr("DRP_RELEASE_DWELL")), value, slverr, 0);
+    env.apb.read(14'(reg_addr("DRP_RELEASE_DWELL")), value, slverr, 0);
     if (slverr) error("unprivileged read was refused");
     check_eq("unprivileged read of DRP_RELEASE_DWELL", value, active[reg_addr("DRP_RELEASE_DWELL"
              )]);
-    env.apb.read(12'(reg_addr("LIM_COMMIT")), value, slverr);
+    env.apb.read(14'(reg_addr("LIM_COMMIT")), value, slverr);
     if (slverr || value !== 0) error("LIM_COMMIT read did not return zero without error");
 
     // Zero window lengths, also when only the strobed lane is zero
@@ -196,7 +196,7 @@ class test_reg_access extends lat_test_base;
       picked.shuffle();
       for (int i = 0; i < 40 && i < picked.size(); i++) begin
         write_checked(picked[i], 32'(pick.next()), 4'hf, 1);
-        env.apb.read(12'(picked[i]), value, slverr);
+        env.apb.read(14'(picked[i]), value, slverr);
         if (value !== active[picked[i]])
           error($sformatf(
                 "%s reads 0x%08x after a refused write, expected 0x%08x",

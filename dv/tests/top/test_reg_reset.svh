@@ -15,7 +15,7 @@ class test_reg_reset extends lat_test_base;
     bit slverr;
     info = reg_info(index);
     for (int element = 0; element < int'(info.count); element++) begin
-      env.apb.read(12'(info.addr + info.stride * element), value, slverr);
+      env.apb.read(14'(info.addr + info.stride * element), value, slverr);
       expected = info.access == "WO" ? 32'h0 : reg_reset(index, element);
       if (slverr) error($sformatf("read %s[%0d] answered PSLVERR", info.name, element));
       else if (value !== expected)

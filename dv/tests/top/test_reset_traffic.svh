@@ -47,7 +47,7 @@ class test_reset_traffic extends test_drp_base;
     bit slverr;
     longint unsigned setup;
     setup = env.tick + 3;
-    env.apb.read(12'(reg_addr("TIMEBASE_LO")), value, slverr, -1, setup);
+    env.apb.read(14'(reg_addr("TIMEBASE_LO")), value, slverr, -1, setup);
     check_eq("TIMEBASE_LO", value, setup - env.reset_release_tick);
   endtask
 
@@ -95,7 +95,7 @@ class test_reset_traffic extends test_drp_base;
       // Reset lands in the access phase of a write
       reset_tick = env.tick + 3;
       env.reset_at(reset_tick, 4 + pick.range(0, 4));
-      env.apb.write(12'(reg_addr("DRP_RELEASE_DWELL")), 77, slverr, 4'hf, -1, reset_tick - 1);
+      env.apb.write(14'(reg_addr("DRP_RELEASE_DWELL")), 77, slverr, 4'hf, -1, reset_tick - 1);
       if (!env.apb.last_aborted) error("the write whose access phase was in reset completed");
       env.wait_tick(reset_tick);
       while (env.in_reset) env.wait_cycles(1);
@@ -107,17 +107,17 @@ class test_reset_traffic extends test_drp_base;
       // A transfer whose setup phase is in the last reset cycle is refused
       reset_tick = env.tick + 3;
       env.reset_at(reset_tick, 3);
-      env.apb.write(12'(reg_addr("DRP_RELEASE_DWELL")), 55, slverr, 4'hf, -1, reset_tick + 2);
+      env.apb.write(14'(reg_addr("DRP_RELEASE_DWELL")), 55, slverr, 4'hf, -1, reset_tick + 2);
       if (!slverr) error("a write with its setup phase in reset was not refused");
 
       // A transfer whose setup phase is cycle 0 is served
       env.reset_at(env.tick + 3, 2);
-      env.apb.read(12'(reg_addr("ID")), value, slverr, -1, env.tick + 3 + 2);
+      env.apb.read(14'(reg_addr("ID")), value, slverr, -1, env.tick + 3 + 2);
       if (env.apb.last_tick != env.reset_release_tick + 1)
         error("the read of ID did not have its setup phase in cycle 0");
       if (slverr || value != reset_value("ID")) error("read of ID in cycle 0 failed");
       env.reset_at(env.tick + 3, 2);
-      env.apb.write(12'(reg_addr("DRP_RELEASE_DWELL")), 33, slverr, 4'hf, -1, env.tick + 3 + 2);
+      env.apb.write(14'(reg_addr("DRP_RELEASE_DWELL")), 33, slverr, 4'hf, -1, env.tick + 3 + 2);
       if (slverr) error("a write in cycle 0 was refused");
       read("DRP_RELEASE_DWELL", value);
       check_eq("DRP_RELEASE_DWELL written in cycle 0", value, 33);

@@ -64,7 +64,7 @@ class test_result_timing extends lat_test_base;
     longint unsigned cycle;
     logic [31:0] new_value;
     first = epoch * EPOCH + longint'(update_cycle[index]) - 1 - (epoch % 2);
-    env.apb.burst_read(12'(reg_addr(names[index])), 2, tick_of(first), values, setups);
+    env.apb.burst_read(14'(reg_addr(names[index])), 2, tick_of(first), values, setups);
     read_late(epoch);
     new_value = late[names[index]];
     pairs[names[index]]++;
@@ -104,9 +104,9 @@ class test_result_timing extends lat_test_base;
     program_settings();
 
     // Nothing arrives before epoch cycle 292 of epoch 1
-    env.apb.read(12'(reg_addr("EST_TOTAL_MW")), value, slverr, -1, tick_of(EPOCH + EST_CYCLE - 4));
+    env.apb.read(14'(reg_addr("EST_TOTAL_MW")), value, slverr, -1, tick_of(EPOCH + EST_CYCLE - 4));
     check_eq("EST_TOTAL_MW in epoch cycle 288 of epoch 1", value, 0);
-    env.apb.read(12'(reg_addr("RESULT_STATUS")), value, slverr, -1, tick_of(EPOCH + EST_CYCLE - 1));
+    env.apb.read(14'(reg_addr("RESULT_STATUS")), value, slverr, -1, tick_of(EPOCH + EST_CYCLE - 1));
     check_eq("RESULT_STATUS in epoch cycle 291 of epoch 1", value, 0);
     env.wait_tick(tick_of(EPOCH + CAP_CYCLE + 4));
     read("RESULT_STATUS", value);

@@ -44,9 +44,9 @@ class test_spec_apb_reset_hold extends lat_test_base;
     env.reset_at(from, reset_cycles);
     env.apb.hold_through_reset = hold;
     if (write_access)
-      env.apb.write(12'(reg_addr(reg_name)), ENABLE_HELD, slverr, 4'hf, -1,
+      env.apb.write(14'(reg_addr(reg_name)), ENABLE_HELD, slverr, 4'hf, -1,
                     from + longint'(setup_offset));
-    else env.apb.read(12'(reg_addr(reg_name)), data, slverr, -1, from + longint'(setup_offset));
+    else env.apb.read(14'(reg_addr(reg_name)), data, slverr, -1, from + longint'(setup_offset));
     env.apb.hold_through_reset = 0;
     cases++;
 

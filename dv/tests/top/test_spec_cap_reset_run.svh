@@ -7,7 +7,7 @@ class test_spec_cap_reset_run extends test_ep_alloc_reset;
 
   // Read a list of registers from a setup cycle and log each with its own setup cycle
   task read_list(longint unsigned first, string fields[$]);
-    logic [11:0] addrs[$];
+    logic [13:0] addrs[$];
     string names[$];
     int elements[$];
     logic [31:0] values[$];
@@ -33,7 +33,7 @@ class test_spec_cap_reset_run extends test_ep_alloc_reset;
       end
       names.push_back(name);
       elements.push_back(element);
-      addrs.push_back(12'(reg_addr(name, element)));
+      addrs.push_back(14'(reg_addr(name, element)));
     end
     if (env.in_reset || env.tick + 1 > env.reset_release_tick + first) begin
       error($sformatf("reads planned from cycle %0d, but the segment is already at cycle %0d",

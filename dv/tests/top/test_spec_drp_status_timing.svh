@@ -31,7 +31,7 @@ class test_spec_drp_status_timing extends test_drp_base;
             logic [31:0] old_value, logic [31:0] new_value);
     logic [31:0] values[$];
     longint unsigned setups[$];
-    env.apb.burst_read(12'(reg_addr(reg_name)), 2, base + longint'(offset), values, setups);
+    env.apb.burst_read(14'(reg_addr(reg_name)), 2, base + longint'(offset), values, setups);
     for (int i = 0; i < 2; i++) begin
       reads++;
       check_eq($sformatf("%s: %s set up %0d cycles after it", label, reg_name, offset + 2 * i),

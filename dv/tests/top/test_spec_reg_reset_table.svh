@@ -37,7 +37,7 @@ class test_spec_reg_reset_table extends lat_test_base;
         error($sformatf("%s: line %0d cannot be parsed", path, checked + 1));
         break;
       end
-      env.apb.read(12'(addr), value, slverr);
+      env.apb.read(14'(addr), value, slverr);
       setup_cycle = env.apb.last_setup_tick - env.reset_release_tick;
 
       // The timebase low word reads the cycle of the setup phase

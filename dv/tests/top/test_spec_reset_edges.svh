@@ -217,7 +217,7 @@ class test_spec_reset_edges extends test_reset_io;
   task read_into_reset(longint unsigned setup_tick);
     logic [31:0] value;
     bit slverr;
-    env.apb.read(12'(reg_addr("ID")), value, slverr, -1, setup_tick);
+    env.apb.read(14'(reg_addr("ID")), value, slverr, -1, setup_tick);
     if (!env.apb.last_aborted)
       error($sformatf("read set up in tick %0d was not met by reset", setup_tick));
   endtask

@@ -138,7 +138,7 @@ class test_spec_therm_all_clusters extends test_strobe_base;
     longint unsigned setups[$];
     logic [31:0] earlier;
     logic [31:0] later;
-    env.apb.burst_read(12'(reg_addr(name, name == "CT_THERM_OVER" ? 0 : k)), 2, setup, values,
+    env.apb.burst_read(14'(reg_addr(name, name == "CT_THERM_OVER" ? 0 : k)), 2, setup, values,
                        setups);
     if (values.size() != 2) begin
       error($sformatf("%s around the sample of cluster %0d: %0d reads", name, k, values.size()));

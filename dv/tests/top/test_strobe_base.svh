@@ -7,14 +7,14 @@ virtual class test_strobe_base extends test_evt_base;
   task write_strobed(string name, int element, logic [31:0] data, logic [3:0] strb,
                      longint unsigned setup_tick, int prot = -1, bit expect_error = 0);
     bit slverr;
-    env.apb.write(12'(reg_addr(name, element)), data, slverr, strb, prot, setup_tick);
+    env.apb.write(14'(reg_addr(name, element)), data, slverr, strb, prot, setup_tick);
     if (slverr != expect_error)
       error($sformatf("write %s[%0d] = 0x%08x strobe %b at tick %0d: PSLVERR %0d, expected %0d",
                       name, element, data, strb, setup_tick, slverr, expect_error));
   endtask
 
   // Drive the access phase of the transfer set up in the tick before and log it
-  task access_phase(bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+  task access_phase(bit write, logic [13:0] addr, logic [31:0] data, logic [3:0] strb,
                     logic [2:0] prot, longint unsigned setup_tick, output logic [31:0] rdata,
                     output bit slverr);
     apb_xfer_t xfer;
@@ -42,13 +42,13 @@ virtual class test_strobe_base extends test_evt_base;
   task write_read(string write_name, int write_element, logic [31:0] data, logic [3:0] strb,
                   longint unsigned setup_tick, string read_name, int read_element,
                   output logic [31:0] value, input int prot = -1, input bit expect_error = 0);
-    logic [11:0] write_addr;
-    logic [11:0] read_addr;
+    logic [13:0] write_addr;
+    logic [13:0] read_addr;
     logic [ 2:0] write_prot;
     logic [31:0] unused;
     bit slverr;
-    write_addr = 12'(reg_addr(write_name, write_element));
-    read_addr = 12'(reg_addr(read_name, read_element));
+    write_addr = 14'(reg_addr(write_name, write_element));
+    read_addr = 14'(reg_addr(read_name, read_element));
     write_prot = prot < 0 ? env.apb.default_prot : 3'(prot);
     while (env.apb.busy) @(negedge env.vif.clk);
     env.apb.busy = 1;
@@ -94,7 +94,7 @@ virtual class test_strobe_base extends test_evt_base;
   task read_element_at(string name, int element, longint unsigned setup_tick,
                        output logic [31:0] value);
     bit slverr;
-    env.apb.read(12'(reg_addr(name, element)), value, slverr, -1, setup_tick);
+    env.apb.read(14'(reg_addr(name, element)), value, slverr, -1, setup_tick);
     if (slverr) error($sformatf("read %s[%0d] at tick %0d: PSLVERR", name, element, setup_tick));
   endtask
 

@@ -145,8 +145,8 @@ class test_table_random extends lat_test_base;
   endfunction
 
   // Ignored address bits [1:0], set now and then
-  function logic [11:0] on_bus(int unsigned addr);
-    return 12'(addr | (pick.chance(100) ? pick.range(1, 3) : 0));
+  function logic [13:0] on_bus(int unsigned addr);
+    return 14'(addr | (pick.chance(100) ? pick.range(1, 3) : 0));
   endfunction
 
   // Write one word, with partial strobes when asked
@@ -305,19 +305,19 @@ class test_table_random extends lat_test_base;
     case (segment % 4)
       0: begin
         write_entry(vf_entry, gap_end - 1, 0, 1);
-        env.apb.read(12'(busy_addr), value, slverr, -1, gap_end + 2);
+        env.apb.read(14'(busy_addr), value, slverr, -1, gap_end + 2);
       end
       1: begin
         write_entry(vf_entry, gap_end, 0, 1);
-        env.apb.read(12'(busy_addr), value, slverr, -1, gap_end + 3);
+        env.apb.read(14'(busy_addr), value, slverr, -1, gap_end + 3);
       end
       2: begin
-        env.apb.read(12'(busy_addr), value, slverr, -1, gap_end);
+        env.apb.read(14'(busy_addr), value, slverr, -1, gap_end);
         write_entry(vf_entry, gap_end + 3, 0, 1);
       end
       default: begin
         write_entry(vf_entry, gap_end - 2, 0, 1);
-        env.apb.read(12'(busy_addr), value, slverr, -1, gap_end + 1);
+        env.apb.read(14'(busy_addr), value, slverr, -1, gap_end + 1);
       end
     endcase
   endtask
@@ -330,7 +330,7 @@ class test_table_random extends lat_test_base;
       if (!every_table && !pick.chance(300)) continue;
       for (int e = 0; e < int'(table_count[table_index]); e++) begin
         addr = entries[table_first[table_index]+e];
-        env.apb.write(12'(addr), draw_data(addr) | 1, slverr);
+        env.apb.write(14'(addr), draw_data(addr) | 1, slverr);
       end
     end
   endtask
@@ -338,7 +338,7 @@ class test_table_random extends lat_test_base;
   // Set DVFS_CTRL.ENABLE, privileged with every strobe, so that only LOCK.DVFS can refuse it
   task write_enable(bit enable);
     bit slverr;
-    env.apb.write(12'(reg_addr("DVFS_CTRL")), 32'(enable), slverr, 4'hF, 1);
+    env.apb.write(14'(reg_addr("DVFS_CTRL")), 32'(enable), slverr, 4'hF, 1);
     note($sformatf("DVFS_CTRL write %0d, PSLVERR %0d", enable, slverr));
   endtask
 
@@ -389,18 +389,18 @@ class test_table_random extends lat_test_base;
     limit = env.cycle + 2 * EPOCH_CYCLES;
     do begin
       env.wait_cycles(50);
-      env.apb.read(12'(reg_addr("LIM_PENDING")), value, slverr);
+      env.apb.read(14'(reg_addr("LIM_PENDING")), value, slverr);
     end while (value[0] && env.cycle < limit);
-    foreach (entries[i]) env.apb.read(12'(entries[i]), value, slverr);
-    foreach (edges[i]) env.apb.read(12'(edges[i]), value, slverr);
+    foreach (entries[i]) env.apb.read(14'(entries[i]), value, slverr);
+    foreach (edges[i]) env.apb.read(14'(edges[i]), value, slverr);
     foreach (window_words[i]) begin
-      env.apb.read(12'(window_words[i]), value, slverr);
-      env.apb.read(12'(window_words[i] + 4), value, slverr);
+      env.apb.read(14'(window_words[i]), value, slverr);
+      env.apb.read(14'(window_words[i] + 4), value, slverr);
     end
-    foreach (dvfs_words[i]) env.apb.read(12'(dvfs_words[i]), value, slverr);
-    env.apb.read(12'(reg_addr("ALLOC_FLOOR_SUM_MW")), value, slverr);
-    env.apb.read(12'(reg_addr("LOCK")), value, slverr);
-    env.apb.read(12'(reg_addr("LIM_PENDING")), value, slverr);
+    foreach (dvfs_words[i]) env.apb.read(14'(dvfs_words[i]), value, slverr);
+    env.apb.read(14'(reg_addr("ALLOC_FLOOR_SUM_MW")), value, slverr);
+    env.apb.read(14'(reg_addr("LOCK")), value, slverr);
+    env.apb.read(14'(reg_addr("LIM_PENDING")), value, slverr);
     repeat (8) write_entry(settings[pick.range(0, settings.size() - 1)]);
   endtask
 

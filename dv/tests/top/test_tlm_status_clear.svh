@@ -42,7 +42,7 @@ class test_tlm_status_clear extends lat_test_base;
     cleared = {32'(0), data & {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}}};
     if (name == "TLM_MISSING_HI" || name == "TLM_OOS_HI") cleared = cleared << WORD;
     note($sformatf("write %s = %08x with strobes %04b", name, data, strb));
-    env.apb.write(12'(reg_addr(name, 0)), data, slverr, strb);
+    env.apb.write(14'(reg_addr(name, 0)), data, slverr, strb);
     if (slverr) error($sformatf("write %s: PSLVERR", name));
     if (name == "TLM_MISSING_LO" || name == "TLM_MISSING_HI") missing_seen &= ~cleared;
     else oos_seen &= ~cleared;

@@ -31,7 +31,7 @@ class test_win_live extends lat_test_base;
     longint unsigned want;
     bit next;
     next = name.substr(name.len() - 7, name.len() - 4) == "NEXT";
-    env.apb.burst_read(12'(reg_addr(name)), 3, tick_of(first), values, setups);
+    env.apb.burst_read(14'(reg_addr(name)), 3, tick_of(first), values, setups);
     foreach (values[i]) begin
       cycle = setups[i] - env.reset_release_tick;
       want = expected(next, cycle, previous, boundary, following);
