@@ -30,6 +30,7 @@ rtl/lat_regs_alloc_domain.sv
 rtl/lat_regs_alloc_bound.sv
 rtl/lat_regs_alloc_price.sv
 rtl/lat_regs_tables.sv
+rtl/lat_regs_warn.sv
 rtl/lat_sync.sv
 rtl/lat_thr_tree.sv
 rtl/lat_timebase.sv

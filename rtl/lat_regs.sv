@@ -17,7 +17,7 @@ module lat_regs
     input  logic        i_pwrite,
     // The byte offset and the secure and instruction bits are ignored
     // verilator lint_off UNUSEDSIGNAL
-    input  logic [11:0] i_paddr,
+    input  logic [13:0] i_paddr,
     input  logic [31:0] i_pwdata,
     input  logic [ 3:0] i_pstrb,
     input  logic [ 2:0] i_pprot,
@@ -39,6 +39,7 @@ module lat_regs
 
     // Settings
     output drp_cfg_t            o_drp_cfg,
+    output warn_cfg_t           o_warn_cfg,
     output ct_cfg_t             o_ct_cfg,
     output avg_cfg_t            o_avg_cfg,
     output win_cfg_t            o_win_cfg,
@@ -53,6 +54,12 @@ module lat_regs
     input logic        [NCLUSTER-1:0] i_drp_cross,
     input logic        [NCLUSTER-1:0] i_drp_tripped,
     input thr_lane_t                  i_grp_level,
+    input logic        [NCLUSTER-1:0] i_warn,
+    input warn_avg_t   [NCLUSTER-1:0] i_warn_fast,
+    input warn_avg_t   [NCLUSTER-1:0] i_warn_slow,
+    input logic        [NCLUSTER-1:0] i_warn_trip_evt,
+    input logic        [NCLUSTER-1:0] i_warn_hit_evt,
+    input logic        [NCLUSTER-1:0] i_warn_unwarned_evt,
     input logic        [   NRAIL-1:0] i_cur_trip,
     input logic        [   NRAIL-1:0] i_cur_hold,
     input cur_code_t   [   NRAIL-1:0] i_cur_latest,
@@ -155,7 +162,7 @@ module lat_regs
   localparam int SETTING_W = NLIMIT;
 
   // Interrupt sources
-  localparam int NIRQ = 11;
+  localparam int NIRQ = 12;
   typedef enum int {
     IRQ_TLM_MISSING    = 0,
     IRQ_TLM_OOS        = 1,
@@ -167,7 +174,8 @@ module lat_regs
     IRQ_THERM_OVER     = 7,
     IRQ_CUR_TRIP       = 8,
     IRQ_DRP_CROSS      = 9,
-    IRQ_EVT_OVERFLOW   = 10
+    IRQ_EVT_OVERFLOW   = 10,
+    IRQ_WARN_TRIP      = 11
   } irq_bit_e;
 
   localparam int PEND_EPOCH = 0;
@@ -188,6 +196,7 @@ module lat_regs
   // Decode held for the access phase
   typedef struct packed {
     logic  mapped;
+    logic  warn;
     logic  vf_entry;
     data_t value;
     data_t base;
@@ -205,6 +214,8 @@ module lat_regs
 
   // Transfer phases
   word_t paddr_word;
+  logic page_main;
+  logic page_warn;
   logic setup;
   logic access;
   decode_t decode;
@@ -227,7 +238,10 @@ module lat_regs
   logic write_refused;
   logic read_refused;
   logic write_nonvf;
+  logic write_nonvf_main;
+  logic write_warn;
   logic write_ok;
+  logic write_main;
   logic read_ok;
 
   // Submodule access
@@ -250,6 +264,10 @@ module lat_regs
   logic evt_hit;
   logic evt_read_only;
   data_t evt_value;
+  logic warn_hit;
+  logic warn_read_only;
+  logic [NLOCK-1:0] warn_lock;
+  data_t warn_value;
 
   // Commit groups and held halves
   logic [2:0] pending_r;
@@ -277,6 +295,8 @@ module lat_regs
   logic [NCLUSTER-1:0] therm_over_prev_r;
 
   assign paddr_word = i_paddr[11:2];
+  assign page_main = i_paddr[13:12] == 2'b00;
+  assign page_warn = page_t'(i_paddr[13:10]) == PAGE_WARN;
   assign setup = i_psel && !i_penable;
   assign access = i_psel && i_penable;
   assign integ_wide = {{(64 - INTEG_W) {i_cap_integ[INTEG_W-1]}}, i_cap_integ};
@@ -286,13 +306,13 @@ module lat_regs
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_addr        (paddr_word),
-      .i_setup       (setup),
+      .i_setup       (setup && page_main),
       .o_hit         (tables_hit),
       .o_read_only   (tables_read_only),
       .o_lock        (tables_lock),
       .o_value       (tables_value),
       .o_base        (tables_base),
-      .i_write       (write_nonvf),
+      .i_write       (write_nonvf_main),
       .i_write_value (write_value[15:0]),
       .i_load        (i_epoch_start && pending_r[PEND_EPOCH]),
       .o_est_cfg     (o_est_cfg),
@@ -314,7 +334,7 @@ module lat_regs
       .o_length     (limits_length),
       .o_value      (limits_value),
       .o_base       (limits_base),
-      .i_write      (write_nonvf),
+      .i_write      (write_nonvf_main),
       .i_write_value(write_value),
       .i_load       (group_boundary & pending_r),
       .o_cap_cfg    (o_cap_cfg),
@@ -327,11 +347,11 @@ module lat_regs
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_addr          (paddr_word),
-      .i_read_setup    (i_rst_n && setup && !i_pwrite),
+      .i_read_setup    (i_rst_n && setup && !i_pwrite && page_main),
       .o_hit           (evt_hit),
       .o_read_only     (evt_read_only),
       .o_value         (evt_value),
-      .i_write         (write_nonvf),
+      .i_write         (write_nonvf_main),
       .i_set_mask      (clear_mask[NLOCK-1:0]),
       .o_lock          (lock),
       .o_evt_pop       (o_evt_pop),
@@ -351,7 +371,7 @@ module lat_regs
       .o_vf_entry    (direct_vf_entry),
       .o_lock        (direct_lock),
       .o_value       (direct_value),
-      .i_write       (write_nonvf),
+      .i_write       (write_nonvf_main),
       .i_write_value (write_value[15:0]),
       .i_clear_mask  (clear_mask),
       .o_drp_cfg     (o_drp_cfg),
@@ -372,6 +392,26 @@ module lat_regs
       .i_pll_err     (i_pll_err)
   );
 
+  // Early droop warning settings, status and statistics
+  lat_regs_warn u_warn (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_addr        (paddr_word),
+      .o_hit         (warn_hit),
+      .o_read_only   (warn_read_only),
+      .o_lock        (warn_lock),
+      .o_value       (warn_value),
+      .i_write       (write_warn),
+      .i_write_value (write_value[13:0]),
+      .o_warn_cfg    (o_warn_cfg),
+      .i_warn        (i_warn),
+      .i_fast        (i_warn_fast),
+      .i_slow        (i_warn_slow),
+      .i_trip_evt    (i_warn_trip_evt),
+      .i_hit_evt     (i_warn_hit_evt),
+      .i_unwarned_evt(i_warn_unwarned_evt)
+  );
+
   // Decode the address and read in the setup phase
   always_comb begin
     decode = '{
@@ -384,91 +424,102 @@ module lat_regs
         value: '0,
         base: '0
     };
-    case (paddr_word)
-      ADDR_ID[11:2]: decode.value = ID_VALUE;
-      ADDR_BUILD_ID[11:2]: decode.value = BUILD_ID_VALUE;
-      ADDR_LIM_COMMIT[11:2]: begin
-        decode.read_only = 1'b0;
-        decode.lock[LOCK_LIM] = 1'b1;
-      end
-      ADDR_LIM_PENDING[11:2]: decode.value = 32'(pending_r);
-      ADDR_TIMEBASE_LO[11:2]: decode.value = i_timebase[31:0];
-      ADDR_TIMEBASE_HI[11:2]: decode.value = hold_r.timebase;
-      ADDR_WIN_SHORT_LAST_LO[11:2]: decode.value = i_short_last[31:0];
-      ADDR_WIN_SHORT_LAST_HI[11:2]: decode.value = hold_r.short_last;
-      ADDR_WIN_SHORT_NEXT_LO[11:2]: decode.value = i_short_next[31:0];
-      ADDR_WIN_SHORT_NEXT_HI[11:2]: decode.value = hold_r.short_next;
-      ADDR_WIN_LONG_LAST_LO[11:2]: decode.value = i_long_last[31:0];
-      ADDR_WIN_LONG_LAST_HI[11:2]: decode.value = hold_r.long_last;
-      ADDR_WIN_LONG_NEXT_LO[11:2]: decode.value = i_long_next[31:0];
-      ADDR_WIN_LONG_NEXT_HI[11:2]: decode.value = hold_r.long_next;
-      ADDR_IRQ_STATUS[11:2]: begin
-        decode.value     = 32'(irq_status_r);
-        decode.read_only = 1'b0;
-      end
-      ADDR_IRQ_ENABLE[11:2]: begin
-        decode.value     = 32'(irq_enable_r);
-        decode.read_only = 1'b0;
-      end
-      ADDR_TLM_MISSING_LO[11:2]: begin
-        decode.value     = missing_r[31:0];
-        decode.read_only = 1'b0;
-      end
-      ADDR_TLM_MISSING_HI[11:2]: begin
-        decode.value     = missing_r[63:32];
-        decode.read_only = 1'b0;
-      end
-      ADDR_TLM_OOS_LO[11:2]: begin
-        decode.value     = oos_r[31:0];
-        decode.read_only = 1'b0;
-      end
-      ADDR_TLM_OOS_HI[11:2]: begin
-        decode.value     = oos_r[63:32];
-        decode.read_only = 1'b0;
-      end
-      ADDR_RESULT_STATUS[11:2]: decode.value = 32'(result_seen_r);
-      ADDR_EST_TOTAL_MW[11:2]: decode.value = 32'(i_est_total_mw);
-      ADDR_EST_DYN_MW[11:2]: decode.value = 32'(i_est_dyn_mw);
-      ADDR_EST_LEAK_MW[11:2]: decode.value = 32'(i_est_leak_mw);
-      ADDR_AVG_FAST_MW[11:2]: decode.value = 32'(i_avg_fast_mw);
-      ADDR_AVG_SHORT_MW[11:2]: decode.value = 32'(i_avg_short_mw);
-      ADDR_AVG_LONG_MW[11:2]: decode.value = 32'(i_avg_long_mw);
-      ADDR_CAP_GRANT_MW[11:2]: decode.value = 32'(i_grant_mw);
-      ADDR_CAP_INTEG_LO[11:2]: decode.value = integ_wide[31:0];
-      ADDR_CAP_INTEG_HI[11:2]: decode.value = hold_r.integ;
-      ADDR_CAP_HEADROOM[11:2]: begin
-        decode.value = {{(32 - HEADROOM_W) {i_cap_headroom[HEADROOM_W-1]}}, i_cap_headroom};
-      end
-      ADDR_CAP_STATUS[11:2]: decode.value = {22'd0, i_cap_sat_lo, i_cap_sat_hi, 3'd0, i_cap_bind};
-      ADDR_ALLOC_FLOOR_SUM_MW[11:2]: decode.value = 32'(i_floor_sum);
-      ADDR_ALLOC_STATUS[11:2]: decode.value = 32'(i_floor_limit);
-      default: begin
-        if (limits_hit) begin
-          decode.value = limits_value;
-          decode.base = limits_base;
+
+    // Decode the main map, then the warning page
+    if (page_main) begin
+      case (paddr_word)
+        ADDR_ID[11:2]: decode.value = ID_VALUE;
+        ADDR_BUILD_ID[11:2]: decode.value = BUILD_ID_VALUE;
+        ADDR_LIM_COMMIT[11:2]: begin
           decode.read_only = 1'b0;
-          decode.group = limits_group;
-          decode.lock = limits_lock;
-          decode.length = limits_length;
-        end else if (tables_hit) begin
-          decode.read_only = tables_read_only;
-          decode.group[PEND_EPOCH] = !tables_read_only;
-          decode.lock = tables_lock;
-        end else if (direct_hit) begin
-          decode.value = direct_value;
-          decode.base = direct_value;
-          decode.read_only = direct_read_only;
-          decode.vf_entry = direct_vf_entry;
-          decode.lock = direct_lock;
-        end else if (evt_hit) begin
-          decode.value = evt_value;
-          decode.base = evt_value;
-          decode.read_only = evt_read_only;
-        end else begin
-          decode.mapped = 1'b0;
+          decode.lock[LOCK_LIM] = 1'b1;
         end
-      end
-    endcase
+        ADDR_LIM_PENDING[11:2]: decode.value = 32'(pending_r);
+        ADDR_TIMEBASE_LO[11:2]: decode.value = i_timebase[31:0];
+        ADDR_TIMEBASE_HI[11:2]: decode.value = hold_r.timebase;
+        ADDR_WIN_SHORT_LAST_LO[11:2]: decode.value = i_short_last[31:0];
+        ADDR_WIN_SHORT_LAST_HI[11:2]: decode.value = hold_r.short_last;
+        ADDR_WIN_SHORT_NEXT_LO[11:2]: decode.value = i_short_next[31:0];
+        ADDR_WIN_SHORT_NEXT_HI[11:2]: decode.value = hold_r.short_next;
+        ADDR_WIN_LONG_LAST_LO[11:2]: decode.value = i_long_last[31:0];
+        ADDR_WIN_LONG_LAST_HI[11:2]: decode.value = hold_r.long_last;
+        ADDR_WIN_LONG_NEXT_LO[11:2]: decode.value = i_long_next[31:0];
+        ADDR_WIN_LONG_NEXT_HI[11:2]: decode.value = hold_r.long_next;
+        ADDR_IRQ_STATUS[11:2]: begin
+          decode.value     = 32'(irq_status_r);
+          decode.read_only = 1'b0;
+        end
+        ADDR_IRQ_ENABLE[11:2]: begin
+          decode.value     = 32'(irq_enable_r);
+          decode.read_only = 1'b0;
+        end
+        ADDR_TLM_MISSING_LO[11:2]: begin
+          decode.value     = missing_r[31:0];
+          decode.read_only = 1'b0;
+        end
+        ADDR_TLM_MISSING_HI[11:2]: begin
+          decode.value     = missing_r[63:32];
+          decode.read_only = 1'b0;
+        end
+        ADDR_TLM_OOS_LO[11:2]: begin
+          decode.value     = oos_r[31:0];
+          decode.read_only = 1'b0;
+        end
+        ADDR_TLM_OOS_HI[11:2]: begin
+          decode.value     = oos_r[63:32];
+          decode.read_only = 1'b0;
+        end
+        ADDR_RESULT_STATUS[11:2]: decode.value = 32'(result_seen_r);
+        ADDR_EST_TOTAL_MW[11:2]: decode.value = 32'(i_est_total_mw);
+        ADDR_EST_DYN_MW[11:2]: decode.value = 32'(i_est_dyn_mw);
+        ADDR_EST_LEAK_MW[11:2]: decode.value = 32'(i_est_leak_mw);
+        ADDR_AVG_FAST_MW[11:2]: decode.value = 32'(i_avg_fast_mw);
+        ADDR_AVG_SHORT_MW[11:2]: decode.value = 32'(i_avg_short_mw);
+        ADDR_AVG_LONG_MW[11:2]: decode.value = 32'(i_avg_long_mw);
+        ADDR_CAP_GRANT_MW[11:2]: decode.value = 32'(i_grant_mw);
+        ADDR_CAP_INTEG_LO[11:2]: decode.value = integ_wide[31:0];
+        ADDR_CAP_INTEG_HI[11:2]: decode.value = hold_r.integ;
+        ADDR_CAP_HEADROOM[11:2]: begin
+          decode.value = {{(32 - HEADROOM_W) {i_cap_headroom[HEADROOM_W-1]}}, i_cap_headroom};
+        end
+        ADDR_CAP_STATUS[11:2]: decode.value = {22'd0, i_cap_sat_lo, i_cap_sat_hi, 3'd0, i_cap_bind};
+        ADDR_ALLOC_FLOOR_SUM_MW[11:2]: decode.value = 32'(i_floor_sum);
+        ADDR_ALLOC_STATUS[11:2]: decode.value = 32'(i_floor_limit);
+        default: begin
+          if (limits_hit) begin
+            decode.value = limits_value;
+            decode.base = limits_base;
+            decode.read_only = 1'b0;
+            decode.group = limits_group;
+            decode.lock = limits_lock;
+            decode.length = limits_length;
+          end else if (tables_hit) begin
+            decode.read_only = tables_read_only;
+            decode.group[PEND_EPOCH] = !tables_read_only;
+            decode.lock = tables_lock;
+          end else if (direct_hit) begin
+            decode.value = direct_value;
+            decode.base = direct_value;
+            decode.read_only = direct_read_only;
+            decode.vf_entry = direct_vf_entry;
+            decode.lock = direct_lock;
+          end else if (evt_hit) begin
+            decode.value = evt_value;
+            decode.base = evt_value;
+            decode.read_only = evt_read_only;
+          end else begin
+            decode.mapped = 1'b0;
+          end
+        end
+      endcase
+    end else if (page_warn && warn_hit) begin
+      decode.value = warn_value;
+      decode.base = warn_value;
+      decode.read_only = warn_read_only;
+      decode.lock = warn_lock;
+    end else begin
+      decode.mapped = 1'b0;
+    end
     if (decode.group == '0 && !tables_hit && !direct_hit) begin
       decode.base = decode.value;
     end
@@ -499,6 +550,7 @@ module lat_regs
       if (setup) begin
         decode_r        <= '{
             mapped: decode.mapped,
+            warn: page_warn,
             vf_entry: decode.vf_entry,
             value: decode.value,
             base: decode.base
@@ -509,8 +561,10 @@ module lat_regs
   end
 
   // Join the table read held by its sub-block
-  assign read_value = decode_r.value | tables_value;
-  assign read_base = decode_r.base | tables_base;
+  // A warning-page setup leaves the held read of the last main-map setup in
+  // place, so the join drops it for a warning-page access.
+  assign read_value = decode_r.value | (decode_r.warn ? '0 : tables_value);
+  assign read_base = decode_r.base | (decode_r.warn ? '0 : tables_base);
 
   // Check the transfer in the access phase
   // Keep the VF-entry lock live, because the sequencer can start or fail
@@ -530,6 +584,11 @@ module lat_regs
   // busy late in the cycle and every domain's error. lat_regs_direct applies
   // the lock to its VF entries itself.
   assign write_nonvf = i_rst_n && access && i_pwrite && !read_refused && !write_blocked_r;
+
+  // Split the strobes by page, so that no main-map register takes a warning-page write
+  assign write_nonvf_main = write_nonvf && !decode_r.warn;
+  assign write_warn = write_nonvf && decode_r.warn;
+  assign write_main = write_ok && !decode_r.warn;
   assign read_ok = i_rst_n && access && !i_pwrite && !read_refused;
 
   // Drive the APB response
@@ -540,12 +599,12 @@ module lat_regs
   // Write the interrupt enable
   always_comb begin
     irq_enable_nxt = irq_enable_r;
-    if (write_ok && (paddr_word == ADDR_IRQ_ENABLE[11:2])) begin
+    if (write_main && (paddr_word == ADDR_IRQ_ENABLE[11:2])) begin
       irq_enable_nxt = write_value[NIRQ-1:0];
     end
   end
   // Track the commit groups
-  assign commit_write   = write_ok && (paddr_word == ADDR_LIM_COMMIT[11:2]) && clear_mask[0];
+  assign commit_write   = write_main && (paddr_word == ADDR_LIM_COMMIT[11:2]) && clear_mask[0];
   assign group_boundary = {i_long_boundary, i_short_boundary, i_epoch_start};
 
   // A commit that meets its own boundary does not re-arm the group, because
@@ -559,7 +618,7 @@ module lat_regs
   // Capture the high halves on a low-half read
   always_comb begin
     hold_nxt = hold_r;
-    if (setup && !i_pwrite) begin
+    if (setup && !i_pwrite && page_main) begin
       case (paddr_word)
         ADDR_TIMEBASE_LO[11:2]: hold_nxt.timebase = i_timebase[63:32];
         ADDR_WIN_SHORT_LAST_LO[11:2]: hold_nxt.short_last = i_short_last[63:32];
@@ -586,6 +645,7 @@ module lat_regs
     irq_set[IRQ_CUR_TRIP] = |i_cur_trip;
     irq_set[IRQ_DRP_CROSS] = |i_drp_cross;
     irq_set[IRQ_EVT_OVERFLOW] = i_evt_overflow;
+    irq_set[IRQ_WARN_TRIP] = |i_warn_trip_evt;
   end
 
   // Clear sticky bits on a write of 1, letting a new event win
@@ -593,7 +653,7 @@ module lat_regs
     irq_status_nxt = irq_status_r | irq_set;
     missing_nxt = missing_r | i_tlm_missing;
     oos_nxt = oos_r | i_tlm_oos;
-    if (write_ok) begin
+    if (write_main) begin
       case (paddr_word)
         ADDR_IRQ_STATUS[11:2]: irq_status_nxt = (irq_status_r & ~clear_mask[NIRQ-1:0]) | irq_set;
         ADDR_TLM_MISSING_LO[11:2]:
@@ -649,27 +709,33 @@ module lat_regs
   localparam reg_addr_t ADDR_DRP_EVENT_LOG = 12'hEC0;
   localparam int EVT_CLUSTER_LSB = 16;
   localparam int PEND_SHORT = 1;
+  localparam apb_addr_t ADDR_WARN_PAGE = 14'h1000;
+  localparam apb_addr_t ADDR_WARN_PAGE_END = 14'h1400;
 
-  // Decode spans of the sub-blocks (tables 0, limits 1, direct 2, event log 3)
-  localparam int NSPAN = 30;
+  // Decode spans of the sub-blocks (tables 0, limits 1, direct 2, event log 3,
+  // warning page 4)
+  localparam int NSPAN = 37;
   localparam int SPAN_BLOCK[NSPAN] = '{
       0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
       1, 1,
       2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2,
-      3, 3
+      3, 3,
+      4, 4, 4, 4, 4, 4, 4
   };
   localparam int SPAN_BASE[NSPAN] = '{
       'h130, 'h134, 'h138, 'h200, 'h400, 'h600, 'h700, 'h800, 'h900, 'hA00, 'hB00, 'hB40,
       'h100, 'h180,
       'hB80, 'hBC0, 'hC00, 'hD00, 'hE00, 'hE40, 'hE50, 'hE80, 'hF00, 'hF10, 'hF40, 'hF80, 'hF90,
       'hFC0,
-      'h00C, 'hEC0
+      'h00C, 'hEC0,
+      'h1000, 'h1040, 'h1080, 'h10C0, 'h1100, 'h1140, 'h1180
   };
   localparam int SPAN_WORDS[NSPAN] = '{
       1, 1, 1, NPSTATE * NEVENT, 128, NA, NA, NA, NA, NA, NPSTATE, NPSTATE,
       12, NLIMIT,
       NPSTATE, 10, NV, NF, NCLUSTER, 3, 6, 2, NRAIL, 3, NCLUSTER, NRAIL, 2, NCLUSTER,
-      1, 5
+      1, 5,
+      7, NCLUSTER, 1, NCLUSTER, NCLUSTER, NCLUSTER, NCLUSTER
   };
 
   function automatic bit spans_overlap();
@@ -690,13 +756,14 @@ module lat_regs
   end
 
   // Lock group of a byte address, after the LOCK table
-  function automatic logic [NLOCK-1:0] lock_group(reg_addr_t addr);
+  function automatic logic [NLOCK-1:0] lock_group(apb_addr_t addr);
     int a;
     logic [NLOCK-1:0] group;
     a = int'(addr) & ~3;
     group = '0;
-    group[LOCK_DRP] = a >= 'hE00 && a < 'hE80;
-    group[LOCK_CT] = a >= 'hF00;
+    group[LOCK_DRP] = (a >= 'hE00 && a < 'hE80) || (a >= 'h1000 && a < 'h101C)
+        || (a >= 'h1040 && a < 'h1080);
+    group[LOCK_CT] = a >= 'hF00 && a < 'h1000;
     group[LOCK_LIM] = a == 'h004 || (a >= 'h100 && a < 'h120);
     group[LOCK_CAP] = (a >= 'h120 && a < 'h130) || (a >= 'h180 && a < 'h180 + 4 * NLIMIT);
     group[LOCK_EST] = (a >= 'h130 && a < 'h138) || (a >= 'h200 && a < 'h200 + 4 * NPSTATE * NEVENT)
@@ -721,6 +788,17 @@ module lat_regs
   logic [NF-1:0] pll_err_seen_r;
   logic [NCLUSTER-1:0] therm_over_seen_r;
 
+  // Word of a main-map register, as the 14-bit address shows it
+  function automatic logic [11:0] main_word(word_t word);
+    return {2'b00, word};
+  endfunction
+
+  // Map and page of the address, from the map table
+  logic addr_main;
+  logic addr_warn;
+  assign addr_main = i_paddr < ADDR_WARN_PAGE;
+  assign addr_warn = i_paddr >= ADDR_WARN_PAGE && i_paddr < ADDR_WARN_PAGE_END;
+
   assign served_write = o_pready && i_pwrite && !o_pslverr;
 
   always_comb begin
@@ -730,7 +808,7 @@ module lat_regs
   end
 
   // Commit groups by the commit rules
-  assign commit_served = served_write && (i_paddr[11:2] == ADDR_LIM_COMMIT[11:2])
+  assign commit_served = served_write && (i_paddr[13:2] == main_word(ADDR_LIM_COMMIT[11:2]))
       && strobed_data[0];
   assign boundary = {i_long_boundary, i_short_boundary, i_epoch_start};
 
@@ -778,24 +856,25 @@ module lat_regs
     irq_event[IRQ_CUR_TRIP] = i_cur_trip != '0;
     irq_event[IRQ_DRP_CROSS] = i_drp_cross != '0;
     irq_event[IRQ_EVT_OVERFLOW] = i_evt_overflow;
+    irq_event[IRQ_WARN_TRIP] = i_warn_trip_evt != '0;
   end
 
-  assign irq_clear = (served_write && (i_paddr[11:2] == ADDR_IRQ_STATUS[11:2])) ?
+  assign irq_clear = (served_write && (i_paddr[13:2] == main_word(ADDR_IRQ_STATUS[11:2]))) ?
       strobed_data[NIRQ-1:0] : '0;
 
   // Lock bits, set by a served write of LOCK
-  assign lock_expect = lock | ((served_write && (i_paddr[11:2] == ADDR_LOCK[11:2])) ?
+  assign lock_expect = lock | ((served_write && (i_paddr[13:2] == main_word(ADDR_LOCK[11:2]))) ?
       strobed_data[NLOCK-1:0] : '0);
 
   // Domain error clears, one per written 1
   always_comb begin
     for (int d = 0; d < NV; d++) begin
       vreg_clear_expect[d] = served_write && strobed_data[d%32]
-          && (i_paddr[11:2] == ADDR_DVFS_VREG_ERR_LO[11:2] + word_t'(d / 32));
+          && (i_paddr[13:2] == main_word(ADDR_DVFS_VREG_ERR_LO[11:2] + word_t'(d / 32)));
     end
     for (int f = 0; f < NF; f++) begin
       pll_clear_expect[f] = served_write && strobed_data[f%32]
-          && (i_paddr[11:2] == ADDR_DVFS_PLL_ERR_LO[11:2] + word_t'(f / 32));
+          && (i_paddr[13:2] == main_word(ADDR_DVFS_PLL_ERR_LO[11:2] + word_t'(f / 32)));
     end
   end
 
@@ -818,6 +897,8 @@ module lat_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |=> $stable(
       o_drp_cfg
   ) && $stable(
+      o_warn_cfg
+  ) && $stable(
       o_ct_cfg
   ) && $stable(
       o_dvfs_cfg
@@ -837,6 +918,8 @@ module lat_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !served_write |=> $stable(
       o_drp_cfg
   ) && $stable(
+      o_warn_cfg
+  ) && $stable(
       o_ct_cfg
   ) && $stable(
       o_dvfs_cfg
@@ -854,8 +937,8 @@ module lat_regs
 
   a_target_read_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pready && i_pwrite && in_table(i_paddr[11:2], ADDR_ALLOC_TARGET[11:2], word_t'(NA))
-      |-> o_pslverr);
+      o_pready && i_pwrite && addr_main
+      && in_table(i_paddr[11:2], ADDR_ALLOC_TARGET[11:2], word_t'(NA)) |-> o_pslverr);
 
   // Locks
   a_lock_set_only :
@@ -869,7 +952,7 @@ module lat_regs
   // table model asserts, so a table write refused here keeps them.
   a_pending_tables_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pending_r[PEND_EPOCH] |-> !(write_nonvf && tables_hit));
+      pending_r[PEND_EPOCH] |-> !(write_nonvf_main && tables_hit));
 
   a_pending_shadow_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r[PEND_EPOCH] |=> $stable(
@@ -1016,7 +1099,55 @@ module lat_regs
 
   a_valid_entry_popped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pready && (i_paddr[11:2] == ADDR_DRP_EVENT_LOG[11:2]) && o_prdata[31] |-> $past(o_evt_pop));
+      o_pready && (i_paddr[13:2] == main_word(ADDR_DRP_EVENT_LOG[11:2])) && o_prdata[31]
+      |-> $past(o_evt_pop));
+
+  // Pages
+  a_unmapped_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pready && i_paddr >= ADDR_WARN_PAGE_END |-> o_pslverr);
+
+  a_other_page_no_pop :
+  assert property (@(posedge i_clk) o_evt_pop |-> addr_main);
+
+  a_other_page_no_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      setup && !addr_main |=> $stable(hold_r));
+
+  a_other_page_no_table_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      setup && !addr_main |=> $stable(u_tables.o_value) && $stable(u_tables.o_base));
+
+  a_other_page_no_clear :
+  assert property (@(posedge i_clk) !addr_main |->
+      !o_evt_drop_clear && !(|o_vreg_err_clr) && !(|o_pll_err_clr));
+
+  a_other_page_main_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !addr_main |=> $stable(
+      o_drp_cfg
+  ) && $stable(
+      o_ct_cfg
+  ) && $stable(
+      o_dvfs_cfg
+  ) && $stable(
+      irq_enable_r
+  ) && $stable(
+      lock
+  ) && $stable(
+      u_limits.cap_shadow_r
+  ) && $stable(
+      u_limits.avg_shadow_r
+  ) && $stable(
+      u_limits.win_shadow_r
+  ) && $stable(
+      u_tables.u_est_weight.u_weight.shadow_r
+  ) && $stable(
+      u_tables.u_alloc_domain.u_weight.shadow_r
+  ));
+
+  a_main_write_warn_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(served_write && addr_warn) |=> $stable(o_warn_cfg));
 `endif
 
 endmodule

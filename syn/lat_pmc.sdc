@@ -135,13 +135,13 @@ set settle_table {
   0.40 {lat_cut_u_publish__i_start}
   0.35 {lat_cut_u_tables__o_value* lat_cut_u_tables__o_base*}
   0.36 {lat_cut_u_tables__i_addr* lat_cut_u_limits__i_addr* lat_cut_u_direct__i_addr*
-        lat_cut_u_evt__i_addr*}
+        lat_cut_u_evt__i_addr* lat_cut_u_warn__i_addr*}
   0.42 {lat_cut_u_evt__i_read_setup}
   0.45 {lat_cut_u_direct__i_clear_mask* lat_cut_u_evt__i_set_mask*}
   0.45 {lat_cut_u_tables__i_setup lat_cut_u_tables__i_write lat_cut_u_limits__i_write
-        lat_cut_u_direct__i_write lat_cut_u_evt__i_write}
+        lat_cut_u_direct__i_write lat_cut_u_evt__i_write lat_cut_u_warn__i_write}
   0.50 {lat_cut_u_tables__i_write_value* lat_cut_u_limits__i_write_value*
-        lat_cut_u_direct__i_write_value*}
+        lat_cut_u_direct__i_write_value* lat_cut_u_warn__i_write_value*}
   0.50 {o_cur_trip* i_cur_trip* o_therm_over* i_therm_over* o_ps_gnt* i_ps_gnt*
         o_short_boundary i_short_boundary o_long_boundary i_long_boundary
         o_head* i_evt_head* o_overflow i_evt_overflow
@@ -155,7 +155,9 @@ set settle_table {
         lat_cut_u_limits__o_length lat_cut_u_limits__o_value* lat_cut_u_limits__o_base*
         lat_cut_u_direct__o_hit lat_cut_u_direct__o_read_only lat_cut_u_direct__o_vf_entry
         lat_cut_u_direct__o_lock* lat_cut_u_direct__o_value*
-        lat_cut_u_evt__o_hit lat_cut_u_evt__o_read_only lat_cut_u_evt__o_value*}
+        lat_cut_u_evt__o_hit lat_cut_u_evt__o_read_only lat_cut_u_evt__o_value*
+        lat_cut_u_warn__o_hit lat_cut_u_warn__o_read_only lat_cut_u_warn__o_lock*
+        lat_cut_u_warn__o_value*}
   0.75 {o_evt_pop i_pop}
 }
 # Ports of the register sub-blocks as partitions, named from their own side.
@@ -168,8 +170,9 @@ set settle_table {
 # masks are the write data under the byte strobes, one gate after the
 # block's input budget, and the read strobe is three gates after PSEL,
 # PENABLE and PWRITE. The lock bits of the event sub-block are flops and
-# keep the default.
-if {$design in {lat_regs_tables lat_regs_limits lat_regs_direct lat_regs_evt}} {
+# keep the default. The warning sub-block decodes and reads in the setup
+# phase like the direct one, so it takes the same budgets.
+if {$design in {lat_regs_tables lat_regs_limits lat_regs_direct lat_regs_evt lat_regs_warn}} {
   lappend settle_table 0.36 {i_addr*} 0.42 {i_read_setup} \
     0.45 {i_clear_mask* i_set_mask* i_write} 0.50 {i_write_value*} \
     0.70 {o_hit o_read_only o_group* o_length o_vf_entry}
@@ -183,7 +186,7 @@ if {$design in {lat_regs_tables lat_regs_limits lat_regs_direct lat_regs_evt}} {
 # phase.
 if {$design eq "lat_regs_tables"} {
   lappend settle_table 0.30 {i_alloc_target*} 0.35 {o_value* o_base*} 0.45 {i_setup}
-} elseif {$design in {lat_regs_limits lat_regs_direct lat_regs_evt}} {
+} elseif {$design in {lat_regs_limits lat_regs_direct lat_regs_evt lat_regs_warn}} {
   lappend settle_table 0.70 {o_value* o_base*}
 }
 # The limit loads are the window boundaries (50%) gated by the pending

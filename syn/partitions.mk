@@ -5,14 +5,16 @@
 # A partition without an instance is the module alone at PART_PARAMS.
 
 # Units the same in both builds, laid out from the rail build
-SHARED_PARTS = timebase droop_fe droop_seq evt_log cur_therm tlm_tree limit_avg cap_ctrl \
-  regs_est_weight regs_est_leak regs_limits
+SHARED_PARTS = timebase droop_fe droop_seq droop_warn evt_log cur_therm tlm_tree limit_avg \
+  cap_ctrl regs_est_weight regs_est_leak regs_limits regs_warn
 PART_MODULE_timebase = lat_timebase
 PART_INST_timebase = u_timebase
 PART_MODULE_droop_fe = lat_droop_fe
 PART_INST_droop_fe = u_droop_fe
 PART_MODULE_droop_seq = lat_droop_seq
 PART_INST_droop_seq = u_droop_seq
+PART_MODULE_droop_warn = lat_droop_warn
+PART_INST_droop_warn = u_droop_warn
 PART_MODULE_evt_log = lat_evt_log
 PART_INST_evt_log = u_evt_log
 PART_MODULE_cur_therm = lat_cur_therm
@@ -38,8 +40,8 @@ PART_INST_estimator = u_estimator
 PART_MODULE_regs = lat_regs
 PART_INST_regs = u_regs
 # The register block's settings outputs need more edge than its cells give,
-# so its four sub-blocks are laid out apart from its APB decode and status
-PART_CUT_regs = u_tables u_limits u_direct u_evt
+# so its five sub-blocks are laid out apart from its APB decode and status
+PART_CUT_regs = u_tables u_limits u_direct u_evt u_warn
 # The table block keeps only the join of its five table sub-blocks
 PART_MODULE_regs_tables = lat_regs_tables
 PART_INST_regs_tables = u_regs.u_tables
@@ -60,6 +62,8 @@ PART_MODULE_regs_limits = lat_regs_limits
 PART_INST_regs_limits = u_regs.u_limits
 PART_MODULE_regs_evt = lat_regs_evt
 PART_INST_regs_evt = u_regs.u_evt
+PART_MODULE_regs_warn = lat_regs_warn
+PART_INST_regs_warn = u_regs.u_warn
 
 # Allocator and DVFS sequencer of each build
 # The quantizer lanes are small and stay in the allocator partition

@@ -54,6 +54,7 @@ UNITS = {
     "lat_regs_alloc_price": "regs",
     "lat_regs_limits": "regs",
     "lat_regs_evt": "regs",
+    "lat_regs_warn": "regs",
     "lat_evt_log": "evt_log",
     "lat_timebase": "regs",
     "lat_sync": "top",
@@ -125,6 +126,10 @@ def test_of(stem, unit, variant, text):
             return "regs:lock"
         if stem == "lat_regs_evt":
             return "regs:evtlog"
+        if stem == "lat_regs_warn":
+            if re.search(r"count|stat|clear|pulse", lower):
+                return "regs:warn_counters"
+            return "regs:warn_access"
         if "irq" in lower:
             return "regs:irq"
         if "err" in lower:
