@@ -11,4 +11,5 @@ rtl/lat_regs_tables.sv
 rtl/lat_regs_direct.sv
 rtl/lat_regs_limits.sv
 rtl/lat_regs_evt.sv
+rtl/lat_regs_warn.sv
 rtl/lat_regs.sv

@@ -7,68 +7,88 @@ module tb_regs;
 
   localparam int MAX_CYCLES = 60000;
 
+  // Room for 65,535 pulses of every counter and for a long-window commit
+  localparam int WARN_MAX_CYCLES = MAX_CYCLES + 70000;
+
+  typedef logic [13:0] addr_t;
+
   // Register addresses from the register map
-  localparam logic [11:0] ID = 12'h000;
-  localparam logic [11:0] LIM_COMMIT = 12'h004;
-  localparam logic [11:0] LIM_PENDING = 12'h008;
-  localparam logic [11:0] LOCK = 12'h00C;
-  localparam logic [11:0] TIMEBASE_LO = 12'h010;
-  localparam logic [11:0] TIMEBASE_HI = 12'h014;
-  localparam logic [11:0] WIN_SHORT_LAST_LO = 12'h018;
-  localparam logic [11:0] WIN_SHORT_NEXT_LO = 12'h020;
-  localparam logic [11:0] WIN_SHORT_NEXT_HI = 12'h024;
-  localparam logic [11:0] WIN_LONG_LAST_LO = 12'h028;
-  localparam logic [11:0] WIN_LONG_NEXT_LO = 12'h030;
-  localparam logic [11:0] BUILD_ID = 12'h038;
-  localparam logic [11:0] IRQ_STATUS = 12'h040;
-  localparam logic [11:0] IRQ_ENABLE = 12'h044;
-  localparam logic [11:0] TLM_MISSING_LO = 12'h050;
-  localparam logic [11:0] TLM_MISSING_HI = 12'h054;
-  localparam logic [11:0] TLM_OOS_LO = 12'h058;
-  localparam logic [11:0] TLM_OOS_HI = 12'h05C;
-  localparam logic [11:0] RESULT_STATUS = 12'h060;
-  localparam logic [11:0] CAP_INTEG_LO = 12'h09C;
-  localparam logic [11:0] CAP_INTEG_HI = 12'h0A0;
-  localparam logic [11:0] CAP_HEADROOM = 12'h0A4;
-  localparam logic [11:0] ALLOC_FLOOR_SUM_MW = 12'h0AC;
-  localparam logic [11:0] ALLOC_STATUS = 12'h0B0;
-  localparam logic [11:0] LIM_FAST_MW = 12'h100;
-  localparam logic [11:0] LIM_SHORT_MW = 12'h104;
-  localparam logic [11:0] LIM_LONG_MW = 12'h108;
-  localparam logic [11:0] LIM_ENABLE = 12'h10C;
-  localparam logic [11:0] WIN_SHORT_LEN = 12'h110;
-  localparam logic [11:0] WIN_LONG_LEN = 12'h114;
-  localparam logic [11:0] AVG_SHORT_SHIFT = 12'h118;
-  localparam logic [11:0] AVG_LONG_SHIFT = 12'h11C;
-  localparam logic [11:0] CAP_KP = 12'h120;
-  localparam logic [11:0] CAP_KI = 12'h124;
-  localparam logic [11:0] CAP_MIN_MW = 12'h128;
-  localparam logic [11:0] CAP_MAX_MW = 12'h12C;
-  localparam logic [11:0] CAP_GAIN = 12'h180;
-  localparam logic [11:0] EST_WEIGHT = 12'h200;
-  localparam logic [11:0] ALLOC_WEIGHT = 12'h600;
-  localparam logic [11:0] ALLOC_FLOOR_MW = 12'h700;
-  localparam logic [11:0] ALLOC_CEIL_MW = 12'h800;
-  localparam logic [11:0] ALLOC_TARGET = 12'hA00;
-  localparam logic [11:0] DVFS_VF = 12'hB80;
-  localparam logic [11:0] DVFS_CTRL = 12'hBC0;
-  localparam logic [11:0] DVFS_VREG_TIMEOUT = 12'hBC8;
-  localparam logic [11:0] DVFS_REQ_GAP = 12'hBD0;
-  localparam logic [11:0] DVFS_STATUS = 12'hBD4;
-  localparam logic [11:0] DVFS_VREG_ERR_LO = 12'hBD8;
-  localparam logic [11:0] DRP_THRESH = 12'hE00;
-  localparam logic [11:0] DRP_RELEASE_DWELL = 12'hE48;
-  localparam logic [11:0] DRP_SEV_DEPTH = 12'hE50;
-  localparam logic [11:0] DRP_EVENT_LOG = 12'hEC0;
-  localparam logic [11:0] DRP_EVENT_TS_LO = 12'hEC4;
-  localparam logic [11:0] DRP_EVENT_TS_HI = 12'hEC8;
-  localparam logic [11:0] DRP_EVENT_DROPPED = 12'hECC;
-  localparam logic [11:0] DRP_EVENT_COUNT = 12'hED0;
-  localparam logic [11:0] ALLOC_MANUAL = 12'h138;
-  localparam logic [11:0] CT_CUR_LIMIT = 12'hF00;
-  localparam logic [11:0] CT_TRIP_COUNT = 12'hF10;
-  localparam logic [11:0] CT_CUR_LEVEL = 12'hF18;
-  localparam logic [11:0] CT_THERM_LIMIT = 12'hF40;
+  localparam addr_t ID = 14'h000;
+  localparam addr_t LIM_COMMIT = 14'h004;
+  localparam addr_t LIM_PENDING = 14'h008;
+  localparam addr_t LOCK = 14'h00C;
+  localparam addr_t TIMEBASE_LO = 14'h010;
+  localparam addr_t TIMEBASE_HI = 14'h014;
+  localparam addr_t WIN_SHORT_LAST_LO = 14'h018;
+  localparam addr_t WIN_SHORT_NEXT_LO = 14'h020;
+  localparam addr_t WIN_SHORT_NEXT_HI = 14'h024;
+  localparam addr_t WIN_LONG_LAST_LO = 14'h028;
+  localparam addr_t WIN_LONG_NEXT_LO = 14'h030;
+  localparam addr_t BUILD_ID = 14'h038;
+  localparam addr_t IRQ_STATUS = 14'h040;
+  localparam addr_t IRQ_ENABLE = 14'h044;
+  localparam addr_t TLM_MISSING_LO = 14'h050;
+  localparam addr_t TLM_MISSING_HI = 14'h054;
+  localparam addr_t TLM_OOS_LO = 14'h058;
+  localparam addr_t TLM_OOS_HI = 14'h05C;
+  localparam addr_t RESULT_STATUS = 14'h060;
+  localparam addr_t CAP_INTEG_LO = 14'h09C;
+  localparam addr_t CAP_INTEG_HI = 14'h0A0;
+  localparam addr_t CAP_HEADROOM = 14'h0A4;
+  localparam addr_t ALLOC_FLOOR_SUM_MW = 14'h0AC;
+  localparam addr_t ALLOC_STATUS = 14'h0B0;
+  localparam addr_t LIM_FAST_MW = 14'h100;
+  localparam addr_t LIM_SHORT_MW = 14'h104;
+  localparam addr_t LIM_LONG_MW = 14'h108;
+  localparam addr_t LIM_ENABLE = 14'h10C;
+  localparam addr_t WIN_SHORT_LEN = 14'h110;
+  localparam addr_t WIN_LONG_LEN = 14'h114;
+  localparam addr_t AVG_SHORT_SHIFT = 14'h118;
+  localparam addr_t AVG_LONG_SHIFT = 14'h11C;
+  localparam addr_t CAP_KP = 14'h120;
+  localparam addr_t CAP_KI = 14'h124;
+  localparam addr_t CAP_MIN_MW = 14'h128;
+  localparam addr_t CAP_MAX_MW = 14'h12C;
+  localparam addr_t CAP_GAIN = 14'h180;
+  localparam addr_t EST_WEIGHT = 14'h200;
+  localparam addr_t ALLOC_WEIGHT = 14'h600;
+  localparam addr_t ALLOC_FLOOR_MW = 14'h700;
+  localparam addr_t ALLOC_CEIL_MW = 14'h800;
+  localparam addr_t ALLOC_TARGET = 14'hA00;
+  localparam addr_t DVFS_VF = 14'hB80;
+  localparam addr_t DVFS_CTRL = 14'hBC0;
+  localparam addr_t DVFS_VREG_TIMEOUT = 14'hBC8;
+  localparam addr_t DVFS_REQ_GAP = 14'hBD0;
+  localparam addr_t DVFS_STATUS = 14'hBD4;
+  localparam addr_t DVFS_VREG_ERR_LO = 14'hBD8;
+  localparam addr_t DRP_THRESH = 14'hE00;
+  localparam addr_t DRP_RELEASE_DWELL = 14'hE48;
+  localparam addr_t DRP_SEV_DEPTH = 14'hE50;
+  localparam addr_t DRP_EVENT_LOG = 14'hEC0;
+  localparam addr_t DRP_EVENT_TS_LO = 14'hEC4;
+  localparam addr_t DRP_EVENT_TS_HI = 14'hEC8;
+  localparam addr_t DRP_EVENT_DROPPED = 14'hECC;
+  localparam addr_t DRP_EVENT_COUNT = 14'hED0;
+  localparam addr_t ALLOC_MANUAL = 14'h138;
+  localparam addr_t CT_CUR_LIMIT = 14'hF00;
+  localparam addr_t CT_TRIP_COUNT = 14'hF10;
+  localparam addr_t CT_CUR_LEVEL = 14'hF18;
+  localparam addr_t CT_THERM_LIMIT = 14'hF40;
+
+  // Early droop warning page
+  localparam addr_t WARN_CTRL = 14'h1000;
+  localparam addr_t WARN_SCOPE = 14'h1004;
+  localparam addr_t WARN_LEVEL = 14'h1008;
+  localparam addr_t WARN_SHIFT = 14'h100C;
+  localparam addr_t WARN_HOLD = 14'h1010;
+  localparam addr_t WARN_BLANK = 14'h1014;
+  localparam addr_t WARN_WINDOW = 14'h1018;
+  localparam addr_t WARN_THRESH = 14'h1040;
+  localparam addr_t WARN_TRIPPED = 14'h1080;
+  localparam addr_t WARN_AVG = 14'h10C0;
+  localparam addr_t WARN_COUNT = 14'h1100;
+  localparam addr_t WARN_HIT = 14'h1140;
+  localparam addr_t DRP_UNWARNED = 14'h1180;
 
   localparam int IRQ_TLM_MISSING = 0;
   localparam int IRQ_TLM_OOS = 1;
@@ -76,6 +96,7 @@ module tb_regs;
   localparam int IRQ_DVFS_ERR = 5;
   localparam int IRQ_DRP_CROSS = 9;
   localparam int IRQ_EVT_OVERFLOW = 10;
+  localparam int IRQ_WARN_TRIP = 11;
 
   // Clock and reset
   logic                          clk;
@@ -87,7 +108,7 @@ module tb_regs;
   logic                          psel;
   logic                          penable;
   logic                          pwrite;
-  logic         [          11:0] paddr;
+  addr_t                         paddr;
   logic         [          31:0] pwdata;
   logic         [           3:0] pstrb;
   logic         [           2:0] pprot;
@@ -109,6 +130,7 @@ module tb_regs;
 
   // Settings
   drp_cfg_t                      drp_cfg;
+  warn_cfg_t                     warn_cfg;
   ct_cfg_t                       ct_cfg;
   avg_cfg_t                      avg_cfg;
   win_cfg_t                      win_cfg;
@@ -135,6 +157,12 @@ module tb_regs;
   logic                          dvfs_busy;
   logic         [        NV-1:0] vreg_err;
   logic         [        NF-1:0] pll_err;
+  logic         [  NCLUSTER-1:0] warn_flag;
+  warn_avg_t    [  NCLUSTER-1:0] warn_fast;
+  warn_avg_t    [  NCLUSTER-1:0] warn_slow;
+  logic         [  NCLUSTER-1:0] warn_trip_evt;
+  logic         [  NCLUSTER-1:0] warn_hit_evt;
+  logic         [  NCLUSTER-1:0] warn_unwarned_evt;
   logic                          alloc_valid;
   pstate_t      [        NA-1:0] alloc_target;
   mw_t                           alloc_floor_sum;
@@ -153,6 +181,7 @@ module tb_regs;
   // Every setting at the outputs, to tell a change
   typedef struct packed {
     drp_cfg_t   drp;
+    warn_cfg_t  warn;
     ct_cfg_t    ct;
     avg_cfg_t   avg;
     win_cfg_t   win;
@@ -163,7 +192,7 @@ module tb_regs;
   } settings_t;
 
   settings_t settings;
-  assign settings = {drp_cfg, ct_cfg, avg_cfg, win_cfg, cap_cfg, est_cfg, alloc_cfg, dvfs_cfg};
+  assign settings = {drp_cfg, warn_cfg, ct_cfg, avg_cfg, win_cfg, cap_cfg, est_cfg, alloc_cfg, dvfs_cfg};
 
   lat_timebase u_timebase (
       .i_clk           (clk),
@@ -203,6 +232,7 @@ module tb_regs;
       .i_short_next    (short_next),
       .i_long_next     (long_next),
       .o_drp_cfg       (drp_cfg),
+      .o_warn_cfg      (warn_cfg),
       .o_ct_cfg        (ct_cfg),
       .o_avg_cfg       (avg_cfg),
       .o_win_cfg       (win_cfg),
@@ -215,6 +245,12 @@ module tb_regs;
       .i_drp_cross     (drp_cross),
       .i_drp_tripped   (drp_tripped),
       .i_grp_level     (grp_level),
+      .i_warn          (warn_flag),
+      .i_warn_fast     (warn_fast),
+      .i_warn_slow     (warn_slow),
+      .i_warn_trip_evt (warn_trip_evt),
+      .i_warn_hit_evt  (warn_hit_evt),
+      .i_warn_unwarned_evt(warn_unwarned_evt),
       .i_cur_trip      (cur_trip),
       .i_cur_hold      (cur_hold),
       .i_cur_latest    (cur_latest),
@@ -306,7 +342,7 @@ module tb_regs;
   endfunction
 
   // Drive the APB pins of one phase, from a falling edge
-  task automatic drive_setup(input logic write, input logic [11:0] addr, input logic [31:0] data,
+  task automatic drive_setup(input logic write, input addr_t addr, input logic [31:0] data,
                              input logic [3:0] strobe = 4'hF, input logic [2:0] prot = 3'b001);
     psel    = 1'b1;
     penable = 1'b0;
@@ -333,7 +369,7 @@ module tb_regs;
   // APB request, served by the driver process below
   typedef struct {
     logic        write;
-    logic [11:0] addr;
+    addr_t       addr;
     logic [31:0] data;
     logic [3:0]  strobe;
     logic [2:0]  prot;
@@ -379,7 +415,7 @@ module tb_regs;
   end
 
   // Serve one request and wait for its end, setup phase in the current cycle
-  task automatic request(input logic write, input logic [11:0] addr, input logic [31:0] data,
+  task automatic request(input logic write, input addr_t addr, input logic [31:0] data,
                          input logic [3:0] strobe, input logic [2:0] prot,
                          input logic expect_error, input logic check_data = 1'b0,
                          input logic [31:0] expected = '0, input string what = "");
@@ -388,19 +424,19 @@ module tb_regs;
     wait (!apb_pending);
   endtask
 
-  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
+  task automatic write_reg(input addr_t addr, input logic [31:0] data,
                            input logic expect_error = 1'b0, input logic [3:0] strobe = 4'hF,
                            input logic [2:0] prot = 3'b001);
     request(1'b1, addr, data, strobe, prot, expect_error);
   endtask
 
-  task automatic read_reg(input logic [11:0] addr, output logic [31:0] data,
+  task automatic read_reg(input addr_t addr, output logic [31:0] data,
                           input logic expect_error = 1'b0);
     request(1'b0, addr, '0, 4'h0, 3'b000, expect_error);
     data = apb_read_data;
   endtask
 
-  task automatic expect_reg(input string what, input logic [11:0] addr,
+  task automatic expect_reg(input string what, input addr_t addr,
                             input logic [31:0] expected);
     request(1'b0, addr, '0, 4'h0, 3'b000, 1'b0, 1'b1, expected, what);
   endtask
@@ -816,7 +852,7 @@ module tb_regs;
   } reg_class_e;
 
   typedef struct {
-    logic [11:0] addr;
+    addr_t       addr;
     logic [31:0] bits;
     logic [31:0] reset;
     reg_class_e  klass;
@@ -826,7 +862,7 @@ module tb_regs;
 
   map_entry_t map[$];
 
-  function automatic void add_reg(logic [11:0] addr, logic [31:0] bits, logic [31:0] reset,
+  function automatic void add_reg(addr_t addr, logic [31:0] bits, logic [31:0] reset,
                                   reg_class_e klass);
     map_entry_t entry;
     entry.addr   = addr;
@@ -838,14 +874,14 @@ module tb_regs;
     map.push_back(entry);
   endfunction
 
-  function automatic void add_table(logic [11:0] base, int count, logic [31:0] bits,
+  function automatic void add_table(addr_t base, int count, logic [31:0] bits,
                                     logic [31:0] reset, reg_class_e klass);
     for (int i = 0; i < count; i++) add_reg(base + 12'(4 * i), bits, reset, klass);
   endfunction
 
   // Build the map from the register tables of the specification
   function automatic void build_map();
-    add_reg(IRQ_ENABLE, 32'h7FF, 0, CLASS_DIRECT);
+    add_reg(IRQ_ENABLE, 32'hFFF, 0, CLASS_DIRECT);
     add_reg(LIM_FAST_MW, 32'hFFFFF, 200000, CLASS_EPOCH);
     add_reg(LIM_SHORT_MW, 32'hFFFFF, 180000, CLASS_SHORT);
     add_reg(LIM_LONG_MW, 32'hFFFFF, 160000, CLASS_LONG);
@@ -889,6 +925,14 @@ module tb_regs;
     add_reg(12'hF14, 32'hF, 2, CLASS_DIRECT);
     add_reg(CT_CUR_LEVEL, 32'h7, 4, CLASS_DIRECT);
     add_table(CT_THERM_LIMIT, 16, 32'h3FF, 32'h3FF, CLASS_DIRECT);
+    add_reg(WARN_CTRL, 32'h1, 0, CLASS_DIRECT);
+    add_reg(WARN_SCOPE, 32'h1, 0, CLASS_DIRECT);
+    add_reg(WARN_LEVEL, 32'h7, 2, CLASS_DIRECT);
+    add_reg(WARN_SHIFT, 32'h73, 32'h52, CLASS_DIRECT);
+    add_reg(WARN_HOLD, 32'hFFF, 64, CLASS_DIRECT);
+    add_reg(WARN_BLANK, 32'hFFF, 256, CLASS_DIRECT);
+    add_reg(WARN_WINDOW, 32'hFFF, 128, CLASS_DIRECT);
+    add_table(WARN_THRESH, 16, 32'h3F3F, 32'h0408, CLASS_DIRECT);
   endfunction
 
   // Random writes to every writable register, checked against the map
@@ -986,7 +1030,7 @@ module tb_regs;
   endtask
 
   // Lock bits: refusal per group, set-only, and what stays writable
-  task automatic lock_refused(input string what, input int bit_index, input logic [11:0] addr,
+  task automatic lock_refused(input string what, input int bit_index, input addr_t addr,
                               input logic [31:0] value);
     logic [31:0] old_value;
     logic [31:0] data;
@@ -1061,7 +1105,7 @@ module tb_regs;
 
   // LIM writes around a commit that LOCK.LIM meets pending
   typedef struct {
-    logic [11:0] addr;
+    addr_t       addr;
     int          group;
     logic [31:0] committed;
     logic [31:0] refused;
@@ -1140,7 +1184,7 @@ module tb_regs;
   endtask
 
   // Lock bit of a writable register, or -1 when no bit locks it
-  function automatic int lock_bit(input logic [11:0] addr);
+  function automatic int lock_bit(input addr_t addr);
     if (addr == LIM_COMMIT || (addr >= LIM_FAST_MW && addr <= AVG_LONG_SHIFT)) return LOCK_LIM;
     if ((addr >= CAP_KP && addr <= CAP_MAX_MW) || (addr >= CAP_GAIN && addr < EST_WEIGHT)) begin
       return LOCK_CAP;
@@ -1151,7 +1195,8 @@ module tb_regs;
     if (addr == ALLOC_MANUAL || (addr >= ALLOC_WEIGHT && addr < DVFS_VF)) return LOCK_ALLOC;
     if (addr >= DVFS_VF && addr <= DVFS_REQ_GAP) return LOCK_DVFS;
     if (addr >= DRP_THRESH && addr < DRP_EVENT_LOG) return LOCK_DRP;
-    if (addr >= CT_CUR_LIMIT) return LOCK_CT;
+    if (addr >= WARN_CTRL && addr < WARN_TRIPPED) return LOCK_DRP;
+    if (addr >= CT_CUR_LIMIT && addr < WARN_CTRL) return LOCK_CT;
     return -1;
   endfunction
 
@@ -1886,6 +1931,546 @@ module tb_regs;
     $display("[%0d] floor sums from the settings checked", cycle);
   endtask
 
+  // Early droop warning page
+  typedef enum int {
+    WARN_UNLISTED,
+    WARN_RW,
+    WARN_RO,
+    WARN_WC
+  } warn_kind_e;
+
+  // Access type of a word of the warning page, from its register table
+  function automatic warn_kind_e warn_kind(input addr_t addr);
+    addr_t word;
+    word = addr & ~addr_t'(3);
+    if (word >= WARN_CTRL && word <= WARN_WINDOW) return WARN_RW;
+    if (word >= WARN_THRESH && word < WARN_THRESH + 14'h40) return WARN_RW;
+    if (word == WARN_TRIPPED) return WARN_RO;
+    if (word >= WARN_AVG && word < WARN_AVG + 14'h40) return WARN_RO;
+    if (word >= WARN_COUNT && word < DRP_UNWARNED + 14'h40) return WARN_WC;
+    return WARN_UNLISTED;
+  endfunction
+
+  // Counter address of a statistic (0 WARN_COUNT, 1 WARN_HIT, 2 DRP_UNWARNED) and cluster
+  localparam int NSTAT = 3;
+
+  function automatic string stat_name(input int stat);
+    case (stat)
+      0: return "WARN_COUNT";
+      1: return "WARN_HIT";
+      default: return "DRP_UNWARNED";
+    endcase
+  endfunction
+
+  function automatic addr_t stat_addr(input int stat, input int cluster);
+    case (stat)
+      0: return WARN_COUNT + addr_t'(4 * cluster);
+      1: return WARN_HIT + addr_t'(4 * cluster);
+      default: return DRP_UNWARNED + addr_t'(4 * cluster);
+    endcase
+  endfunction
+
+  // Drive the statistics pulses of one cycle, from a falling edge
+  task automatic set_stat_pulses(input logic [NSTAT-1:0][NCLUSTER-1:0] pulses);
+    warn_trip_evt     = pulses[0];
+    warn_hit_evt      = pulses[1];
+    warn_unwarned_evt = pulses[2];
+  endtask
+
+  task automatic stat_pulse_cycle(input logic [NSTAT-1:0][NCLUSTER-1:0] pulses);
+    set_stat_pulses(pulses);
+    @(negedge clk);
+    set_stat_pulses('0);
+  endtask
+
+  // Read every counter against the expected counts
+  task automatic expect_counters(input string what, input int expected[NSTAT][NCLUSTER]);
+    for (int s = 0; s < NSTAT; s++) begin
+      for (int k = 0; k < NCLUSTER; k++) begin
+        expect_reg($sformatf("%s(%0d) %s", stat_name(s), k, what), stat_addr(s, k),
+                   32'(expected[s][k]));
+      end
+    end
+  endtask
+
+  // Check the settings at the warning unit against the register values
+  task automatic expect_warn_cfg(input string what, input logic [31:0] ctrl,
+                                 input logic [31:0] scope, input logic [31:0] level,
+                                 input logic [31:0] shift, input logic [31:0] hold,
+                                 input logic [31:0] blank, input logic [31:0] window,
+                                 input logic [31:0] thresh[NCLUSTER]);
+    check({what, " enable"}, 32'(warn_cfg.enable), ctrl & 32'h1);
+    check({what, " scope_group"}, 32'(warn_cfg.scope_group), scope & 32'h1);
+    check({what, " level"}, 32'(warn_cfg.level), level & 32'h7);
+    check({what, " fast_shift"}, 32'(warn_cfg.fast_shift), shift & 32'h3);
+    check({what, " slow_shift"}, 32'(warn_cfg.slow_shift), (shift >> 4) & 32'h7);
+    check({what, " hold"}, 32'(warn_cfg.hold), hold & 32'hFFF);
+    check({what, " blank"}, 32'(warn_cfg.blank), blank & 32'hFFF);
+    check({what, " window"}, 32'(warn_cfg.window), window & 32'hFFF);
+    for (int k = 0; k < NCLUSTER; k++) begin
+      check($sformatf("%s rise[%0d]", what, k), 32'(warn_cfg.rise[k]), thresh[k] & 32'h3F);
+      check($sformatf("%s rearm[%0d]", what, k), 32'(warn_cfg.rearm[k]),
+            (thresh[k] >> 8) & 32'h3F);
+    end
+  endtask
+
+  // Reset values, implemented bits, byte strobes, timing and refusals of the settings
+  task automatic test_warn_access();
+    logic [31:0] thresh[NCLUSTER];
+    logic [31:0] data;
+    settings_t   settings_before;
+
+    $display("[%0d] warning registers after reset", cycle);
+    expect_reg("WARN_CTRL", WARN_CTRL, 0);
+    expect_reg("WARN_SCOPE", WARN_SCOPE, 0);
+    expect_reg("WARN_LEVEL", WARN_LEVEL, 2);
+    expect_reg("WARN_SHIFT", WARN_SHIFT, 32'h52);
+    expect_reg("WARN_HOLD", WARN_HOLD, 64);
+    expect_reg("WARN_BLANK", WARN_BLANK, 256);
+    expect_reg("WARN_WINDOW", WARN_WINDOW, 128);
+    for (int k = 0; k < NCLUSTER; k++) begin
+      thresh[k] = 32'h0408;
+      expect_reg($sformatf("WARN_THRESH(%0d)", k), WARN_THRESH + addr_t'(4 * k), 32'h0408);
+      expect_reg($sformatf("WARN_AVG(%0d)", k), WARN_AVG + addr_t'(4 * k), 0);
+      for (int s = 0; s < NSTAT; s++) begin
+        expect_reg($sformatf("%s(%0d)", stat_name(s), k), stat_addr(s, k), 0);
+      end
+    end
+    expect_reg("WARN_TRIPPED", WARN_TRIPPED, 0);
+    expect_warn_cfg("after reset", 0, 0, 2, 32'h52, 64, 256, 128, thresh);
+
+    $display("[%0d] implemented bits", cycle);
+    write_reg(WARN_CTRL, 32'hFFFF_FFFF);
+    expect_reg("WARN_CTRL all ones", WARN_CTRL, 1);
+    write_reg(WARN_SCOPE, 32'hFFFF_FFFF);
+    expect_reg("WARN_SCOPE all ones", WARN_SCOPE, 1);
+    write_reg(WARN_LEVEL, 32'hFFFF_FFFF);
+    expect_reg("WARN_LEVEL all ones", WARN_LEVEL, 7);
+    write_reg(WARN_SHIFT, 32'hFFFF_FFFF);
+    expect_reg("WARN_SHIFT all ones", WARN_SHIFT, 32'h73);
+    write_reg(WARN_HOLD, 32'hFFFF_FFFF);
+    expect_reg("WARN_HOLD all ones", WARN_HOLD, 32'hFFF);
+    write_reg(WARN_BLANK, 32'h0001_2345);
+    expect_reg("WARN_BLANK", WARN_BLANK, 32'h345);
+    write_reg(WARN_WINDOW, 0);
+    expect_reg("WARN_WINDOW zero", WARN_WINDOW, 0);
+    for (int k = 0; k < NCLUSTER; k++) begin
+      data = 32'hC0C0_C0C0 | (32'(k + 17) << 8) | 32'(2 * k + 1);
+      thresh[k] = data & 32'h3F3F;
+      write_reg(WARN_THRESH + addr_t'(4 * k), data);
+    end
+    for (int k = 0; k < NCLUSTER; k++) begin
+      expect_reg($sformatf("WARN_THRESH(%0d) written", k), WARN_THRESH + addr_t'(4 * k),
+                 thresh[k]);
+    end
+    expect_warn_cfg("after writes", 1, 1, 7, 32'h73, 32'hFFF, 32'h345, 0, thresh);
+
+    $display("[%0d] byte strobes", cycle);
+    write_reg(WARN_SHIFT, 32'h0000_0001, 1'b0, 4'b0001);
+    expect_reg("WARN_SHIFT lane 0", WARN_SHIFT, 32'h01);
+    write_reg(WARN_SHIFT, 32'hFFFF_FF00, 1'b0, 4'b1110);
+    expect_reg("WARN_SHIFT upper lanes", WARN_SHIFT, 32'h01);
+    write_reg(WARN_HOLD, 32'h0000_0A5C, 1'b0, 4'b0010);
+    expect_reg("WARN_HOLD lane 1", WARN_HOLD, 32'hAFF);
+    write_reg(WARN_BLANK, 32'h0000_005C, 1'b0, 4'b0001);
+    expect_reg("WARN_BLANK lane 0", WARN_BLANK, 32'h35C);
+    write_reg(WARN_THRESH + 14'd12, 32'h0000_2A00, 1'b0, 4'b0010);
+    thresh[3] = (thresh[3] & 32'h3F) | 32'h2A00;
+    expect_reg("WARN_THRESH(3) lane 1", WARN_THRESH + 14'd12, thresh[3]);
+    write_reg(WARN_THRESH + 14'd12, 32'h0000_0011, 1'b0, 4'b0001);
+    thresh[3] = 32'h2A11;
+    expect_reg("WARN_THRESH(3) lane 0", WARN_THRESH + 14'd12, thresh[3]);
+    write_reg(WARN_CTRL, 32'h0000_0100, 1'b0, 4'b0011);
+    expect_reg("WARN_CTRL cleared by lane 0", WARN_CTRL, 0);
+    expect_warn_cfg("after strobes", 0, 1, 7, 32'h01, 32'hAFF, 32'h35C, 0, thresh);
+
+    // A direct setting reaches the unit at the edge that ends the access phase
+    $display("[%0d] setting in force from the cycle after the access phase", cycle);
+    drive_setup(1'b1, WARN_LEVEL, 32'd3);
+    #1;
+    check("level in the setup phase", 32'(warn_cfg.level), 7);
+    drive_access();
+    #1;
+    check("level in the access phase", 32'(warn_cfg.level), 7);
+    drive_idle();
+    #1;
+    check("level after the access phase", 32'(warn_cfg.level), 3);
+
+    $display("[%0d] refused writes", cycle);
+    settings_before = settings;
+    write_reg(WARN_TRIPPED, 32'hFFFF, 1'b1);
+    write_reg(WARN_AVG, 32'hFFFF_FFFF, 1'b1);
+    write_reg(WARN_AVG + 14'h3C, 32'h1, 1'b1, 4'b0001);
+    write_reg(WARN_CTRL, 1, 1'b1, 4'hF, 3'b000);
+    write_reg(WARN_LEVEL, 5, 1'b1, 4'hF, 3'b110);
+    write_reg(WARN_THRESH, 32'h0101, 1'b1, 4'hF, 3'b010);
+    if (settings !== settings_before) fail("a setting changed by a refused write");
+    expect_reg("WARN_CTRL after refused writes", WARN_CTRL, 0);
+    expect_reg("WARN_LEVEL after refused writes", WARN_LEVEL, 3);
+    expect_reg("WARN_THRESH(0) after refused writes", WARN_THRESH, thresh[0]);
+
+    $display("[%0d] reset restores the settings", cycle);
+    do_reset();
+    for (int k = 0; k < NCLUSTER; k++) thresh[k] = 32'h0408;
+    expect_warn_cfg("after a second reset", 0, 0, 2, 32'h52, 64, 256, 128, thresh);
+    expect_reg("WARN_HOLD after a second reset", WARN_HOLD, 64);
+  endtask
+
+  // LOCK.DRP refuses every warning setting, and nothing else locks them
+  task automatic test_warn_lock();
+    int count;
+    $display("[%0d] other lock bits leave the warning settings writable", cycle);
+    write_reg(LOCK, 32'h7E);
+    write_reg(WARN_CTRL, 1);
+    write_reg(WARN_THRESH + 14'h3C, 32'h0A0B);
+    expect_reg("WARN_CTRL under the other locks", WARN_CTRL, 1);
+    expect_reg("WARN_THRESH(15) under the other locks", WARN_THRESH + 14'h3C, 32'h0A0B);
+
+    $display("[%0d] LOCK.DRP", cycle);
+    write_reg(LOCK, 32'h01);
+    expect_reg("LOCK all bits", LOCK, 32'h7F);
+    count = 0;
+    foreach (map[i]) begin
+      logic [31:0] old_value;
+      logic [31:0] data;
+      if (warn_kind(map[i].addr) != WARN_RW) continue;
+      read_reg(map[i].addr, old_value);
+      write_reg(map[i].addr, ~old_value & map[i].bits, 1'b1);
+      write_reg(map[i].addr, ~old_value & map[i].bits, 1'b1, 4'b0001);
+      read_reg(map[i].addr, data);
+      check($sformatf("0x%04h kept under LOCK.DRP", map[i].addr), data, old_value);
+      count++;
+    end
+    if (count != 7 + NCLUSTER) fail($sformatf("%0d warning settings in the map", count));
+    check("enable kept at the unit", 32'(warn_cfg.enable), 1);
+    check("rearm[15] kept at the unit", 32'(warn_cfg.rearm[15]), 32'h0A);
+
+    $display("[%0d] reads and counter clears stay served under the lock", cycle);
+    warn_flag = 16'h0F0F;
+    expect_reg("WARN_TRIPPED under the lock", WARN_TRIPPED, 32'h0F0F);
+    stat_pulse_cycle({16'h0004, 16'h0002, 16'h0001});
+    expect_reg("WARN_COUNT(0) before the clear", WARN_COUNT, 1);
+    expect_reg("WARN_HIT(1) before the clear", WARN_HIT + 14'd4, 1);
+    expect_reg("DRP_UNWARNED(2) before the clear", DRP_UNWARNED + 14'd8, 1);
+    write_reg(WARN_COUNT, 0);
+    write_reg(WARN_HIT + 14'd4, 0);
+    write_reg(DRP_UNWARNED + 14'd8, 0);
+    expect_reg("WARN_COUNT(0) cleared under the lock", WARN_COUNT, 0);
+    expect_reg("WARN_HIT(1) cleared under the lock", WARN_HIT + 14'd4, 0);
+    expect_reg("DRP_UNWARNED(2) cleared under the lock", DRP_UNWARNED + 14'd8, 0);
+    write_reg(WARN_COUNT, 0, 1'b1, 4'hF, 3'b000);
+    warn_flag = '0;
+    $display("[%0d] %0d warning settings refused under LOCK.DRP", cycle, count);
+  endtask
+
+  // WARN_TRIPPED and WARN_AVG read the unit live, as it stands in the setup phase
+  task automatic test_warn_status();
+    logic [15:0] flags[$] = '{16'h0001, 16'h8000, 16'hA5A5, 16'hFFFF, 16'h0000};
+    logic [31:0] expected;
+    $display("[%0d] warning flags", cycle);
+    foreach (flags[n]) begin
+      warn_flag = flags[n];
+      expect_reg($sformatf("WARN_TRIPPED 0x%04h", flags[n]), WARN_TRIPPED, 32'(flags[n]));
+    end
+
+    $display("[%0d] flags change in the access phase", cycle);
+    warn_flag = 16'h1234;
+    drive_setup(1'b0, WARN_TRIPPED, '0, 4'h0, 3'b000);
+    drive_access();
+    warn_flag = 16'h4321;
+    #1;
+    if (!pready || pslverr) fail("WARN_TRIPPED read not served");
+    check("WARN_TRIPPED of the setup phase", prdata, 32'h1234);
+    drive_idle();
+    expect_reg("WARN_TRIPPED after the change", WARN_TRIPPED, 32'h4321);
+
+    $display("[%0d] averages of every cluster", cycle);
+    for (int k = 0; k < NCLUSTER; k++) begin
+      warn_fast[k] = warn_avg_t'(14'h3FFF ^ (k * 14'h111));
+      warn_slow[k] = warn_avg_t'(k * 14'h3D1 + 5);
+    end
+    warn_fast[2] = 14'd15360;
+    warn_slow[2] = 14'd15360;
+    warn_fast[3] = 14'h3FFF;
+    warn_slow[3] = 14'h3FFF;
+    for (int k = 0; k < NCLUSTER; k++) begin
+      expected = (32'(warn_slow[k]) << 16) | 32'(warn_fast[k]);
+      expect_reg($sformatf("WARN_AVG(%0d)", k), WARN_AVG + addr_t'(4 * k), expected);
+    end
+    for (int low = 1; low < 4; low++) begin
+      expect_reg($sformatf("WARN_AVG(3) at byte offset %0d", low), WARN_AVG + addr_t'(12 + low),
+                 32'h3FFF_3FFF);
+    end
+
+    $display("[%0d] averages change in the access phase", cycle);
+    warn_fast[7] = 14'd256;
+    warn_slow[7] = 14'd512;
+    drive_setup(1'b0, WARN_AVG + 14'd28, '0, 4'h0, 3'b000);
+    drive_access();
+    warn_fast[7] = 14'd1000;
+    warn_slow[7] = 14'd2000;
+    #1;
+    check("WARN_AVG(7) of the setup phase", prdata, (32'd512 << 16) | 32'd256);
+    drive_idle();
+    expect_reg("WARN_AVG(7) after the change", WARN_AVG + 14'd28, (32'd2000 << 16) | 32'd1000);
+  endtask
+
+  // Statistics counters: counting, read timing, saturation, clears and the WARN_TRIP interrupt
+  task automatic test_warn_counters();
+    int unsigned                         seed;
+    int                                  counts    [NSTAT][NCLUSTER];
+    logic        [NSTAT-1:0][NCLUSTER-1:0] pulses;
+    logic        [31:0]                  data;
+    int                                  pulse_cycle;
+    seed = seed_stimulus();
+
+    $display("[%0d] random pulses for 300 cycles, seed %0d", cycle, seed);
+    foreach (counts[s, k]) counts[s][k] = 0;
+    for (int n = 0; n < 300; n++) begin
+      for (int s = 0; s < NSTAT; s++) pulses[s] = NCLUSTER'($urandom & $urandom);
+      foreach (counts[s, k]) counts[s][k] += int'(pulses[s][k]);
+      stat_pulse_cycle(pulses);
+    end
+    expect_counters("after random pulses", counts);
+
+    $display("[%0d] read in the pulse cycle and after", cycle);
+    warn_hit_evt[5] = 1'b1;
+    fork
+      begin
+        @(negedge clk);
+        warn_hit_evt = '0;
+      end
+    join_none
+    expect_reg("WARN_HIT(5), setup in the pulse cycle", WARN_HIT + 14'd20, 32'(counts[1][5]));
+    counts[1][5]++;
+    expect_reg("WARN_HIT(5), setup after the pulse", WARN_HIT + 14'd20, 32'(counts[1][5]));
+
+    $display("[%0d] clear with any data and strobes", cycle);
+    write_reg(WARN_COUNT + 14'd4, 32'h0, 1'b0, 4'h0);
+    counts[0][1] = 0;
+    write_reg(WARN_HIT + 14'd60, 32'hFFFF_FFFF, 1'b0, 4'hF);
+    counts[1][15] = 0;
+    write_reg(DRP_UNWARNED, 32'h0000_0001, 1'b0, 4'b1000);
+    counts[2][0] = 0;
+    write_reg(DRP_UNWARNED + 14'd4, 32'h1234_5678, 1'b1, 4'hF, 3'b000);
+    expect_counters("after clears", counts);
+
+    $display("[%0d] clear and pulse of the same counter", cycle);
+    for (int s = 0; s < NSTAT; s++) begin
+      // Pulse in the access phase, counted after the clear
+      drive_setup(1'b1, stat_addr(s, 6), 32'h0);
+      drive_access();
+      pulses = '0;
+      pulses[s][6] = 1'b1;
+      pulses[s][9] = 1'b1;
+      set_stat_pulses(pulses);
+      drive_idle();
+      set_stat_pulses('0);
+      counts[s][6] = 1;
+      counts[s][9]++;
+      expect_reg($sformatf("%s(6) after a clear with a pulse", stat_name(s)), stat_addr(s, 6), 1);
+
+      // Pulse in the setup phase, counted before the clear
+      pulses = '0;
+      pulses[s][6] = 1'b1;
+      set_stat_pulses(pulses);
+      drive_setup(1'b1, stat_addr(s, 6), 32'h0);
+      drive_access();
+      set_stat_pulses('0);
+      drive_idle();
+      counts[s][6] = 0;
+      expect_reg($sformatf("%s(6) after a pulse in the setup phase", stat_name(s)),
+                 stat_addr(s, 6), 0);
+
+      // Pulse in the cycle after the access phase
+      drive_setup(1'b1, stat_addr(s, 6), 32'hFFFF_FFFF);
+      drive_access();
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      pwrite  = 1'b0;
+      set_stat_pulses(pulses);
+      @(negedge clk);
+      set_stat_pulses('0);
+      counts[s][6] = 1;
+    end
+    expect_counters("after clears with pulses", counts);
+
+    $display("[%0d] saturation of every counter", cycle);
+    set_stat_pulses('1);
+    repeat (65540) @(negedge clk);
+    set_stat_pulses('0);
+    foreach (counts[s, k]) counts[s][k] = 32'hFFFF;
+    expect_counters("saturated", counts);
+    stat_pulse_cycle('1);
+    expect_counters("one pulse past saturation", counts);
+    drive_setup(1'b1, WARN_HIT + 14'd8, 32'h0);
+    drive_access();
+    warn_hit_evt[2] = 1'b1;
+    drive_idle();
+    warn_hit_evt = '0;
+    counts[1][2] = 1;
+    write_reg(WARN_COUNT + 14'd8, 32'h0);
+    counts[0][2] = 0;
+    expect_counters("cleared after saturation", counts);
+
+    $display("[%0d] WARN_TRIP interrupt", cycle);
+    expect_reg("IRQ_STATUS after the trip pulses", IRQ_STATUS, 1 << IRQ_WARN_TRIP);
+    write_reg(IRQ_STATUS, 1 << IRQ_WARN_TRIP);
+    expect_reg("IRQ_STATUS cleared before the enable", IRQ_STATUS, 0);
+    write_reg(IRQ_ENABLE, 1 << IRQ_WARN_TRIP);
+    expect_reg("IRQ_ENABLE bit 11", IRQ_ENABLE, 1 << IRQ_WARN_TRIP);
+    stat_pulse_cycle({16'hFFFF, 16'hFFFF, 16'h0000});
+    expect_reg("IRQ_STATUS after hit and unwarned pulses", IRQ_STATUS, 0);
+    expect_irq("after hit and unwarned pulses", 1'b0);
+    pulse_cycle = cycle;
+    warn_trip_evt[9] = 1'b1;
+    fork
+      begin
+        @(negedge clk);
+        warn_trip_evt = '0;
+      end
+    join_none
+    expect_reg("IRQ_STATUS, setup in the trip pulse cycle", IRQ_STATUS, 0);
+    expect_reg("IRQ_STATUS after the trip pulse", IRQ_STATUS, 1 << IRQ_WARN_TRIP);
+    if (irq_rise_cycle != pulse_cycle + 1) begin
+      fail($sformatf("o_irq rose in cycle %0d, trip pulse in %0d", irq_rise_cycle, pulse_cycle));
+    end
+    drive_setup(1'b1, IRQ_STATUS, 1 << IRQ_WARN_TRIP);
+    drive_access();
+    warn_trip_evt[0] = 1'b1;
+    drive_idle();
+    warn_trip_evt = '0;
+    expect_reg("WARN_TRIP set wins over its clear", IRQ_STATUS, 1 << IRQ_WARN_TRIP);
+    write_reg(IRQ_STATUS, 32'hFFFF_FFFF);
+    expect_reg("IRQ_STATUS cleared", IRQ_STATUS, 0);
+    @(negedge clk);
+    expect_irq("after the clear", 1'b0);
+    write_reg(WARN_COUNT, 0);
+    expect_reg("IRQ_STATUS kept by a counter clear", IRQ_STATUS, 0);
+
+    $display("[%0d] reset clears the counters", cycle);
+    stat_pulse_cycle('1);
+    do_reset();
+    foreach (counts[s, k]) counts[s][k] = 0;
+    expect_counters("after reset", counts);
+    read_reg(IRQ_STATUS, data);
+    check("IRQ_STATUS after reset", data, 0);
+  endtask
+
+  // Count the clear strobes that leave the block
+  int clear_strobes = 0;
+  always @(negedge clk) begin
+    if (rst_n && (evt_drop_clear || |vreg_err_clr || |pll_err_clr)) clear_strobes++;
+  end
+
+  // Read every main-map register of the map, a sample of the status words and the lock
+  task automatic expect_main_untouched(input string what);
+    foreach (map[i]) begin
+      if (map[i].addr >= WARN_CTRL) continue;
+      expect_reg($sformatf("0x%03h %s", map[i].addr, what), map[i].addr, map[i].reset);
+    end
+    expect_reg({"LOCK ", what}, LOCK, 0);
+    expect_reg({"LIM_PENDING ", what}, LIM_PENDING, 0);
+    expect_reg({"IRQ_STATUS ", what}, IRQ_STATUS, 1 << IRQ_DRP_CROSS);
+    expect_reg({"TLM_MISSING_LO ", what}, TLM_MISSING_LO, 32'hFFFF_FFFF);
+    expect_reg({"TLM_OOS_HI ", what}, TLM_OOS_HI, 32'hFFFF_FFFF);
+    expect_reg({"DRP_EVENT_DROPPED ", what}, DRP_EVENT_DROPPED, 4);
+    expect_reg({"DRP_EVENT_COUNT ", what}, DRP_EVENT_COUNT, 32);
+    if (clear_strobes != 0) fail($sformatf("%0d clear strobes %s", clear_strobes, what));
+  endtask
+
+  // Refused words of the page and above it, and no main-map effect from any other page
+  task automatic test_warn_pages();
+    logic [31:0] data;
+    int          refused;
+    int          served;
+    $display("[%0d] fill the log, set the sticky bits and the integrator", cycle);
+    cross_cycle(16'hFFFF, 64'd100);
+    cross_cycle(16'hFFFF, 64'd101);
+    cross_cycle(16'h000F, 64'd102);
+    tlm_missing = '1;
+    tlm_oos = '1;
+    @(negedge clk);
+    tlm_missing = '0;
+    tlm_oos = '0;
+    cap_integ = -34'sd5;
+    repeat (4) @(negedge clk);
+    write_reg(IRQ_STATUS, 32'hFFFF_FFFF & ~(32'(1) << IRQ_DRP_CROSS));
+    clear_strobes = 0;
+    expect_main_untouched("before the sweep");
+    expect_reg("CAP_INTEG_HI before the sweep", CAP_INTEG_HI, 0);
+
+    $display("[%0d] read every word from 0x1000 to 0x3FFC", cycle);
+    refused = 0;
+    served  = 0;
+    for (int a = 'h1000; a < 'h4000; a += 4) begin
+      logic expect_error;
+      expect_error = a >= 'h1400 || warn_kind(addr_t'(a)) == WARN_UNLISTED;
+      read_reg(addr_t'(a), data, expect_error);
+      if (expect_error) refused++;
+      else served++;
+    end
+    $display("[%0d] %0d reads refused, %0d served", cycle, refused, served);
+    if (served != 7 + 16 + 1 + 16 + 48) fail($sformatf("%0d reads served", served));
+    expect_reg("CAP_INTEG_HI after the sweep", CAP_INTEG_HI, 0);
+    expect_main_untouched("after the read sweep");
+
+    $display("[%0d] write every word from 0x1000 to 0x3FFC", cycle);
+    refused = 0;
+    served  = 0;
+    for (int a = 'h1000; a < 'h4000; a += 4) begin
+      logic expect_error;
+      expect_error = a >= 'h1400 || warn_kind(addr_t'(a)) inside {WARN_UNLISTED, WARN_RO};
+      write_reg(addr_t'(a), 32'hFFFF_FFFF, expect_error);
+      if (expect_error) refused++;
+      else served++;
+    end
+    $display("[%0d] %0d writes refused, %0d served", cycle, refused, served);
+    if (served != 7 + 16 + 48) fail($sformatf("%0d writes served", served));
+    expect_reg("WARN_SHIFT written", WARN_SHIFT, 32'h73);
+    expect_reg("WARN_THRESH(0) written", WARN_THRESH, 32'h3F3F);
+    expect_main_untouched("after the write sweep");
+
+    $display("[%0d] shadows after a commit", cycle);
+    write_reg(LIM_COMMIT, 1);
+    wait_cycle((cycle / 16384 + 1) * 16384 + 1);
+    foreach (map[i]) begin
+      if (map[i].addr >= WARN_CTRL) continue;
+      expect_reg($sformatf("0x%03h after the commit", map[i].addr), map[i].addr, map[i].reset);
+    end
+    expect_reg("nothing pending", LIM_PENDING, 0);
+
+    $display("[%0d] byte offsets and the last words", cycle);
+    read_reg(14'h1401, data, 1'b1);
+    read_reg(14'h13FF, data, 1'b1);
+    read_reg(14'h2000, data, 1'b1);
+    read_reg(14'h3FFC, data, 1'b1);
+    write_reg(14'h3FFC, 32'hFFFF_FFFF, 1'b1);
+    expect_reg("WARN_CTRL at byte offset 3", WARN_CTRL + 14'd3, 1);
+
+    $display("[%0d] held table read on the warning page", cycle);
+    write_reg(ALLOC_MANUAL, 1);
+    read_reg(ID, data);
+    expect_held("after an ID read", 0, 0);
+    expect_reg("WARN_COUNT(14) over ALLOC_MANUAL", WARN_COUNT + 14'd56, 0);
+    expect_held("after WARN_COUNT(14)", 0, 0);
+    write_reg(EST_WEIGHT, 32'h0ABC);
+    read_reg(ID, data);
+    read_reg(14'h1200, data, 1'b1);
+    expect_held("after a refused read over EST_WEIGHT(0)", 0, 0);
+    read_reg(ALLOC_WEIGHT, data);
+    check("ALLOC_WEIGHT(0)", data, 128);
+    expect_reg("WARN_LEVEL after a table read", WARN_LEVEL, 7);
+    read_reg(ALLOC_WEIGHT, data);
+    write_reg(WARN_HOLD, 32'h0000_0500, 1'b0, 4'b0010);
+    expect_reg("WARN_HOLD merged after a table read", WARN_HOLD, 32'h5FF);
+    write_reg(WARN_BLANK, 32'h40);
+    read_reg(ALLOC_WEIGHT, data);
+    write_reg(WARN_BLANK, 32'h0000_0300, 1'b0, 4'b0010);
+    expect_reg("WARN_BLANK merged after a table read", WARN_BLANK, 32'h340);
+  endtask
+
   // Run the selected test
   initial begin
     string name;
@@ -1915,10 +2500,17 @@ module tb_regs;
     dvfs_busy    = 1'b0;
     vreg_err     = '0;
     pll_err      = '0;
+    warn_flag    = '0;
+    warn_fast    = '0;
+    warn_slow    = '0;
+    warn_trip_evt = '0;
+    warn_hit_evt = '0;
+    warn_unwarned_evt = '0;
     if (!$value$plusargs("TEST=%s", name)) name = "reset";
     if (name inside {"alloc_target", "alloc_floor", "alloc_floor_cfg"}) begin
       watchdog_limit = ALLOC_MAX_CYCLES;
     end
+    if (name inside {"warn_counters", "warn_pages"}) watchdog_limit = WARN_MAX_CYCLES;
     if ($value$plusargs("GRANT_CYCLE=%d", grant_epoch_cycle)) begin
       if (grant_epoch_cycle < ALLOC_GRANT_CYCLE || grant_epoch_cycle > ALLOC_GRANT_LAST) begin
         fail($sformatf("grant cycle %0d outside %0d to %0d", grant_epoch_cycle, ALLOC_GRANT_CYCLE,
@@ -1950,6 +2542,11 @@ module tb_regs;
       "alloc_target": test_alloc_target();
       "alloc_floor": test_alloc_floor();
       "alloc_floor_cfg": test_alloc_floor_cfg();
+      "warn_access": test_warn_access();
+      "warn_lock": test_warn_lock();
+      "warn_status": test_warn_status();
+      "warn_counters": test_warn_counters();
+      "warn_pages": test_warn_pages();
       default: fail($sformatf("unknown test %s", name));
     endcase
     lat_unit_pkg::finish_test(errors);

@@ -634,6 +634,7 @@ The tests of the other unit benches are these.
 | `promote:random_n16_l2`, `random_n16_l8` | The walks of `random_n16` on 2 and 8 lanes, where a walk row is not a rail of four clusters |
 | `promote:pointers_n16_l2`, `pointers_n16_l8` | 48 walks at every pointer at N 16 on 2 and 8 lanes, with stops in the first and the last beat of that lane count |
 | `regs:reset` to `regs:telemetry`, `alloc_target`, `alloc_floor`, `read_hold`, `lock_pending`, `alloc_target_late`, `alloc_floor_late`, `alloc_floor_cfg`, `alloc_floor_cfg_late` | Reset values, `BUILD_ID`, byte strobes, every refused transfer, the commit rules, interrupts and clears, random writes against the map, the lock groups, the event log, `ALLOC_MANUAL` and the telemetry bitmaps, the allocator's targets, floor sum and floor-limit flag with the grant at epoch cycle 325 and 362, the held read of every estimator and allocator table entry, refused `LIM` writes against a commit pending under `LOCK.LIM`, and floor sums summed from the `ALLOC_FLOOR_MW` settings, described below |
+| `regs:warn_access`, `warn_lock`, `warn_status`, `warn_counters`, `warn_pages` | The early droop warning page: reset values, implemented bits, byte strobes and refused writes of the settings, `LOCK.DRP`, the live `WARN_TRIPPED` and `WARN_AVG` reads, the statistics counters and `IRQ_STATUS.WARN_TRIP`, and the refused and aliased addresses of the other pages, described below |
 | `thr_tree:modes_*`, `random_*`, `fair_*`, `reset_*` | Every addressing mode for NREQ 16 and 64, 20,000 random cycles, all requesters requesting, and random resets |
 | `timebase:carry`, `carry_long_windows` | The carry into the upper half with window lengths up to 6 and up to 40 epochs |
 
@@ -682,6 +683,22 @@ read is zero, and stays zero after a read that misses the tables. It reads
 the held read at the ports of `lat_regs_tables` by hierarchical name. No port
 of the block shows it, because a write uses the held shadow read only in the
 access phase after a setup phase, and that setup phase reloads it.
+
+The `warn_` tests drive the warning unit's flags, averages and statistics
+pulses at the block's ports. `warn_status` changes the flags and averages in
+the access phase of a read, which must still return the values of its setup
+phase. `warn_counters` counts random pulses into all 48 counters, saturates
+them at 0xFFFF and clears them with any data, any byte strobes and under
+every lock bit. A pulse in the access phase of a clear must leave the counter
+at 1, and one in its setup phase must leave it at 0. Only a trip pulse may set
+`WARN_TRIP`, and `o_irq` must rise in the cycle after it. `warn_pages` fills
+the event log, sets sticky bits and a negative integrator, then reads and
+writes every word from 0x1000 to 0x3FFC. Only the listed words of the warning
+page may be served, and no main-map register with the same low 12 bits may
+change, pop the log, load a holding register, strobe a clear or, after a
+commit, show a written shadow. It also checks that the table block's held read
+is neither loaded by a warning-page setup nor joined into its read or write
+merge.
 
 The `alloc_floor_cfg` test sums the floor of every domain from
 `o_alloc_cfg` at the grant, with every domain present, and compares
