@@ -688,8 +688,8 @@ The `warn_` tests drive the warning unit's flags, averages and statistics
 pulses at the block's ports. `warn_status` changes the flags and averages in
 the access phase of a read, which must still return the values of its setup
 phase. `warn_counters` counts random pulses into all 48 counters, saturates
-them at 0xFFFF and clears them with any data, any byte strobes and under
-every lock bit. A pulse in the access phase of a clear must leave the counter
+them at 0xFFFF and clears them with any data and any byte strobes, and
+`warn_lock` clears them with every lock bit set. A pulse in the access phase of a clear must leave the counter
 at 1, and one in its setup phase must leave it at 0. Only a trip pulse may set
 `WARN_TRIP`, and `o_irq` must rise in the cycle after it. `warn_pages` fills
 the event log, sets sticky bits and a negative integrator, then reads and
