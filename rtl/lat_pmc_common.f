@@ -10,6 +10,7 @@ rtl/lat_alloc_sum.sv
 rtl/lat_cap_ctrl.sv
 rtl/lat_cur_therm.sv
 rtl/lat_droop_fe.sv
+rtl/lat_droop_warn.sv
 rtl/lat_droop_seq.sv
 rtl/lat_dvfs_core.sv
 rtl/lat_dvfs_fdom.sv
