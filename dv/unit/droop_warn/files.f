@@ -1,0 +1,1 @@
+rtl/lat_droop_warn.sv
