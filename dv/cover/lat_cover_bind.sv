@@ -509,6 +509,98 @@ module lat_evt_log_cover
       i_pop && i_fill == evt_fill_t'(1) && i_written == '0);
 endmodule
 
+// Early droop warning trips, releases, blanking and statistics
+module lat_droop_warn_cover
+  import lat_pkg::*;
+(
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input warn_cfg_t                         i_cfg,
+    input logic                              i_seeded,
+    input warn_avg_t   [NCLUSTER-1:0]        i_fast,
+    input warn_avg_t   [NCLUSTER-1:0]        i_slow,
+    input logic        [NCLUSTER-1:0]        i_rise_ge,
+    input logic        [NCLUSTER-1:0]        i_trip,
+    input logic        [NCLUSTER-1:0]        i_warn,
+    input logic        [NCLUSTER-1:0]        i_warn_nxt,
+    input warn_count_t [NCLUSTER-1:0]        i_hold,
+    input warn_count_t [  NGROUP-1:0]        i_blank,
+    input logic        [NCLUSTER-1:0]        i_stat_trip,
+    input logic        [NCLUSTER-1:0]        i_stat_cross,
+    input logic        [NCLUSTER-1:0]        i_credit,
+    input logic        [NCLUSTER-1:0]        i_hit,
+    input logic        [NCLUSTER-1:0]        i_unwarned
+);
+  localparam int CLUSTERS_PER_GROUP = NCLUSTER / NGROUP;
+
+  logic [NCLUSTER-1:0] armed_rise;
+  logic [NCLUSTER-1:0] blanked_rise;
+  logic [NCLUSTER-1:0] rise_off;
+  logic [NCLUSTER-1:0] rearm;
+  logic [NCLUSTER-1:0] full;
+  logic [  NGROUP-1:0] group_trip;
+  logic [NCLUSTER-1:0] hold_end_r;
+  logic [  NGROUP-1:0] blank_end_r;
+  logic [         1:0] fast_shift_r;
+  logic [         2:0] slow_shift_r;
+
+  // Summarize the clusters and groups
+  always_comb begin
+    group_trip = '0;
+    for (int k = 0; k < NCLUSTER; k++) begin
+      rise_off[k]     = i_cfg.rise[k] == '0;
+      armed_rise[k]   = i_cfg.enable && !rise_off[k] && !i_warn[k] && i_rise_ge[k];
+      blanked_rise[k] = armed_rise[k] && i_blank[k/CLUSTERS_PER_GROUP] != '0;
+      rearm[k]        = i_cfg.enable && !rise_off[k] && i_warn[k] && !i_warn_nxt[k];
+      full[k]         = i_fast[k] == warn_avg_t'(256 * 60) || i_slow[k] == warn_avg_t'(256 * 60);
+      if (i_trip[k]) group_trip[k/CLUSTERS_PER_GROUP] = 1'b1;
+    end
+  end
+
+  // Hold and blanking counts in their last cycle, and the shifts of the cycle before
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_end_r   <= '0;
+      blank_end_r  <= '0;
+      fast_shift_r <= '0;
+      slow_shift_r <= '0;
+    end else begin
+      for (int k = 0; k < NCLUSTER; k++) hold_end_r[k] <= i_warn[k] && i_hold[k] == warn_count_t'(1);
+      for (int g = 0; g < NGROUP; g++) blank_end_r[g] <= i_blank[g] == warn_count_t'(1);
+      fast_shift_r <= i_cfg.fast_shift;
+      slow_shift_r <= i_cfg.slow_shift;
+    end
+  end
+
+  c_warn_trip :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_trip != '0);
+  c_warn_trip_hold_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_trip != '0 && i_cfg.hold == '0);
+  c_warn_rearm_after_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (hold_end_r & rearm) != '0);
+  c_warn_release_rise_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg.enable && (i_warn & rise_off) != '0);
+  c_warn_release_disable :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_cfg.enable && i_warn != '0);
+  c_warn_blanked_rise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) blanked_rise != '0);
+  c_warn_blank_end_trip :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (blank_end_r & group_trip) != '0);
+  c_warn_hit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_hit != '0);
+  c_warn_unwarned :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_unwarned != '0);
+  c_warn_credit_taken :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_stat_trip & i_credit & ~i_hit) != '0);
+  c_warn_same_sample :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_stat_trip & i_stat_cross) != '0);
+  c_warn_average_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) full != '0);
+  c_warn_shift_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_seeded && (i_cfg.fast_shift != fast_shift_r || i_cfg.slow_shift != slow_shift_r));
+endmodule
+
 // Lock bits and event log reads
 module lat_regs_evt_cover
   import lat_pkg::*;
@@ -591,6 +683,26 @@ bind lat_droop_seq lat_droop_seq_cover u_cover (
     .i_hold     (hold),
     .i_step_down(step_down),
     .i_count    (count_r)
+);
+
+bind lat_droop_warn lat_droop_warn_cover u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_cfg       (i_cfg),
+    .i_seeded    (seeded_r),
+    .i_fast      (fast_r),
+    .i_slow      (slow_r),
+    .i_rise_ge   (rise_ge),
+    .i_trip      (trip),
+    .i_warn      (warn_r),
+    .i_warn_nxt  (warn_nxt),
+    .i_hold      (hold_r),
+    .i_blank     (blank_r),
+    .i_stat_trip (trip_r),
+    .i_stat_cross(cross_r),
+    .i_credit    (credit_r),
+    .i_hit       (hit),
+    .i_unwarned  (unwarned)
 );
 
 bind lat_cur_therm lat_cur_therm_cover u_cover (
