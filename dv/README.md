@@ -624,6 +624,9 @@ The tests of the other unit benches are these.
 | `cap_ctrl:floor_then_drop`, `windup_ki0`, `windup_ki1`, `none_enabled` | The fast limit exceeded at the floors then a load drop, a large headroom held with Ki 0 and 1, and no limit enabled |
 | `droop:latency`, `filter`, `rearm`, `ramp`, `current` | Directed crossings in both scopes, a trip code written in the crossing cycle, the two-of-three filter and its history after reset, re-arm at or below the trip code and at 63, the release ramp with trips and dwell rewrites, current trips and releases |
 | `droop:random_1`, `random_2`, `all` | 30,000 cycles of random droops, settings writes, current and thermal samples and resets against the bench model, and `all` runs every directed test then 10,000 random cycles |
+| `droop_warn:example`, `same_sample`, `window` | The statistics example of the specification (trips at samples 0 and 40, a crossing at 60, window 100), a trip and a crossing in one sample with and without an earlier trip, window 0, crossings 10 and 11 samples after a trip with window 10, and a crossing with no trip |
+| `droop_warn:blanking`, `hold`, `reset_full` | A decrease in the decision cycle, the last blanked cycle and the trip after it, a decrease while the count runs, blank 0, hold 0 and 10, release by rise code 0 and by enable off during a hold of 4095, and three resets under full-rate traffic with warnings on from cycle 0 |
+| `droop_warn:random_1`, `random_2`, `all` | 300,000 cycles of random issue rates, gating, settings writes, level steps, crossings and resets against the bench model, and `all` runs every directed test then 40,000 random cycles |
 | `dvfs:rail_random`, `rail_random_s41`, `ivr_random` | 40 or 30 epochs of random targets with faults, heals and clears, disabled stretches, spurious acknowledges and a reset with acknowledges held through it |
 | `dvfs:rail_random_boot2`, `ivr_random_boot2` | Boot P-state 2 with the devices anywhere at or above it and no reset during the run |
 | `dvfs:rail_faults`, `ivr_faults` | Directed faults on regulator 0 and its first PLL: two timeouts, acknowledges after withdrawals, stuck high, a PLL lock timeout, a spurious acknowledge, one voltage change per epoch and a reset mid-handshake |
@@ -636,6 +639,21 @@ The tests of the other unit benches are these.
 | `regs:reset` to `regs:telemetry`, `alloc_target`, `alloc_floor`, `read_hold`, `lock_pending`, `alloc_target_late`, `alloc_floor_late`, `alloc_floor_cfg`, `alloc_floor_cfg_late` | Reset values, `BUILD_ID`, byte strobes, every refused transfer, the commit rules, interrupts and clears, random writes against the map, the lock groups, the event log, `ALLOC_MANUAL` and the telemetry bitmaps, the allocator's targets, floor sum and floor-limit flag with the grant at epoch cycle 325 and 362, the held read of every estimator and allocator table entry, refused `LIM` writes against a commit pending under `LOCK.LIM`, and floor sums summed from the `ALLOC_FLOOR_MW` settings, described below |
 | `thr_tree:modes_*`, `random_*`, `fair_*`, `reset_*` | Every addressing mode for NREQ 16 and 64, 20,000 random cycles, all requesters requesting, and random resets |
 | `timebase:carry`, `carry_long_windows` | The carry into the upper half with window lengths up to 6 and up to 40 epochs |
+
+The `droop_warn` bench drives `lat_droop_warn` alone, with the settings,
+the sequencer levels and the crossings as free inputs. Its model follows the
+Early droop warning section of the interface specification and writes each
+average in its plain form (`A - (A >> s) + (r << (8 - s))`), not in the
+carry-save form of the design. In every cycle from the first reset edge it
+compares each register stage with the model, reading the stages that no port
+shows by hierarchical name: `rate_r` and `rate_valid_r` (W1), `hold_r`,
+`blank_r`, `level_prev_r` and `trip_r` (W3), and `cross_r`, `window_r` and
+`credit_r` (statistics stage). The averages, flags and pulses are compared at
+the ports. The random test draws from a stream keyed by the seed and the reset
+count, and it fails unless the model met trips, hits, unwarned crossings,
+re-arms, blanked rises, releases by rise code 0 and by enable off, a trip and
+a crossing in one sample, a credit taken by a later trip, a full average, a
+shift change while running and more than one reset.
 
 The `timebase` bench checks `lat_timebase` against the window rules of the
 specification in every cycle, with window lengths drawn at random after each
@@ -715,6 +733,7 @@ sequencer are described with their proofs under `dv/formal/`.
 | Unit | Asserts |
 |---|---|
 | Limit averager (`lat_limit_avg`) | Its three outputs match a model of the update rule in every cycle, and each state stays within `[0, M]`. The `o_valid` pulse has no assertion of its own, because its rule is the flop that delays `i_est_valid` |
+| Early droop warning (`lat_droop_warn`) | Each average stays at or below 15360, a flag rises only when enabled, with a non-zero rise code, its group's blanking count at 0 and `D >= 256 R`, a flag stays high for at least `hold + 1` cycles unless the enable or rise code drops it, and drops in the cycle after either is 0, each trip earns at most one hit, and the three pulses match the statistics rules, restated from the flag, the crossings and the window in force |
 | Budget allocator | A run starts no later than epoch cycle 362, every phase of the phase table begins and ends at its cycle from `t0`, `o_valid` comes exactly 320 cycles after a run starts and by epoch cycle 700, no run is in progress at an epoch boundary, `o_target` changes only in an `o_valid` cycle, every gated domain has target P0, and the final total (rail-priced in the rail build) is at most `E` whenever `R >= 0` outside manual mode |
 
 The epoch cycles 362 and 700 are limits with margin. The schedule of the
