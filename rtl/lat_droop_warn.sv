@@ -157,7 +157,7 @@ module lat_droop_warn
     end
   end
 
-  // Trip, hold and re-arm of each cluster
+  // Decide the flag and hold count of each cluster
   always_comb begin
     for (int k = 0; k < NCLUSTER; k++) begin
       trip[k]     = 1'b0;
@@ -242,7 +242,7 @@ module lat_droop_warn
   assign o_unwarned_evt = unwarned_evt_r;
 
 `ifndef SYNTHESIS
-  // History of the outputs and settings for the checks
+  // Keep two cycles of flags and crossings, and the settings of the cycle before
   logic        [NCLUSTER-1:0] warn_d1_r;
   logic        [NCLUSTER-1:0] warn_d2_r;
   logic        [NCLUSTER-1:0] cross_d1_r;
@@ -288,8 +288,7 @@ module lat_droop_warn
     assign rise_seen  = (WARN_AVG_W + 2)'(o_fast[k]) >= rise_floor;
     assign expect_hit = cross_d2_r[k] && window_left_r != '0 && credit_left_r;
 
-    // Conditions of the cycle before, the cycles the flag must still stay high, and window and
-    // credit as the pulses define them.
+    // Track the cycle before, the cycles the flag must stay high, and the window and credit
     // The cycle before is held in flops rather than written with |=>, because in Verilator 5.052
     // an antecedent met in one iteration of this loop made the check of another iteration fail.
     always_ff @(posedge i_clk) begin
