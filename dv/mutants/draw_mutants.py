@@ -37,6 +37,7 @@ ISSUED = re.compile(r"^# Highest id issued: M(\d+)\s*$")
 UNITS = {
     "lat_droop_fe": "droop",
     "lat_droop_seq": "droop",
+    "lat_droop_warn": "droop_warn",
     "lat_cur_therm": "droop",
     "lat_thr_tree": "thr_tree",
     "lat_tlm_tree": "tlm_tree",
@@ -106,6 +107,8 @@ def test_of(stem, unit, variant, text):
     lower = text.lower()
     if unit == "droop":
         return "droop:all"
+    if unit == "droop_warn":
+        return "droop_warn:all"
     if stem == "lat_alloc_promote":
         return "promote:random_n16" if variant == "rail" else "promote:random_n64"
     if unit in ("cap_ctrl", "estimator", "alloc"):
