@@ -7,8 +7,9 @@ module lat_droop_seq
 
     // Settings of this cycle, with the fields of other units waived
     /* verilator lint_off UNUSEDSIGNAL */
-    input drp_cfg_t i_drp_cfg,
-    input ct_cfg_t  i_ct_cfg,
+    input drp_cfg_t  i_drp_cfg,
+    input ct_cfg_t   i_ct_cfg,
+    input warn_cfg_t i_warn_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Front end, two cycles after the sample
@@ -19,6 +20,9 @@ module lat_droop_seq
     // Rail-current limiter
     input logic [NRAIL-1:0] i_cur_trip,
     input logic [NRAIL-1:0] i_cur_hold,
+
+    // Early warning flags, three cycles after the sample
+    input logic [NCLUSTER-1:0] i_warn,
 
     // Group levels to the throttle tree
     output thr_lane_t o_level
@@ -37,6 +41,7 @@ module lat_droop_seq
   // Settings used in this cycle
   dwell_t                    dwell_eff;
   level_therm_t              cur_therm;
+  level_therm_t              warn_therm;
 
   // Channel state
   thr_level_t   [NGROUP-1:0] level_r;
@@ -49,6 +54,9 @@ module lat_droop_seq
   logic         [NGROUP-1:0] escalate;
   logic         [NGROUP-1:0] hold;
   logic         [NGROUP-1:0] step_down;
+  logic         [NGROUP-1:0] floor_raise;
+  logic         [NGROUP-1:0] at_floor;
+  level_therm_t [NGROUP-1:0] floor_therm;
   thr_level_t   [NGROUP-1:0] target;
 
   // Expand a level to a thermometer code, bit j set when the level is at least j
@@ -86,9 +94,11 @@ module lat_droop_seq
   // Take a zero dwell as one cycle
   assign dwell_eff = (i_drp_cfg.release_dwell == '0) ? dwell_t'(1) : i_drp_cfg.release_dwell;
   assign cur_therm = to_therm(i_ct_cfg.cur_level);
+  assign warn_therm = to_therm(i_warn_cfg.level);
 
   for (genvar g = 0; g < NGROUP; g++) begin : g_channel
     logic         [NCLUSTER-1:0] in_scope;
+    logic         [NCLUSTER-1:0] warn_scope;
     level_therm_t                sev_therm;
     level_therm_t                level_therm;
     logic         [   DWELL_W:0] count_inc;
@@ -100,6 +110,19 @@ module lat_droop_seq
             k < (g + 1) * CLUSTERS_PER_GROUP);
       end
     end
+
+    // Select the warning clusters with the scope of this cycle, which is not delayed
+    always_comb begin
+      for (int k = 0; k < NCLUSTER; k++) begin
+        warn_scope[k] = !i_warn_cfg.scope_group || (k >= g * CLUSTERS_PER_GROUP &&
+            k < (g + 1) * CLUSTERS_PER_GROUP);
+      end
+    end
+
+    // Form the warning floor
+    assign floor_therm[g] = |(i_warn & warn_scope) ? warn_therm : '0;
+    assign floor_raise[g] = (floor_therm[g] & ~level_therm) != '0;
+    assign at_floor[g] = (level_therm & ~floor_therm[g]) == '0;
 
     // Merge the severities of in-scope tripped clusters
     always_comb begin
@@ -116,7 +139,8 @@ module lat_droop_seq
     assign trip[g] = |(i_cross & in_scope) || i_cur_trip[g];
     assign escalate[g] = (sev_therm & ~level_therm) != '0;
     assign hold[g] = |(i_tripped & in_scope) || i_cur_hold[g];
-    assign target[g] = from_therm(level_therm | sev_therm | (i_cur_trip[g] ? cur_therm : '0));
+    assign target[g] = from_therm(level_therm | sev_therm | floor_therm[g] |
+        (i_cur_trip[g] ? cur_therm : '0));
 
     // Count release cycles at the current level, restarting on a trip or hold
     assign count_inc = {1'b0, count_r[g]} + 1'b1;
@@ -125,9 +149,9 @@ module lat_droop_seq
     always_comb begin
       level_nxt[g] = level_r[g];
       count_nxt[g] = '0;
-      if (trip[g] || escalate[g]) begin
+      if (trip[g] || escalate[g] || floor_raise[g]) begin
         level_nxt[g] = target[g];
-      end else if (!hold[g] && level_r[g] != '0) begin
+      end else if (!hold[g] && !at_floor[g]) begin
         if (step_down[g]) begin
           level_nxt[g] = level_r[g] - 1'b1;
         end else begin
@@ -158,28 +182,39 @@ module lat_droop_seq
     dwell_t                    dwell_prev_r;
     logic                      raise_prev_r;
     thr_level_t                bound_prev_r;
+    thr_level_t                floor_prev_r;
     logic       [NCLUSTER-1:0] scope_mask;
     thr_level_t                sev_max;
+    thr_level_t                floor;
     thr_level_t                bound;
     logic                      raise;
+    logic                      held;
 
     // Restate what may raise the level and how far
     always_comb begin
       sev_max = '0;
+      floor   = '0;
       raise   = i_cur_trip[g];
+      held    = i_cur_hold[g];
       for (int k = 0; k < NCLUSTER; k++) begin
         scope_mask[k] = !scope_d2_r || (k / CLUSTERS_PER_GROUP == g);
         if (scope_mask[k] && i_cross[k]) begin
           raise = 1'b1;
         end
+        if (scope_mask[k] && i_tripped[k]) begin
+          held = 1'b1;
+        end
         if (scope_mask[k] && i_tripped[k] && i_severity[k] > sev_max) begin
           sev_max = i_severity[k];
         end
+        if (i_warn[k] && (!i_warn_cfg.scope_group || k / CLUSTERS_PER_GROUP == g)) begin
+          floor = i_warn_cfg.level;
+        end
       end
-      if (sev_max > o_level[g]) begin
+      if (sev_max > o_level[g] || floor > o_level[g]) begin
         raise = 1'b1;
       end
-      bound = sev_max;
+      bound = (floor > sev_max) ? floor : sev_max;
       if (i_cur_trip[g] && i_ct_cfg.cur_level > bound) begin
         bound = i_ct_cfg.cur_level;
       end
@@ -193,12 +228,14 @@ module lat_droop_seq
         dwell_prev_r <= '0;
         raise_prev_r <= 1'b0;
         bound_prev_r <= '0;
+        floor_prev_r <= '0;
       end else begin
         history_r    <= 1'b1;
         prev_r       <= o_level[g];
         dwell_prev_r <= dwell_eff;
         raise_prev_r <= raise;
         bound_prev_r <= bound;
+        floor_prev_r <= floor;
         if (o_level[g] != prev_r || !history_r) begin
           run_r <= (DWELL_W + 1)'(1);
         end else if (run_r != '1) begin
@@ -222,6 +259,17 @@ module lat_droop_seq
     a_rise_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (history_r && o_level[g] > prev_r) |-> (o_level[g] <= bound_prev_r));
+
+    a_floor_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      history_r |-> (o_level[g] >= floor_prev_r));
+
+    // A release cycle above the floor either counts on or steps down
+    a_floor_keeps_dwell :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_level[g] > floor && !raise && !held) |=>
+        ({1'b0, o_level[g]} + 4'd1 == {1'b0, $past(o_level[g])}) ||
+        (count_r[g] == $past(count_r[g]) + 1'b1));
   end
 `endif
 
