@@ -22,6 +22,8 @@ module tb_droop;
   drp_code_t   [NCLUSTER-1:0] drp_code;
   drp_cfg_t                   drp_cfg;
   ct_cfg_t                    ct_cfg;
+  warn_cfg_t                  warn_cfg;
+  logic        [NCLUSTER-1:0] warn;
   timebase_t                  timebase;
   logic        [   NRAIL-1:0] cur_valid;
   cur_code_t   [   NRAIL-1:0] cur_sample;
@@ -65,6 +67,7 @@ module tb_droop;
   int                         level_rises_seen;
   int                         level_drops_seen;
   int                         cur_trips_seen;
+  int                         floor_raises_seen;
   string                      test_name;
   int unsigned                seed;
 
@@ -86,11 +89,13 @@ module tb_droop;
       .i_rst_n   (rst_n),
       .i_drp_cfg (drp_cfg),
       .i_ct_cfg  (ct_cfg),
+      .i_warn_cfg(warn_cfg),
       .i_cross   (drp_cross),
       .i_tripped (tripped),
       .i_severity(severity),
       .i_cur_trip(cur_trip),
       .i_cur_hold(cur_hold),
+      .i_warn    (warn),
       .o_level   (level)
   );
 
@@ -149,6 +154,14 @@ module tb_droop;
     return !scope_group || (k / CLUSTERS_PER_GROUP == g);
   endfunction
 
+  // Warning floor of a group with the flags and settings of this cycle
+  function automatic thr_level_t ref_floor(int g);
+    for (int k = 0; k < NCLUSTER; k++) begin
+      if (warn[k] && ref_in_scope(k, g, warn_cfg.scope_group)) return warn_cfg.level;
+    end
+    return '0;
+  endfunction
+
   function automatic int unsigned ref_at_least_one(int unsigned value);
     return (value == 0) ? 1 : value;
   endfunction
@@ -189,6 +202,7 @@ module tb_droop;
     logic any_trip;
     logic any_escalation;
     logic any_hold;
+    thr_level_t floor;
 
     // Sequencer, on the front-end results visible in this cycle
     for (int r = 0; r < NRAIL; r++) cur_trip_now[r] = ref_cur_trip(r);
@@ -208,10 +222,14 @@ module tb_droop;
           end
         end
       end
+      floor = ref_floor(g);
       if (any_trip || any_escalation) begin
-        ref_level[g] = thr_level_t'(target);
+        ref_level[g] = thr_level_t'((floor > target) ? floor : target);
         ref_dwell_count[g] = 0;
-      end else if (any_hold || ref_level[g] == 0) begin
+      end else if (floor > ref_level[g]) begin
+        ref_level[g] = floor;
+        ref_dwell_count[g] = 0;
+      end else if (any_hold || ref_level[g] <= floor) begin
         ref_dwell_count[g] = 0;
       end else if (ref_dwell_count[g] + 1 >= ref_at_least_one(drp_cfg.release_dwell)) begin
         ref_level[g] = ref_level[g] - 1;
@@ -321,6 +339,9 @@ module tb_droop;
     if (rst_n) begin
       crossings_seen <= crossings_seen + $countones(drp_cross);
       cur_trips_seen <= cur_trips_seen + $countones(cur_trip);
+      for (int g = 0; g < NGROUP; g++) begin
+        if (ref_floor(g) > level[g]) floor_raises_seen++;
+      end
     end
   end
 
@@ -356,6 +377,9 @@ module tb_droop;
     ct_cfg.release_count = 4'd2;
     ct_cfg.cur_level = 3'd4;
     for (int k = 0; k < NCLUSTER; k++) ct_cfg.therm_limit[k] = 10'h3FF;
+    warn_cfg = '0;
+    warn_cfg.enable = 1'b1;
+    warn_cfg.level = 3'd2;
   endtask
 
   task automatic quiet_inputs();
@@ -364,6 +388,7 @@ module tb_droop;
     cur_sample  = '0;
     therm_valid = '0;
     therm_code  = '0;
+    warn        = '0;
   endtask
 
   // Hold reset for a few cycles, then start at cycle 0
@@ -672,16 +697,164 @@ module tb_droop;
     next_cycle(60);
   endtask
 
+  task automatic require_levels(thr_lane_t expected, string what);
+    for (int g = 0; g < NGROUP; g++) begin
+      require(level[g] == expected[g], $sformatf("%s, group %0d at %0d", what, g, expected[g]));
+    end
+  endtask
+
+  // Expect one level on every group
+  function automatic thr_lane_t all_at(int value);
+    thr_lane_t lane;
+    for (int g = 0; g < NGROUP; g++) lane[g] = thr_level_t'(value);
+    return lane;
+  endfunction
+
+  task automatic test_warn();
+    longint u;
+    longint t0;
+    $display("warn: floor raise from a flag of cluster 5, scope all groups, level 2");
+    drp_cfg.release_dwell = 16'd3;
+    drp_cfg.scope_group = 1'b0;
+    warn_cfg.level = 3'd2;
+    warn_cfg.scope_group = 1'b0;
+    next_cycle(4);
+    u = cycle;
+    warn[5] = 1'b1;
+    require_levels(all_at(0), "no floor before the flag is seen");
+    until_cycle(u + 1);
+    require_levels(all_at(2), "every group at the floor one cycle after the flag");
+
+    $display("warn: hold at the floor while the flag stays high");
+    for (int i = 0; i < 40; i++) begin
+      require_levels(all_at(2), "held at the floor");
+      next_cycle();
+    end
+
+    $display("warn: release from the floor when the flag drops");
+    u = cycle;
+    warn[5] = 1'b0;
+    for (int step = 1; step <= 2; step++) begin
+      until_cycle(u + 3 * step - 1);
+      require_levels(all_at(3 - step), "level held through its dwell after the flag drops");
+      until_cycle(u + 3 * step);
+      require_levels(all_at(2 - step), "one step down per dwell below the old floor");
+    end
+    next_cycle(5);
+
+    $display("warn: ramp from 6 down to the floor with a flag held");
+    warn[0] = 1'b1;
+    next_cycle();
+    require_levels(all_at(2), "at the floor before the droop");
+    t0 = cycle;
+    drp_code[2] = 6'd12;
+    next_cycle();
+    drp_code[2] = 6'd48;
+    until_cycle(t0 + 2);
+    require_levels(all_at(2), "droop not yet at o_level");
+    until_cycle(t0 + 3);
+    require_levels(all_at(6), "depth 20 raises to 6 at t0+3 above the floor");
+
+    // Drop and raise the flag above the floor, which must not restart the dwell
+    for (int step = 1; step <= 4; step++) begin
+      until_cycle(t0 + 3 + 3 * step - 2);
+      warn[0] = 1'b0;
+      next_cycle();
+      warn[0] = 1'b1;
+      require_levels(all_at(7 - step), "level held through its dwell");
+      until_cycle(t0 + 3 + 3 * step);
+      require_levels(all_at(6 - step), "one step per dwell toward the floor");
+    end
+    for (int i = 0; i < 30; i++) begin
+      require_levels(all_at(2), "ramp stops at the floor");
+      next_cycle();
+    end
+
+    $display("warn: droop during a warning");
+    t0 = cycle;
+    drp_code[7] = 6'h20;
+    until_cycle(t0 + 3);
+    require_levels(all_at(2), "a severity 1 crossing below the floor changes nothing");
+    drp_code[7] = 6'd48;
+    next_cycle(4);
+    t0 = cycle;
+    drp_code[7] = 6'h0F;
+    next_cycle();
+    drp_code[7] = 6'd48;
+    until_cycle(t0 + 2);
+    require_levels(all_at(2), "droop not yet at o_level");
+    until_cycle(t0 + 3);
+    require_levels(all_at(5), "droop escalates above the floor at t0+3");
+    until_cycle(t0 + 3 + 3 * 3);
+    require_levels(all_at(2), "ramp back to the floor");
+    warn[0] = 1'b0;
+    next_cycle(10);
+    require_levels(all_at(0), "released after the flag drops");
+
+    $display("warn: scope group against scope all");
+    warn_cfg.scope_group = 1'b1;
+    u = cycle;
+    warn[9] = 1'b1;
+    until_cycle(u + 1);
+    require_levels({3'd0, 3'd2, 3'd0, 3'd0}, "group 2 alone takes the floor of cluster 9");
+    next_cycle(10);
+    require_levels({3'd0, 3'd2, 3'd0, 3'd0}, "group 2 held alone");
+
+    $display("warn: level and scope written while a flag is high");
+    u = cycle;
+    warn_cfg.level = 3'd4;
+    until_cycle(u + 1);
+    require_levels({3'd0, 3'd4, 3'd0, 3'd0}, "a higher floor raises the channel in the next cycle");
+    next_cycle(5);
+    u = cycle;
+    warn_cfg.level = 3'd1;
+    for (int step = 1; step <= 3; step++) begin
+      until_cycle(u + 3 * step - 1);
+      require_levels({3'd0, 3'(5 - step), 3'd0, 3'd0}, "a lower floor holds through the dwell");
+      until_cycle(u + 3 * step);
+      require_levels({3'd0, 3'(4 - step), 3'd0, 3'd0}, "a lower floor ramps down one step per dwell");
+    end
+    next_cycle(10);
+    require_levels({3'd0, 3'd1, 3'd0, 3'd0}, "held at the new floor");
+    u = cycle;
+    warn_cfg.scope_group = 1'b0;
+    until_cycle(u + 1);
+    require_levels(all_at(1), "scope all reaches every group in the next cycle");
+    u = cycle;
+    warn_cfg.scope_group = 1'b1;
+    until_cycle(u + 3 - 1);
+    require_levels(all_at(1), "groups out of scope hold through the dwell");
+    until_cycle(u + 3);
+    require_levels({3'd0, 3'd1, 3'd0, 3'd0}, "groups out of scope release after the dwell");
+
+    $display("warn: level 0 throttles nothing");
+    warn[9] = 1'b0;
+    next_cycle(5);
+    warn_cfg.level = 3'd0;
+    warn_cfg.scope_group = 1'b0;
+    warn = '1;
+    for (int i = 0; i < 20; i++) begin
+      require_levels(all_at(0), "no floor at level 0");
+      next_cycle();
+    end
+    warn = '0;
+    warn_cfg.level = 3'd2;
+    drp_cfg.release_dwell = 16'd16;
+    next_cycle(10);
+  endtask
+
   // Random droops, settings writes, samples and resets against the model
   task automatic test_random(int cycles);
     int unsigned depth[NCLUSTER];
     int unsigned remain[NCLUSTER];
+    int unsigned warn_remain[NCLUSTER];
     int reset_gap;
     $display("random: %0d cycles with seed %0d", cycles, seed);
     reset_gap = 3000 + $urandom_range(2000);
     for (int k = 0; k < NCLUSTER; k++) begin
       depth[k]  = 0;
       remain[k] = 0;
+      warn_remain[k] = 0;
     end
     for (int n = 0; n < cycles; n++) begin
       // Detector codes with noise and droop events
@@ -698,7 +871,18 @@ module tb_droop;
         end
       end
 
+      // Warning flags held for a while, as the hold count keeps them
+      for (int k = 0; k < NCLUSTER; k++) begin
+        if (warn_remain[k] == 0 && $urandom_range(1500) == 0) begin
+          warn_remain[k] = 1 + $urandom_range(60);
+        end
+        warn[k] = warn_remain[k] != 0;
+        if (warn_remain[k] != 0) warn_remain[k]--;
+      end
+
       // Settings writes
+      if ($urandom_range(400) == 0) warn_cfg.level = thr_level_t'($urandom_range(7));
+      if ($urandom_range(400) == 0) warn_cfg.scope_group = !warn_cfg.scope_group;
       if ($urandom_range(60) == 0) begin
         int k;
         k = $urandom_range(NCLUSTER - 1);
@@ -742,8 +926,9 @@ module tb_droop;
       end
       if (n % 5000 == 4999) begin
         $display(
-            "random: %0d cycles, %0d crossings, %0d rises, %0d drops, %0d current trips, %0d errors",
-            n + 1, crossings_seen, level_rises_seen, level_drops_seen, cur_trips_seen, errors);
+            "random: %0d cycles, %0d crossings, %0d rises, %0d drops, %0d current trips, %0d floor raises, %0d errors",
+            n + 1, crossings_seen, level_rises_seen, level_drops_seen, cur_trips_seen,
+            floor_raises_seen, errors);
       end
     end
   endtask
@@ -757,6 +942,7 @@ module tb_droop;
     level_rises_seen = 0;
     level_drops_seen = 0;
     cur_trips_seen = 0;
+    floor_raises_seen = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20000;
@@ -773,12 +959,15 @@ module tb_droop;
     if (test_name == "rearm" || test_name == "all") test_rearm();
     if (test_name == "ramp" || test_name == "all") test_ramp();
     if (test_name == "current" || test_name == "all") test_current();
+    if (test_name == "warn" || test_name == "all") test_warn();
     if (test_name == "random" || test_name == "all") test_random(cycles);
 
     next_cycle(5);
-    $display("tb_droop: %0d checks, %0d crossings, %0d level rises, %0d drops, %0d current trips",
-             checks, crossings_seen, level_rises_seen, level_drops_seen, cur_trips_seen);
-    lat_unit_pkg::finish_test(errors, "", checks > 0 && crossings_seen + cur_trips_seen > 0);
+    $display("tb_droop: %0d checks, %0d crossings, %0d level rises, %0d drops, %0d current trips, %0d floor raises",
+             checks, crossings_seen, level_rises_seen, level_drops_seen, cur_trips_seen,
+             floor_raises_seen);
+    lat_unit_pkg::finish_test(errors, "", checks > 0 && crossings_seen + cur_trips_seen > 0 &&
+                              (floor_raises_seen > 0 || !(test_name inside {"warn", "random", "all"})));
   end
 
   lat_unit_coverage u_coverage (
