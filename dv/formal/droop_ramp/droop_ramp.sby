@@ -1,7 +1,8 @@
 # Release ramp of the droop response sequencer: the level of every group
 # falls by at most one a cycle, falls only after holding for the dwell in
-# force, and rises only on a trip or an escalation. Every input is free, the
-# dwell is limited to 0 to 4.
+# force, rises only on a trip, an escalation or a warning floor above it, and
+# is never below the warning floor of the cycle before. Every input is free,
+# the warning flags and settings included, and the dwell is limited to 0 to 4.
 # variants: rail ivr
 # proof: unbounded, property-directed reachability (abc pdr)
 

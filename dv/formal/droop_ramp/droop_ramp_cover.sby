@@ -1,5 +1,6 @@
 # Reachability of the release ramp proof: a step from level 1 to 0 at the
-# longest dwell is reached, so the proof's assumptions leave the ramp alive.
+# longest dwell, a step down to an active warning floor, and a raise of one
+# group to a floor of 7, so the proof's assumptions leave the ramp alive.
 # variants: rail ivr
 # cover: bounded, depth 40 (smtbmc yices)
 

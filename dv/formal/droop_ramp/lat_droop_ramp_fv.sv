@@ -8,11 +8,13 @@ module lat_droop_ramp_fv
     // Free inputs of the sequencer
     input drp_cfg_t                  i_drp_cfg,
     input ct_cfg_t                   i_ct_cfg,
+    input warn_cfg_t                 i_warn_cfg,
     input logic       [NCLUSTER-1:0] i_cross,
     input logic       [NCLUSTER-1:0] i_tripped,
     input thr_level_t [NCLUSTER-1:0] i_severity,
     input logic       [   NRAIL-1:0] i_cur_trip,
-    input logic       [   NRAIL-1:0] i_cur_hold
+    input logic       [   NRAIL-1:0] i_cur_hold,
+    input logic       [NCLUSTER-1:0] i_warn
 );
 
   // Keep the dwell small so the proof converges
@@ -35,17 +37,21 @@ module lat_droop_ramp_fv
   run_t       [NGROUP-1:0] run_r;
   logic       [NGROUP-1:0] event_now;
   logic       [NGROUP-1:0] event_prev_r;
+  thr_level_t [NGROUP-1:0] floor_now;
+  thr_level_t [NGROUP-1:0] floor_prev_r;
 
   lat_droop_seq u_seq (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_drp_cfg (i_drp_cfg),
       .i_ct_cfg  (i_ct_cfg),
+      .i_warn_cfg(i_warn_cfg),
       .i_cross   (i_cross),
       .i_tripped (i_tripped),
       .i_severity(i_severity),
       .i_cur_trip(i_cur_trip),
       .i_cur_hold(i_cur_hold),
+      .i_warn    (i_warn),
       .o_level   (level)
   );
 
@@ -60,10 +66,22 @@ module lat_droop_ramp_fv
   // Restate the dwell in force, zero taken as one
   assign dwell_now = (i_drp_cfg.release_dwell == '0) ? run_t'(1) : run_t'(i_drp_cfg.release_dwell);
 
+  // Restate the warning floor, with the scope and level of this cycle
+  always_comb begin
+    for (int g = 0; g < NGROUP; g++) begin
+      floor_now[g] = '0;
+      for (int k = 0; k < NCLUSTER; k++) begin
+        if (i_warn[k] && (!i_warn_cfg.scope_group || k / CLUSTERS_PER_GROUP == g)) begin
+          floor_now[g] = i_warn_cfg.level;
+        end
+      end
+    end
+  end
+
   // Restate what may raise each group level
   always_comb begin
     for (int g = 0; g < NGROUP; g++) begin
-      event_now[g] = i_cur_trip[g];
+      event_now[g] = i_cur_trip[g] || floor_now[g] > level[g];
       for (int k = 0; k < NCLUSTER; k++) begin
         if (!scope_d2_r || k / CLUSTERS_PER_GROUP == g) begin
           if (i_cross[k] || (i_tripped[k] && i_severity[k] > level[g])) begin
@@ -80,6 +98,7 @@ module lat_droop_ramp_fv
     update_ok_r <= i_rst_n;
     dwell_prev_r <= dwell_now;
     event_prev_r <= event_now;
+    floor_prev_r <= floor_now;
     level_prev_r <= level;
     if (!i_rst_n) begin
       scope_d1_r <= 1'b0;
@@ -105,6 +124,7 @@ module lat_droop_ramp_fv
         assert ({1'b0, level[g]} + 4'd1 >= {1'b0, level_prev_r[g]});
         assert (!(level[g] < level_prev_r[g]) || run_r[g] >= dwell_prev_r);
         assert (!(level[g] > level_prev_r[g]) || event_prev_r[g]);
+        assert (level[g] >= floor_prev_r[g]);
       end
     end
   end
@@ -113,6 +133,10 @@ module lat_droop_ramp_fv
   always_comb begin
     if (!init_r && update_ok_r) begin
       cover (level_prev_r[0] == 3'd1 && level[0] == 3'd0 && dwell_prev_r == run_t'(DWELL_MAX));
+      cover (level_prev_r[1] == 3'd3 && level[1] == 3'd2 && floor_prev_r[1] == 3'd2
+          && dwell_prev_r == run_t'(DWELL_MAX));
+      cover (level_prev_r[2] == 3'd0 && level[2] == 3'd7 && floor_prev_r[2] == 3'd7
+          && floor_prev_r[1] == 3'd0 && event_prev_r == 4'b0100);
     end
   end
 
