@@ -4,10 +4,11 @@
 # shows its group's level after sample t at exactly t+6. A crossing that the
 # front end accepts in sample t raises every port of each group in its scope
 # at t+6 and not before, and a sample with no accepted crossing, escalation
-# or current trip raises no port. Codes, current trips and holds, reset and
-# the other tree lanes are free. The droop settings and CT_CUR_LEVEL are free
-# under the register rule: one register changes per write, and writes are at
-# least two cycles apart.
+# or current trip raises no port unless a warning floor above its level
+# does. Codes, current trips and holds, warning flags, reset and the other
+# tree lanes are free. The droop settings, CT_CUR_LEVEL, WARN_SCOPE and
+# WARN_LEVEL are free under the register rule: one register changes per
+# write, and writes are at least two cycles apart.
 # variants: rail ivr
 # rail tasks: rail
 # ivr tasks: ivr

@@ -1,7 +1,8 @@
 # Reachability of the droop latency proof under its assumptions: a crossing
 # that raises all 64 ports at once, a filtered crossing in group scope that
-# raises group 2 and leaves groups 0 and 1 alone, and a below sample that the
-# filter rejects with no port changing six cycles later.
+# raises group 2 and leaves groups 0 and 1 alone, a below sample that the
+# filter rejects with no port changing six cycles later, and a crossing that
+# raises group 3 above a level held under an active warning floor.
 # variants: rail ivr
 # rail tasks: rail
 # ivr tasks: ivr

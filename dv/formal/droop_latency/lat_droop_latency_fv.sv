@@ -9,9 +9,11 @@ module lat_droop_latency_fv
     input drp_code_t [NCLUSTER-1:0] i_drp_code,
     input drp_cfg_t                 i_drp_cfg,
     input ct_cfg_t                  i_ct_cfg,
+    input warn_cfg_t                i_warn_cfg,
     input timebase_t                i_timebase,
     input logic      [   NRAIL-1:0] i_cur_trip,
     input logic      [   NRAIL-1:0] i_cur_hold,
+    input logic      [NCLUSTER-1:0] i_warn,
 
     // Free inputs of the other tree lanes
     input logic                            i_epoch,
@@ -32,7 +34,9 @@ module lat_droop_latency_fv
   localparam int REG_DWELL = NCLUSTER + 2;
   localparam int REG_SEV = NCLUSTER + 3 - SEV_FIRST;
   localparam int REG_CUR_LEVEL = NCLUSTER + 3 + SEV_LAST - SEV_FIRST + 1;
-  localparam int NREG = REG_CUR_LEVEL + 1;
+  localparam int REG_WARN_SCOPE = REG_CUR_LEVEL + 1;
+  localparam int REG_WARN_LEVEL = REG_CUR_LEVEL + 2;
+  localparam int NREG = REG_WARN_LEVEL + 1;
 
   // Front-end results of one sample as the specification defines them
   typedef struct packed {
@@ -50,6 +54,7 @@ module lat_droop_latency_fv
     logic       accept_filtered;
     logic       rejected;
     logic       quiet;
+    logic       warned;
     logic       scope;
     thr_level_t severity;
     thr_level_t prior_level;
@@ -87,11 +92,13 @@ module lat_droop_latency_fv
       .i_rst_n   (i_rst_n),
       .i_drp_cfg (i_drp_cfg),
       .i_ct_cfg  (i_ct_cfg),
+      .i_warn_cfg(i_warn_cfg),
       .i_cross   (fe_cross),
       .i_tripped (fe_tripped),
       .i_severity(fe_severity),
       .i_cur_trip(i_cur_trip),
       .i_cur_hold(i_cur_hold),
+      .i_warn    (i_warn),
       .o_level   (group_level)
   );
 
@@ -129,6 +136,7 @@ module lat_droop_latency_fv
   logic                rst_q;
   drp_cfg_t            drp_cfg_q;
   thr_level_t          cur_level_q;
+  warn_cfg_t           warn_cfg_q;
 
   always_comb begin
     for (int k = 0; k < NCLUSTER; k++) begin
@@ -141,12 +149,15 @@ module lat_droop_latency_fv
       written[REG_SEV+j] = i_drp_cfg.sev_depth[j] != drp_cfg_q.sev_depth[j];
     end
     written[REG_CUR_LEVEL] = i_ct_cfg.cur_level != cur_level_q;
+    written[REG_WARN_SCOPE] = i_warn_cfg.scope_group != warn_cfg_q.scope_group;
+    written[REG_WARN_LEVEL] = i_warn_cfg.level != warn_cfg_q.level;
   end
 
   always_ff @(posedge i_clk) begin
     rst_q       <= i_rst_n;
     drp_cfg_q   <= i_drp_cfg;
     cur_level_q <= i_ct_cfg.cur_level;
+    warn_cfg_q  <= i_warn_cfg;
     written_q   <= rst_q && written != '0;
   end
 
@@ -244,6 +255,7 @@ module lat_droop_latency_fv
       thr_level_t level;
       thr_level_t tripped_max;
       thr_level_t target;
+      thr_level_t floor;
       logic       hold;
       logic       escalate;
       logic       trip;
@@ -253,6 +265,7 @@ module lat_droop_latency_fv
       response_now[g].scope = seen.scope;
       response_now[g].prior_level = level;
       tripped_max = '0;
+      floor = '0;
       hold = i_cur_hold[g];
       for (int k = 0; k < NCLUSTER; k++) begin
         if (!seen.scope || k / CLUSTERS_PER_GROUP == g) begin
@@ -269,6 +282,11 @@ module lat_droop_latency_fv
             tripped_max = larger(tripped_max, seen.severity[k]);
           end
         end
+
+        // Warning floor with the scope and level of this cycle
+        if (i_warn[k] && (!i_warn_cfg.scope_group || k / CLUSTERS_PER_GROUP == g)) begin
+          floor = i_warn_cfg.level;
+        end
       end
 
       trip = response_now[g].accept || i_cur_trip[g];
@@ -277,14 +295,17 @@ module lat_droop_latency_fv
       if (i_cur_trip[g]) begin
         target = larger(target, i_ct_cfg.cur_level);
       end
-      response_now[g].quiet = !trip && !escalate;
+      response_now[g].warned = floor != '0;
+      response_now[g].quiet = !trip && !escalate && !(floor > level);
 
-      // Apply the first matching row of the channel update
+      // Apply the first matching row of the channel update with the warning floor
       channel_level_nxt[g] = level;
       channel_count_nxt[g] = '0;
       if (trip || escalate) begin
-        channel_level_nxt[g] = target;
-      end else if (hold || level == '0) begin
+        channel_level_nxt[g] = larger(target, floor);
+      end else if (floor > level) begin
+        channel_level_nxt[g] = floor;
+      end else if (hold || level <= floor) begin
         channel_level_nxt[g] = level;
       end else if ({1'b0, channel_count_r[g]} + 17'd1 >= {1'b0, dwell_in_force}) begin
         channel_level_nxt[g] = level - 1'b1;
@@ -396,6 +417,8 @@ module lat_droop_latency_fv
           && response_r[RESPONSE_DELAY-1][2].accept_filtered && core_update[31:0] == '0);
       cover (response_r[RESPONSE_DELAY-1][1].rejected && response_r[RESPONSE_DELAY-1][1].quiet
           && core_update == '0);
+      cover (group_raised[3] && response_r[RESPONSE_DELAY-1][3].warned
+          && response_r[RESPONSE_DELAY-1][3].prior_level != '0);
     end
   end
 
