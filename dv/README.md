@@ -623,7 +623,8 @@ The tests of the other unit benches are these.
 | `cap_ctrl:random`, `random_seed2`, `reset` | 400 runs of random settings and measurements with ties, `reset` with a reset halfway |
 | `cap_ctrl:floor_then_drop`, `windup_ki0`, `windup_ki1`, `none_enabled` | The fast limit exceeded at the floors then a load drop, a large headroom held with Ki 0 and 1, and no limit enabled |
 | `droop:latency`, `filter`, `rearm`, `ramp`, `current` | Directed crossings in both scopes, a trip code written in the crossing cycle, the two-of-three filter and its history after reset, re-arm at or below the trip code and at 63, the release ramp with trips and dwell rewrites, current trips and releases |
-| `droop:random_1`, `random_2`, `all` | 30,000 cycles of random droops, settings writes, current and thermal samples and resets against the bench model, and `all` runs every directed test then 10,000 random cycles |
+| `droop:warn` | The warning floor driven on the sequencer's flag inputs: a raise one cycle after the flag, the hold at the floor, the release when the flags drop, a ramp from 6 down to the floor at one step per dwell while flags toggle above the floor, a droop during a warning, group and all scope, level 0, and `WARN_LEVEL` and `WARN_SCOPE` written while a flag is high |
+| `droop:random_1`, `random_2`, `all` | 30,000 cycles of random droops, warning flags, settings writes (the warning scope and level included), current and thermal samples and resets against the bench model, and `all` runs every directed test then 10,000 random cycles |
 | `dvfs:rail_random`, `rail_random_s41`, `ivr_random` | 40 or 30 epochs of random targets with faults, heals and clears, disabled stretches, spurious acknowledges and a reset with acknowledges held through it |
 | `dvfs:rail_random_boot2`, `ivr_random_boot2` | Boot P-state 2 with the devices anywhere at or above it and no reset during the run |
 | `dvfs:rail_faults`, `ivr_faults` | Directed faults on regulator 0 and its first PLL: two timeouts, acknowledges after withdrawals, stuck high, a PLL lock timeout, a spurious acknowledge, one voltage change per epoch and a reset mid-handshake |
