@@ -183,6 +183,8 @@ module lat_droop_seq
     logic                      raise_prev_r;
     thr_level_t                bound_prev_r;
     thr_level_t                floor_prev_r;
+    logic                      release_prev_r;
+    dwell_t                    count_prev_r;
     logic       [NCLUSTER-1:0] scope_mask;
     thr_level_t                sev_max;
     thr_level_t                floor;
@@ -229,6 +231,8 @@ module lat_droop_seq
         raise_prev_r <= 1'b0;
         bound_prev_r <= '0;
         floor_prev_r <= '0;
+        release_prev_r <= 1'b0;
+        count_prev_r <= '0;
       end else begin
         history_r    <= 1'b1;
         prev_r       <= o_level[g];
@@ -236,6 +240,8 @@ module lat_droop_seq
         raise_prev_r <= raise;
         bound_prev_r <= bound;
         floor_prev_r <= floor;
+        release_prev_r <= o_level[g] > floor && !raise && !held;
+        count_prev_r <= count_r[g];
         if (o_level[g] != prev_r || !history_r) begin
           run_r <= (DWELL_W + 1)'(1);
         end else if (run_r != '1) begin
@@ -267,9 +273,8 @@ module lat_droop_seq
     // A release cycle above the floor either counts on or steps down
     a_floor_keeps_dwell :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_level[g] > floor && !raise && !held) |=>
-        ({1'b0, o_level[g]} + 4'd1 == {1'b0, $past(o_level[g])}) ||
-        (count_r[g] == $past(count_r[g]) + 1'b1));
+      release_prev_r |-> ({1'b0, o_level[g]} + 4'd1 == {1'b0, prev_r}) ||
+        (count_r[g] == count_prev_r + 1'b1));
   end
 `endif
 
