@@ -143,17 +143,16 @@ module lat_droop_warn
   end
 
   // Compare the whole part of the rise with the rise and re-arm codes
+  // The re-arm test, rise < max(1, min(rearm, R)), is split into rise < 1, or rise below both
+  // codes, so that no code is chosen by a compare before the rise is compared with it.
   always_comb begin
     logic      [WARN_AVG_W:0] diff;
-    warn_code_t               rearm;
+    warn_code_t               rise;
     for (int k = 0; k < NCLUSTER; k++) begin
-      diff  = {1'b0, fast_r[k]} - {1'b0, slow_r[k]};
-      rearm = (i_cfg.rearm[k] < i_cfg.rise[k]) ? i_cfg.rearm[k] : i_cfg.rise[k];
-      if (rearm == '0) begin
-        rearm = warn_code_t'(1);
-      end
-      rise_ge[k] = !diff[WARN_AVG_W] && diff[WARN_AVG_W-1:WARN_FRAC] >= i_cfg.rise[k];
-      rise_lt[k] = diff[WARN_AVG_W] || diff[WARN_AVG_W-1:WARN_FRAC] < rearm;
+      diff       = {1'b0, fast_r[k]} - {1'b0, slow_r[k]};
+      rise       = diff[WARN_AVG_W-1:WARN_FRAC];
+      rise_ge[k] = !diff[WARN_AVG_W] && rise >= i_cfg.rise[k];
+      rise_lt[k] = diff[WARN_AVG_W] || rise == '0 || (!rise_ge[k] && rise < i_cfg.rearm[k]);
     end
   end
 
