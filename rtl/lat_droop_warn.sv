@@ -143,8 +143,8 @@ module lat_droop_warn
   end
 
   // Compare the whole part of the rise with the rise and re-arm codes
-  // The re-arm test, rise < max(1, min(rearm, R)), is split into rise < 1, or rise below both
-  // codes, so that no code is chosen by a compare before the rise is compared with it.
+  // The re-arm test, rise < max(1, min(rearm, R)), is made as rise < 1 or rise below both codes,
+  // which needs no compare to pick the code first and saves about 750 cells.
   always_comb begin
     logic      [WARN_AVG_W:0] diff;
     warn_code_t               rise;
