@@ -649,7 +649,7 @@ class DvfsChecker:
 
         # o_irq follows the enabled status bits, and only DVFS_ERR is enabled
         enable_addr = self.hdr.addr("IRQ_ENABLE")
-        enables = {w["data"] & 0x7FF for w in self.log.writes
+        enables = {w["data"] & 0xFFF for w in self.log.writes
                    if w["addr"] == enable_addr and not w["slverr"]}
         irq_compared = 0
         if enables == {0x20}:

@@ -10,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import post  # noqa: E402
 
 DVFS_ERR = 5
-IRQ_BITS = 0x7FF
+IRQ_BITS = 0xFFF
 
 # Phases in which the specification allows a second timeout
 PHASES = ("Rise", "Fall", "Low")

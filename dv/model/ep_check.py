@@ -378,7 +378,7 @@ class Checker:
             if not enable:
                 self.fail(f"epoch {epoch}: no IRQ_ENABLE write after the clear")
                 continue
-            enable = enable[-1] & 0x7FF
+            enable = enable[-1] & 0xFFF
             if enable == IRQ_CAP_BITS:
                 kind, flag = "cap", hi or lo
             elif enable == IRQ_FLOOR_BIT:
