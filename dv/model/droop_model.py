@@ -263,7 +263,7 @@ def read_log(path):
                 end_tick = int(fields[1])
             elif kind in ("RST", "DRP", "WR", "CUR", "THR", "PS", "PLL", "EVR", "IRQ"):
                 events.append((int(fields[1]), kind, fields[2:]))
-            elif kind in ("MARK", "ERROR", "RD", "EP", "VREG", "THM", "TLM", "ABORT"):
+            elif kind in ("MARK", "ERROR", "RD", "EP", "VREG", "THM", "TLM", "ABORT", "IR", "PG"):
                 continue
             else:
                 raise ValueError(kind)

@@ -418,6 +418,15 @@ package lat_tb_pkg;
     drp_code_t last_logged[NCLUSTER];
     longint unsigned events_started;
 
+    // Droop that follows the rise of each cluster's current
+    int current_gain = 0;
+    real current_fast_tau = 8.0;
+    real current_slow_tau = 64.0;
+    real current_fast[NCLUSTER];
+    real current_slow[NCLUSTER];
+    bit current_primed;
+    int current_depth[NCLUSTER];
+
     function new(longint unsigned seed);
       rng = new(seed ^ 64'hD7);
       forces = new();
@@ -494,6 +503,28 @@ package lat_tb_pkg;
           longint'(droop.recover) + longint'(droop.ring_period) * longint'(droop.ring_count) + 2;
     endfunction
 
+    // Advance the current averages by one cycle, both loaded with the current after a reset
+    function void follow_current(const ref int current[NCLUSTER], input bit in_reset);
+      real rise;
+      if (in_reset || current_gain == 0) begin
+        current_primed = 0;
+        foreach (current_depth[k]) current_depth[k] = 0;
+        return;
+      end
+      for (int k = 0; k < NCLUSTER; k++) begin
+        if (!current_primed) begin
+          current_fast[k] = real'(current[k]);
+          current_slow[k] = real'(current[k]);
+        end else begin
+          current_fast[k] += (real'(current[k]) - current_fast[k]) / current_fast_tau;
+          current_slow[k] += (real'(current[k]) - current_slow[k]) / current_slow_tau;
+        end
+        rise = current_fast[k] - current_slow[k];
+        current_depth[k] = rise > 0.0 ? int'($floor(real'(current_gain) * rise / 60.0)) : 0;
+      end
+      current_primed = 1;
+    endfunction
+
     // Compute the codes of one cycle
     function void step(longint unsigned tick);
       int sum[NCLUSTER];
@@ -520,6 +551,7 @@ package lat_tb_pkg;
         value = shape(active[i], tick - active[i].start);
         for (int k = 0; k < NCLUSTER; k++) if (active[i].clusters[k]) sum[k] += value;
       end
+      foreach (sum[k]) sum[k] += current_depth[k];
       common_noise = 0;
       if (noise_common) begin
         if (noise_timer[0] == 0) begin
@@ -811,6 +843,13 @@ package lat_tb_pkg;
     real dyn_mw_at_full = 3000.0;
     real leak_mw = 300.0;
 
+    // Issue rate
+    bit rate_enable = 1;
+    int rate_forced[NCORE];
+    int rate_lag = 2;
+    issue_rate_t rate[NCORE];
+    thr_level_t [NCORE-1:0] level_history[$];
+
     function new(longint unsigned seed);
       rng = new(seed ^ 64'h3C);
       foreach (activity[c]) begin
@@ -818,8 +857,49 @@ package lat_tb_pkg;
         gated[c] = 0;
         foreach (counts[c][e]) counts[c][e] = '0;
         foreach (skip_beat[c][b]) skip_beat[c][b] = 0;
+        rate_forced[c] = -1;
+        rate[c] = '0;
       end
       foreach (temp_c[k]) temp_c[k] = ambient_c;
+    endfunction
+
+    function void set_cluster_activity(int k, int value);
+      for (int c = 4 * k; c < 4 * k + 4; c++) activity[c] = value;
+    endfunction
+
+    // Drive a rate on every core of a cluster, or release them with a value of -1
+    function void force_cluster_rate(int k, int value);
+      for (int c = 4 * k; c < 4 * k + 4; c++) rate_forced[c] = value;
+    endfunction
+
+    // Issue rate of one core from its activity at a throttle level
+    function issue_rate_t model_rate(int core, int level);
+      int value;
+      value = (15 * activity[core] * (8 - level)) / 8000;
+      if (value > 15) value = 15;
+      if (value < 0) value = 0;
+      return 4'(value);
+    endfunction
+
+    // Rates of one cycle from the levels seen at the ports rate_lag cycles earlier
+    // Levels of reset cycles count as 0, so the first rate_lag cycles after a reset run
+    // unthrottled.
+    function void rate_step(thr_level_t [NCORE-1:0] levels, bit in_reset);
+      thr_level_t [NCORE-1:0] lagged;
+      if (in_reset) begin
+        level_history = {};
+        foreach (rate[c]) rate[c] = '0;
+        return;
+      end
+      if ($isunknown(levels)) levels = '0;
+      level_history.push_back(levels);
+      while (level_history.size() > rate_lag + 1) void'(level_history.pop_front());
+      lagged = level_history.size() == rate_lag + 1 ? level_history[0] : '0;
+      for (int c = 0; c < NCORE; c++) begin
+        if (rate_forced[c] >= 0) rate[c] = 4'(rate_forced[c]);
+        else if (rate_enable) rate[c] = model_rate(c, int'(lagged[c]));
+        else rate[c] = '0;
+      end
     endfunction
 
     // Add one cycle of activity times frequency to every core
@@ -966,6 +1046,9 @@ package lat_tb_pkg;
     bit log_plant = 1;
     bit log_current = 1;
     bit log_therm = 0;
+    bit log_rates = 1;
+    issue_rate_t [NCORE-1:0] last_rates;
+    logic [NCORE-1:0] last_pg;
     int therm_period = 1024;
     bit therm_enable = 1;
     bit check_epoch = 1;
@@ -1290,9 +1373,18 @@ package lat_tb_pkg;
       logic [NCORE-1:0][31:0] data;
       int core;
       int slot_offset;
+      int current[NCLUSTER];
       string text;
 
-      // Detector codes
+      // Detector codes, with the droop of the cluster currents driven in the last tick
+      if (detector.current_gain != 0 || detector.current_primed) begin
+        for (int k = 0; k < NCLUSTER; k++) begin
+          current[k] = 0;
+          for (int c = 4 * k; c < 4 * k + 4; c++)
+          if (!cores.gated[c]) current[k] += int'(cores.rate[c]);
+        end
+        detector.follow_current(current, in_reset);
+      end
       detector.step(tick);
       text = "";
       for (int k = 0; k < NCLUSTER; k++) begin
@@ -1368,6 +1460,7 @@ package lat_tb_pkg;
       vif.tlm_valid = valid;
       vif.tlm_data  = data;
       for (int c = 0; c < NCORE; c++) vif.core_pg[c] = cores.gated[c];
+      drive_rates();
 
       // Rail current every sampling period
       vif.cur_valid = '0;
@@ -1401,6 +1494,27 @@ package lat_tb_pkg;
           end
         end
       end
+    endfunction
+
+    // Issue rates and gating of this cycle, logged at a change and in cycle 0
+    function void drive_rates();
+      issue_rate_t [NCORE-1:0] rates;
+      logic [NCORE-1:0] pg;
+      string text;
+      cores.rate_step(vif.core_thr_level, in_reset);
+      for (int c = 0; c < NCORE; c++) rates[c] = cores.rate[c];
+      vif.issue_rate = rates;
+      pg = vif.core_pg;
+      if (in_reset) return;
+      if (log_rates && (first_cycle || rates != last_rates)) begin
+        text = "";
+        for (int c = 0; c < NCORE; c++) text = {text, $sformatf("%1x", rates[c])};
+        log.line($sformatf("IR %0d %s", tick, text));
+      end
+      if (log_rates && (first_cycle || pg != last_pg))
+        log.line($sformatf("PG %0d %016x", tick, pg));
+      last_rates = rates;
+      last_pg = pg;
     endfunction
 
     // Log every change of a regulator or PLL port
