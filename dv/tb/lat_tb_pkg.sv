@@ -420,8 +420,8 @@ package lat_tb_pkg;
 
     // Droop that follows the rise of each cluster's current
     int current_gain = 0;
-    real current_fast_tau = 8.0;
-    real current_slow_tau = 64.0;
+    real current_fast_tau = 16.0;
+    real current_slow_tau = 128.0;
     real current_fast[NCLUSTER];
     real current_slow[NCLUSTER];
     bit current_primed;
