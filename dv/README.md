@@ -277,7 +277,7 @@ error through `error()` or a check, or when a monitor has.
 | `safety` | DVFS safety monitor (VF table copy and counts) |
 | `log` | Event log, `log.line(text)` adds a line |
 | `max_ticks` | Cycle watchdog, 2,000,000 unless `+MAX_TICKS=` sets it |
-| `log_codes`, `log_ports`, `log_plant`, `log_current`, `log_therm` | Event log switches |
+| `log_codes`, `log_ports`, `log_plant`, `log_current`, `log_therm`, `log_rates` | Event log switches |
 | `therm_enable`, `therm_period` | Thermal sensor traffic |
 | `check_epoch` | Check `o_core_epoch` at epoch cycle 3 on all cores |
 | `expect_thr(t, g, level, must_change = 1)` | Check every core of group g at a level in tick t, and with `must_change` that its update bit is high there |
@@ -316,8 +316,8 @@ cycle, or the response has X.
 
 | Model | Knobs |
 |---|---|
-| `detector` | `nominal[k]` (48), `noise_amp` (1), `noise_hold` (16), `noise_common`, `force_at(tick, k, code)` (code -1 releases), `add_droop(droop_t)`, `random_droop(start, clusters, max_depth)` |
-| `cores` | `activity[c]` (permille, 500, counted every cycle), `gated[c]`, `skip_beat[c][b]` (one-shot missing beat), `env.schedule_oos_beat(c, tick)`, `emit_enable`, `log_beats`, thermal constants |
+| `detector` | `nominal[k]` (48), `noise_amp` (1), `noise_hold` (16), `noise_common`, `force_at(tick, k, code)` (code -1 releases), `add_droop(droop_t)`, `random_droop(start, clusters, max_depth)`, `current_gain` (0, off), `current_fast_tau` (16), `current_slow_tau` (128) |
+| `cores` | `activity[c]` (permille, 500, counted every cycle), `gated[c]`, `skip_beat[c][b]` (one-shot missing beat), `env.schedule_oos_beat(c, tick)`, `emit_enable`, `log_beats`, thermal constants, `rate_enable` (1), `rate_forced[c]` (-1), `rate_lag` (2), `set_cluster_activity(k, value)`, `force_cluster_rate(k, value)` (value -1 releases) |
 | `vreg` | `slew_cycles` (4 cycles a code, taken by each move when its request rises), `ack_latency` (8), `drop_latency` (3), `boot_vcode` (voltage code of entry 0 of the reset table), `fault[d]`, `fault_extra[d]`, `volt_code[d]` (plant voltage, kept through reset and raised to `boot_vcode` while reset is low) |
 | `pll` | `lock_cycles` (20), `drop_latency` (2), `fault[f]`, `fault_extra[f]`, `freq_code[f]` |
 | `adc` | `period` (400), `phase[r]`, `forced[r]`, `forced_value[r]`, `enable` (periodic samples), `sample_at(tick, r, value)`, `amps_per_lsb` |
@@ -342,6 +342,37 @@ acknowledge, and every regulator leaves reset at `boot_vcode` or above.
 A core counts event e of an epoch as the sum over the cycles since the
 previous strobe of activity times its PLL frequency code, times (e + 1),
 over 65,536, plus a seeded 0 to 7, saturated at 16 bits.
+
+Each core drives `i_issue_rate` in every cycle from its activity and its
+throttle level, as `(15 * activity * (8 - level)) / 8000` in integers
+(15 at 1,000 permille and level 0, 3 at 250). The level is the core's
+`o_core_thr_level` seen `rate_lag` cycles earlier, so a throttle change seen
+in tick t reaches the rate driven in tick t + `rate_lag`. Levels of reset
+cycles count as 0, every rate is 0 in reset, and the first `rate_lag`
+cycles after a reset use level 0. A value of 0 to 15 in `rate_forced[c]`
+drives that rate whatever the activity and level, and -1 returns the core to
+the model. With `rate_enable` at 0 every core that is not forced drives 0. A
+gated core keeps driving its rate, and the design counts it as 0.
+
+With `current_gain` above 0 the detector adds a droop that follows the rise
+of each cluster's current. The current of a cluster is the sum of the rates
+of its ungated cores driven in the previous tick (0 to 60). The bench keeps
+a fast and a slow average of it in real numbers, each moving by the
+difference over its time constant every cycle (`current_fast_tau` and
+`current_slow_tau` cycles). Both load the current in the first cycle after a
+reset. The droop depth in code units is `current_gain * (fast - slow) / 60`
+rounded down, 0 when the current falls, and it is subtracted from the
+nominal code like a droop event. The detector codes of every existing test
+are unchanged, because the default gain is 0.
+
+A step-workload test should set `current_gain` to 36. With that gain, a step
+of a cluster from 250 to 1,000 permille (cluster current 12 to 60) reaches a
+depth of 18 codes, which crosses the reset trip code 0x20 from the nominal
+48 under the default noise of one code. When a warning at level 2 reaches
+the ports seven cycles after the step, the rates fall to 11 per core two
+cycles later and the depth peaks at 12 codes, which never crosses. These
+figures come from a cycle model of the bench and of the warning rules of
+the specification, run over 100 steps of 1,500 cycles at each activity.
 
 The plant maps codes to physical values for the power model: 0.3 V plus
 4 mV per voltage code and 20 MHz per frequency code. Core power follows
@@ -373,7 +404,11 @@ PLL may run at.
 
 ## Event log
 
-`bench.log` has one event a line, with the tick as the second field.
+`bench.log` has one event a line, with the tick as the second field. An
+input line (`DRP`, `CUR`, `IR`, `PG`) gives the value driven in its tick, so
+the design samples it at the rising edge that ends the tick. That value is
+the sample of the timebase cycle equal to the tick minus the tick of the
+last `RST ... 1` line.
 
 | Line | Meaning |
 |---|---|
@@ -392,6 +427,8 @@ PLL may run at.
 | `ABORT <tick> <addr>` | APB transfer dropped because reset rose in its access phase |
 | `HELD <tick> <addr>` | Access phase held in a reset cycle by an agent with `hold_through_reset` set |
 | `EVR <tick> <addr> <data> <err>` | Read of an event-log register or `IRQ_STATUS`, with the tick of its setup phase |
+| `IR <tick> <64 hex digits>` | Issue rates driven in this tick, core 0 first, at every change and in cycle 0 (when `log_rates`) |
+| `PG <tick> <mask>` | `i_core_pg` driven in this tick (hex, core 0 in bit 0), at every change and in cycle 0 (when `log_rates`) |
 | `IRQ <tick> <0/1>` | `o_irq` in cycle 0 and at every change (when a test adds a `lat_irq_logger` hook) |
 | `MARK <tick> <text>` | Test progress |
 | `END <tick>` | Last tick of the test |

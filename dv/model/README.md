@@ -116,6 +116,16 @@ bench's core power averaged over an epoch). Register reads are `RES` lines.
 The post script requires the epoch strobe at epoch cycle 3 of every epoch,
 which ties the sampled cycles to the timebase.
 
+Models of the droop path and the early warning read the bench's own input
+lines instead. `DRP <tick> <k>:<code> ...`, `IR <tick> <64 hex digits>` and
+`PG <tick> <mask>` give the detector codes, issue rates and power-gating
+mask driven in that tick, which the design samples at the rising edge that
+ends it. The sample's timebase cycle is the tick minus the tick of the last
+`RST <tick> 1` line. An `IR` line lists core 0's rate first, and a `PG` mask
+has core 0 in bit 0. Both are written in cycle 0 after every reset and then
+at every change, so a value holds until the next line. Reset cycles have no
+such lines, and the design takes no sample there.
+
 ### DVFS checks
 
 The DVFS tests replay every handshake of the log through the engine of
