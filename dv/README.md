@@ -365,14 +365,22 @@ rounded down, 0 when the current falls, and it is subtracted from the
 nominal code like a droop event. The detector codes of every existing test
 are unchanged, because the default gain is 0.
 
-A step-workload test should set `current_gain` to 36. With that gain, a step
-of a cluster from 250 to 1,000 permille (cluster current 12 to 60) reaches a
-depth of 18 codes, which crosses the reset trip code 0x20 from the nominal
-48 under the default noise of one code. When a warning at level 2 reaches
-the ports seven cycles after the step, the rates fall to 11 per core two
-cycles later and the depth peaks at 12 codes, which never crosses. These
-figures come from a cycle model of the bench and of the warning rules of
-the specification, run over 100 steps of 1,500 cycles at each activity.
+A step-workload test should set `current_gain` to 36. A step of a cluster
+from 250 to 1,000 permille raises its current from 12 to 60, and with that
+gain the droop reaches 18 codes, which crosses the reset trip code 0x20
+from the nominal 48 under the default noise of one code. With warnings on at
+the reset settings (level 2), the warning of the step reaches the ports
+seven cycles after it, the rates fall to 11 per core two cycles later, and
+the droop peaks at 12 codes. The gain was measured on the rail build with
+one cluster stepped at a time, 1,500 cycles at each activity, 64 steps and
+seed 31.
+
+| `current_gain` | Steps that cross, warnings off | Steps that cross, warnings on |
+|---|---|---|
+| 32 | 59 | 0 |
+| 36 | 64 | 0 |
+| 40 | 64 | 0 |
+| 44 | 64 | 54 |
 
 The plant maps codes to physical values for the power model: 0.3 V plus
 4 mV per voltage code and 20 MHz per frequency code. Core power follows
