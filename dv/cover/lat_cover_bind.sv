@@ -846,7 +846,7 @@ bind lat_regs lat_regs_cover u_cover (
     .i_pending(pending_r),
     .i_locked_write(access && i_pwrite && setup_ok_r && decode_r.mapped && group_locked),
     .i_locked_commit (access && i_pwrite && setup_ok_r && group_locked
-        && paddr_word == ADDR_LIM_COMMIT[11:2]),
+        && !decode_r.warn && paddr_word == ADDR_LIM_COMMIT[11:2]),
     .i_vf_error_write(access && i_pwrite && setup_ok_r && decode_r.vf_entry && domain_error
         && !o_dvfs_cfg.enable && !i_dvfs_busy)
 );

@@ -217,7 +217,8 @@ class test_apb_bus_cycles extends lat_test_base;
 
     // A served write completes at the edge that ends its access phase
     if (kind == WRITE_ENABLE && !want_error)
-      enable_model = (enable_model & ~lane_mask(strb)) | (wdata & lane_mask(strb) & 32'h7FF);
+      enable_model = (enable_model & ~lane_mask(strb))
+          | (wdata & lane_mask(strb) & reg_info(reg_index("IRQ_ENABLE")).bits);
   endtask
 
   task idle_tick();
