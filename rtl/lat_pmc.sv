@@ -555,6 +555,78 @@ module lat_pmc
         o_pll_code[f]
     ));
   end
+
+  // Group sources as the sequencer sees them, the droop scope delayed to its sample
+  logic                              drp_scope_d1_r;
+  logic                              drp_scope_d2_r;
+  thr_lane_t                         drp_reach;
+  thr_lane_t                         warn_reach;
+  thr_lane_t                         quiet_cap;
+  thr_lane_t                 [3:0]   drp_reach_r;
+  thr_lane_t                 [3:0]   warn_reach_r;
+  thr_lane_t                 [3:0]   quiet_cap_r;
+
+  always_comb begin
+    for (int g = 0; g < NGROUP; g++) begin
+      logic source;
+      drp_reach[g]  = '0;
+      warn_reach[g] = '0;
+      source        = cur_trip[g];
+      for (int k = 0; k < NCLUSTER; k++) begin
+        if (!drp_scope_d2_r || k / (NCLUSTER / NGROUP) == g) begin
+          if (drp_cross[k] && drp_severity[k] > drp_reach[g]) begin
+            drp_reach[g] = drp_severity[k];
+          end
+          if (drp_cross[k] || (drp_tripped[k] && drp_severity[k] > grp_level[g])) begin
+            source = 1'b1;
+          end
+        end
+        if (warn_flag[k] && (!warn_cfg.scope_group || k / (NCLUSTER / NGROUP) == g)) begin
+          warn_reach[g] = warn_cfg.level;
+        end
+      end
+      if (warn_reach[g] > grp_level[g]) begin
+        source = 1'b1;
+      end
+      quiet_cap[g] = source ? '1 : grp_level[g];
+    end
+  end
+
+  // Keep each cycle's sources until the ports show the level they produce.
+  // The checks read flops rather than |-> ##4, because Verilator 5.052 mixes the antecedents of
+  // different iterations of a generate loop.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drp_scope_d1_r <= 1'b0;
+      drp_scope_d2_r <= 1'b0;
+      drp_reach_r    <= '0;
+      warn_reach_r   <= '0;
+      quiet_cap_r    <= '1;
+    end else begin
+      drp_scope_d1_r <= drp_cfg.scope_group;
+      drp_scope_d2_r <= drp_scope_d1_r;
+      drp_reach_r    <= {drp_reach_r[2:0], drp_reach};
+      warn_reach_r   <= {warn_reach_r[2:0], warn_reach};
+      quiet_cap_r    <= {quiet_cap_r[2:0], quiet_cap};
+    end
+  end
+
+  // Crossings and warning flags reach the ports four cycles after the sequencer sees them
+  for (genvar c = 0; c < NCORE; c++) begin : g_source_check
+    localparam int GROUP = c / (NCORE / NGROUP);
+
+    a_droop_at_ports :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_core_thr_level[c] >= drp_reach_r[3][GROUP]);
+
+    a_warn_at_ports :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_core_thr_level[c] >= warn_reach_r[3][GROUP]);
+
+    a_rise_from_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_core_thr_level[c] <= quiet_cap_r[3][GROUP]);
+  end
 `endif
 
 endmodule

@@ -715,6 +715,7 @@ sequencer are described with their proofs under `dv/formal/`.
 
 | Unit | Asserts |
 |---|---|
+| Top level (`lat_pmc`) | A crossing that the sequencer sees in cycle `u` puts every port of each group in its scope at least at its severity in `u+4`, a warning flag seen in `u` puts every port of each group in its warning scope at least at `WARN_LEVEL` of `u` in `u+4`, and a port never rises in `u+4` when its group had no crossing, escalation, current trip or warning floor above its level in `u` |
 | Limit averager (`lat_limit_avg`) | Its three outputs match a model of the update rule in every cycle, and each state stays within `[0, M]`. The `o_valid` pulse has no assertion of its own, because its rule is the flop that delays `i_est_valid` |
 | Budget allocator | A run starts no later than epoch cycle 362, every phase of the phase table begins and ends at its cycle from `t0`, `o_valid` comes exactly 320 cycles after a run starts and by epoch cycle 700, no run is in progress at an epoch boundary, `o_target` changes only in an `o_valid` cycle, every gated domain has target P0, and the final total (rail-priced in the rail build) is at most `E` whenever `R >= 0` outside manual mode |
 
