@@ -605,9 +605,12 @@ module lat_pmc
     end else begin
       drp_scope_d1_r <= drp_cfg.scope_group;
       drp_scope_d2_r <= drp_scope_d1_r;
-      drp_reach_r    <= {drp_reach_r[2:0], drp_reach};
-      warn_reach_r   <= {warn_reach_r[2:0], warn_reach};
-      quiet_cap_r    <= {quiet_cap_r[2:0], quiet_cap};
+      drp_reach_r[3:1] <= drp_reach_r[2:0];
+      drp_reach_r[0]   <= drp_reach;
+      warn_reach_r[3:1] <= warn_reach_r[2:0];
+      warn_reach_r[0]   <= warn_reach;
+      quiet_cap_r[3:1] <= quiet_cap_r[2:0];
+      quiet_cap_r[0]   <= quiet_cap;
     end
   end
 

@@ -246,7 +246,7 @@ module lat_warn_latency_fv
     end
   end
 
-  // Every port of a group in the scope of a trip seen in cycle u moves at u+4, and a quiet group's ports never rise
+  // Check the ports of each trip scope at u+4, and those of every quiet group
   for (genvar c = 0; c < NCORE; c++) begin : g_port
     localparam int GROUP = c / CORES_PER_GROUP;
     response_t response;

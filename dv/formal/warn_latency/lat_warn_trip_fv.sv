@@ -100,7 +100,8 @@ module lat_warn_trip_fv
   end
 
   // One average update, A - (A >> s) + (r << (8 - s))
-  function automatic warn_avg_t average_next(warn_avg_t average, warn_rate_t rate, logic [2:0] shift);
+  function automatic warn_avg_t average_next(warn_avg_t average, warn_rate_t rate,
+                                             logic [2:0] shift);
     return average - (average >> shift) + (warn_avg_t'(rate) << (4'd8 - {1'b0, shift}));
   endfunction
 
@@ -226,7 +227,7 @@ module lat_warn_trip_fv
     end
   end
 
-  // Tie the unit's rate, seed, hold, blanking and trip registers to the model, the invariants of the induction
+  // Tie the unit's W1, seed, hold, blanking and trip registers to the model for the induction
   always_comb begin
     if (!first_r) begin
       assert (u_warn.rate_r == rate_r);
@@ -239,7 +240,7 @@ module lat_warn_trip_fv
     end
   end
 
-  // The unit's outputs against the model: averages of sample t at t+2, flag at t+3, trip pulse at t+4
+  // Check the averages of sample t at t+2, its flag at t+3 and its trip pulse at t+4
   always_comb begin
     if (!first_r) begin
       assert (warn_fast == fast_r);

@@ -812,7 +812,7 @@ module tb_droop;
       until_cycle(u + 3 * step - 1);
       require_levels({3'd0, 3'(5 - step), 3'd0, 3'd0}, "a lower floor holds through the dwell");
       until_cycle(u + 3 * step);
-      require_levels({3'd0, 3'(4 - step), 3'd0, 3'd0}, "a lower floor ramps down one step per dwell");
+      require_levels({3'd0, 3'(4 - step), 3'd0, 3'd0}, "a lower floor ramps one step per dwell");
     end
     next_cycle(10);
     require_levels({3'd0, 3'd1, 3'd0, 3'd0}, "held at the new floor");
@@ -926,7 +926,8 @@ module tb_droop;
       end
       if (n % 5000 == 4999) begin
         $display(
-            "random: %0d cycles, %0d crossings, %0d rises, %0d drops, %0d current trips, %0d floor raises, %0d errors",
+            {"random: %0d cycles, %0d crossings, %0d rises, %0d drops, %0d current trips, ",
+             "%0d floor raises, %0d errors"},
             n + 1, crossings_seen, level_rises_seen, level_drops_seen, cur_trips_seen,
             floor_raises_seen, errors);
       end
@@ -935,6 +936,7 @@ module tb_droop;
 
   initial begin
     int cycles;
+    logic floor_needed;
     errors = 0;
     checks = 0;
     cycle = 0;
@@ -963,11 +965,13 @@ module tb_droop;
     if (test_name == "random" || test_name == "all") test_random(cycles);
 
     next_cycle(5);
-    $display("tb_droop: %0d checks, %0d crossings, %0d level rises, %0d drops, %0d current trips, %0d floor raises",
+    $display({"tb_droop: %0d checks, %0d crossings, %0d level rises, %0d drops, ",
+              "%0d current trips, %0d floor raises"},
              checks, crossings_seen, level_rises_seen, level_drops_seen, cur_trips_seen,
              floor_raises_seen);
+    floor_needed = test_name inside {"warn", "random", "all"};
     lat_unit_pkg::finish_test(errors, "", checks > 0 && crossings_seen + cur_trips_seen > 0 &&
-                              (floor_raises_seen > 0 || !(test_name inside {"warn", "random", "all"})));
+                              (floor_raises_seen > 0 || !floor_needed));
   end
 
   lat_unit_coverage u_coverage (
