@@ -102,6 +102,9 @@ endif
 # The placer fits about ten pins on each micrometre of the edge.
 PART_UTIL_estimator = $(if $(filter ivr,$(VARIANT)),14,25)
 PART_UTIL_tlm_tree = 28
+# The sequencer's whole settings structs are pins of its small partition, so its die is
+# sized for the pins rather than the cells
+PART_UTIL_droop_seq = 35
 PART_UTIL_thr_tree = $(if $(filter ivr,$(VARIANT)),18,50)
 PART_UTIL_regs_tables = 3
 PART_UTIL_alloc = $(if $(filter ivr,$(VARIANT)),15,35)
