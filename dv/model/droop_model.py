@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Droop path reference model."""
 
+import bisect
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 import post  # noqa: E402
+import warn_ref as wr  # noqa: E402
 from run_tests import parse_regs_header  # noqa: E402
 
 NCLUSTER = 16
@@ -31,7 +33,13 @@ EVENT_REGS = {
     "IRQ_ENABLE": 0x044,
 }
 EVT_OVERFLOW = 1 << 10
-IRQ_BITS = 0x7FF
+IRQ_BITS = 0xFFF
+LOCK_ADDR = 0x00C
+GROUP_LEVEL_ADDR = 0xE84
+
+# Cycles from a sample to the core ports
+WARN_LATENCY = 7
+DROOP_LATENCY = 6
 
 
 class Settings:
@@ -108,6 +116,11 @@ class DroopPath:
     """Cycle model of the front end, sequencer, limiter and tree."""
 
     def __init__(self):
+        self.default_wcfg = wr.Settings()
+
+        # Events that raise the level in force, (kind, sample cycle, {group: new level}), over every reset
+        self.raised = []
+        self.counts = {"warn raised": 0, "warn none": 0, "droop raised": 0, "droop none": 0}
         self.reset()
 
     def reset(self):
@@ -128,6 +141,7 @@ class DroopPath:
         self.crossings = 0
         self.escalations = 0
         self.cur_trips = 0
+        self.warn = wr.WarnUnit()
 
     def quiet(self, codes, cfg):
         if any(self.tripped) or any(self.below_1) or any(self.below_2) or any(self.hold):
@@ -139,8 +153,18 @@ class DroopPath:
                 return False
         return all(codes[k] > cfg.trip[k] for k in range(NCLUSTER))
 
-    def step(self, codes, cfg, cur_sample, timebase=0):
-        """Advance one cycle. cur_sample maps rail to the sample of this cycle."""
+    def step(self, codes, cfg, cur_sample, timebase=0, rates=None, wcfg=None, clears=()):
+        """Advance one cycle. cur_sample maps rail to the sample of this cycle.
+
+        rates are the cluster rates of this cycle's sample and wcfg the warning settings in force,
+        clears the warning counters whose WC write has its access phase in this cycle. The return
+        value is the ports and whether a warning trip pulse sets IRQ_STATUS.WARN_TRIP at the end
+        of the cycle.
+        """
+        if wcfg is None:
+            wcfg = self.default_wcfg
+        if rates is None:
+            rates = [0] * NCLUSTER
         # Front end on the sample of this cycle
         cross = [0] * NCLUSTER
         severity = [0] * NCLUSTER
@@ -206,7 +230,10 @@ class DroopPath:
         # Crossings leave the front end together with their log entries
         self.logged = (f_time, f_entries) if f_entries else None
         dwell = max(cfg.dwell, 1)
+        floors = wcfg.floors(self.warn.flag)
         new_level = list(self.level)
+        rows = [None] * NGROUP
+        targets = [0] * NGROUP
         for g in range(NGROUP):
             level = self.level[g]
             trip = bool(cur_trip[g])
@@ -225,25 +252,42 @@ class DroopPath:
                     target = max(target, f_sev[k])
                     if f_sev[k] > level:
                         escalate = True
-            if trip or escalate:
-                if escalate and not trip and target > level:
-                    self.escalations += 1
-                new_level[g] = target
-                self.dwell_count[g] = 0
-            elif hold or level == 0:
-                self.dwell_count[g] = 0
-            elif self.dwell_count[g] + 1 >= dwell:
-                new_level[g] = level - 1
-                self.dwell_count[g] = 0
-            else:
-                self.dwell_count[g] += 1
+            if escalate and not trip and target > level:
+                self.escalations += 1
+            new_level[g], self.dwell_count[g], rows[g] = wr.channel_next(
+                level, self.dwell_count[g], trip, escalate, hold, target, floors[g], dwell)
+            targets[g] = target
+        self.count_raises(f_cross, f_scope, wcfg, floors, rows, targets, new_level, timebase)
+        irq_set = self.warn.step(rates, wcfg, f_cross, self.level, clears)
         self.level = new_level
         self.fe_pipe = [self.fe_pipe[1], fe_now]
 
         # Tree: ports now show o_level of three cycles ago
         ports = self.level_out[0]
         self.level_out = self.level_out[1:] + [list(self.level)]
-        return ports
+        return ports, irq_set
+
+    def count_raises(self, cross, droop_scope, wcfg, floors, rows, targets, new_level, timebase):
+        """Sort the warning trips and droop crossings seen by the sequencer in this cycle.
+
+        Only an event that raises the level in force counts toward the latency figures. A
+        warning raises a group when the floor alone lifts it, a crossing when its trip row
+        lifts it.
+        """
+        for k in range(NCLUSTER):
+            if self.warn.trip[k]:
+                groups = {g: new_level[g] for g in range(NGROUP)
+                          if (not wcfg.scope_group or k // 4 == g) and new_level[g] > self.level[g]
+                          and new_level[g] == floors[g] and (rows[g] == "warn" or floors[g] > targets[g])}
+                self.counts["warn raised" if groups else "warn none"] += 1
+                if groups:
+                    self.raised.append(("warning", timebase - 3, groups))
+            if cross[k]:
+                groups = {g: new_level[g] for g in range(NGROUP)
+                          if (not droop_scope or k // 4 == g) and rows[g] == "trip" and targets[g] > self.level[g]}
+                self.counts["droop raised" if groups else "droop none"] += 1
+                if groups:
+                    self.raised.append(("droop", timebase - 2, groups))
 
 
 def port_string(group_levels):
@@ -263,7 +307,18 @@ def read_log(path):
                 end_tick = int(fields[1])
             elif kind in ("RST", "DRP", "WR", "CUR", "THR", "PS", "PLL", "EVR", "IRQ"):
                 events.append((int(fields[1]), kind, fields[2:]))
-            elif kind in ("MARK", "ERROR", "RD", "EP", "VREG", "THM", "TLM", "ABORT"):
+            elif kind == "IR":
+                if len(fields) != 3 or len(fields[2]) != NCORE:
+                    raise ValueError(kind)
+                events.append((int(fields[1]), kind, [int(digit, 16) for digit in fields[2]]))
+            elif kind == "PG":
+                if len(fields) != 3 or len(fields[2]) != NCORE // 4:
+                    raise ValueError(kind)
+                events.append((int(fields[1]), kind, int(fields[2], 16)))
+            elif kind == "RD":
+                addr, data, prot, err = int(fields[2], 16), int(fields[3], 16), int(fields[4]), int(fields[5])
+                events.append((int(fields[1]), kind, (addr, data, prot, err)))
+            elif kind in ("MARK", "ERROR", "EP", "VREG", "THM", "TLM", "ABORT"):
                 continue
             else:
                 raise ValueError(kind)
@@ -288,12 +343,14 @@ def main():
     events, end_tick = read_log(path)
     trace = [int(x) for x in args.trace.split(":")] if args.trace else None
     print(f"droop model: {len(events)} events up to tick {end_tick}", flush=True)
+    page_problems = [f"WARN: {text}" for text in wr.header_mismatches(registers)]
 
-    # Group the inputs by tick
+    # Group the inputs by tick, and the reads of the warning page and the group levels by setup phase
     by_tick = {}
     observed = {}
     ps_events = []
     pll_events = []
+    rate_lines = 0
     for tick, kind, fields in events:
         if kind in ("EVR", "IRQ"):
             continue
@@ -303,13 +360,24 @@ def main():
             ps_events.append((tick, int(fields[0], 16), fields[1]))
         elif kind == "PLL":
             pll_events.append((tick, fields))
+        elif kind == "RD":
+            word = fields[0] & ~3
+            if word >= wr.PAGE_BASE or word == GROUP_LEVEL_ADDR:
+                by_tick.setdefault(tick - 1, []).append(("READ", (tick,) + fields))
         else:
+            rate_lines += kind == "IR"
             by_tick.setdefault(tick, []).append((kind, fields))
 
     model = DroopPath()
     codes = [48] * NCLUSTER
+    rates = [0] * NCORE
+    gated = 0
+    crates = wr.cluster_rates(rates, gated)
+    wcfg = wr.Settings()
+    lock_drp = 0
     in_reset = True
     pending_writes = []
+    pending_warn = []
     expected = {}
     last_ports = None
     input_ticks = sorted(by_tick)
@@ -320,14 +388,24 @@ def main():
     last_tick = end_tick - 1
     release_tick = 0
     log_pushes = {}
+    warn_sets = set()
+    raised = []
+    page = {"reads compared": 0, "transfers refused": 0, "writes served": 0, "counter clears": 0}
 
     while tick <= last_tick:
         # Writes completed in the previous tick are in force from this one
         for addr, data, strb in pending_writes:
             cfg.write(addr, data, strb)
+        for word, data, strb in pending_warn:
+            wcfg.write(word, data, strb)
         pending_writes = []
+        pending_warn = []
         cur_sample = {}
         reset_now = None
+        setup_in_reset = in_reset
+        lock_now = lock_drp
+        clears = set()
+        reads = []
         for kind, fields in by_tick.get(tick, []):
             if kind == "RST":
                 reset_now = int(fields[0])
@@ -335,12 +413,27 @@ def main():
                 for item in fields:
                     k, value = item.split(":")
                     codes[int(k)] = int(value)
+            elif kind == "IR":
+                rates = fields
+                crates = wr.cluster_rates(rates, gated)
+            elif kind == "PG":
+                gated = fields
+                crates = wr.cluster_rates(rates, gated)
             elif kind == "WR":
-                addr, data, strb, _prot, err = fields
-                if int(err) == 0:
-                    pending_writes.append((int(addr, 16), int(data, 16), int(strb, 16)))
+                addr, data, strb, prot, err = int(fields[0], 16), int(fields[1], 16), int(fields[2], 16), \
+                    int(fields[3]), int(fields[4])
+                word = addr & ~3
+                if err == 0:
+                    pending_writes.append((addr, data, strb))
+                    if word == LOCK_ADDR and data & 1 and strb & 1:
+                        lock_drp = 1
+                if word >= wr.PAGE_BASE:
+                    page_write(tick, word, data, strb, prot, err, setup_in_reset, lock_now, pending_warn, clears,
+                               page, page_problems)
             elif kind == "CUR":
                 cur_sample[int(fields[0])] = int(fields[1])
+            elif kind == "READ":
+                reads.append(fields)
         while next_input < len(input_ticks) and input_ticks[next_input] <= tick:
             next_input += 1
 
@@ -348,25 +441,39 @@ def main():
             in_reset = True
             model.reset()
             cfg.reset()
+            wcfg.reset()
+            lock_drp = 0
             pending_writes = []
+            pending_warn = []
+            raised = [event for event in raised if event[1] + LATENCY[event[0]] < tick]
         elif reset_now == 1:
             in_reset = False
             release_tick = tick
             model.reset()
             cfg.reset()
+            wcfg.reset()
+            lock_drp = 0
             last_ports = None
+        for read in reads:
+            page_read(read, in_reset, lock_now, model, wcfg, page, page_problems)
         if in_reset:
             tick = input_ticks[next_input] if next_input < len(input_ticks) else last_tick + 1
             continue
 
-        ports = model.step(codes, cfg, cur_sample, tick - release_tick)
+        ports, irq_set = model.step(codes, cfg, cur_sample, tick - release_tick, crates, wcfg, clears)
+        if irq_set:
+            warn_sets.add(tick)
+        for kind, sample, groups in model.raised:
+            raised.append((kind, release_tick + sample, groups))
+        model.raised = []
 
         # The log's own flop stage puts the write one cycle after the sequencer sees the crossing
         if model.logged:
             log_pushes[tick + 1] = model.logged
         steps += 1
         if trace and trace[0] <= tick <= trace[1]:
-            print(f"trace {tick}: codes {codes} dwell {cfg.dwell} level {model.level} n {model.dwell_count} ports {ports}")
+            print(f"trace {tick}: codes {codes} rates {crates} dwell {cfg.dwell} level {model.level} "
+                  f"n {model.dwell_count} warn {model.warn.flag} ports {ports}")
         text = port_string(ports)
         if last_ports is None or text != last_ports:
             expected[tick] = text
@@ -375,7 +482,8 @@ def main():
         last_ports = text
 
         # Skip cycles in which nothing can change
-        if not pending_writes and text == ZERO_PORTS and model.quiet(codes, cfg):
+        if (not pending_writes and not pending_warn and text == ZERO_PORTS and model.quiet(codes, cfg)
+                and model.warn.quiet(crates, wcfg)):
             following = input_ticks[next_input] if next_input < len(input_ticks) else last_tick + 1
             tick = max(tick + 1, following)
         else:
@@ -401,20 +509,118 @@ def main():
     if mismatches:
         print(f"droop model: {len(mismatches)} mismatching throttle events")
 
+    latency_problems = check_latency(raised, observed, last_tick, model.counts, rate_lines)
+    for text in latency_problems[:MAX_REPORT]:
+        print(text)
+    print(f"droop model: warning page {page['reads compared']} reads compared, {page['transfers refused']} "
+          f"transfers refused, {page['writes served']} writes served, {page['counter clears']} counter clears, "
+          f"{model.warn.trips} trip pulses after the last reset",
+          flush=True)
+    for text in page_problems[:MAX_REPORT]:
+        print(text)
+    if page_problems:
+        print(f"droop model: {len(page_problems)} warning-page mismatches")
+
     problems = check_pstates(args.variant, events, registers, last_tick)
     for text in problems[:MAX_REPORT]:
         print(text)
-    log_problems = check_event_log(events, log_pushes, registers, last_tick)
+    log_problems = check_event_log(events, log_pushes, registers, last_tick, warn_sets)
     for text in log_problems[:MAX_REPORT]:
         print(text)
     if log_problems:
         print(f"droop model: {len(log_problems)} event-log mismatches")
-    problems += log_problems
+    problems += log_problems + latency_problems + page_problems
     if mismatches or problems:
         print("droop model: FAILED")
         return 1
-    print("droop model: every throttle event, P-state landing and event-log read matches")
+    print("droop model: every throttle event, P-state landing, event-log read and warning-page transfer matches")
     return 0
+
+
+LATENCY = {"warning": WARN_LATENCY, "droop": DROOP_LATENCY}
+
+
+def page_write(tick, word, data, strb, prot, err, setup_in_reset, lock_drp, pending, clears, page, problems):
+    """Check the answer to a write of the warning page or above it, and take a served write."""
+    reason = wr.refusal(word, True, prot, setup_in_reset, lock_drp)
+    if reason is not None:
+        page["transfers refused"] += 1
+        if not err:
+            problems.append(f"WARN tick {tick}: write of 0x{data:08x} to 0x{word:04x} was served, "
+                            f"expected PSLVERR ({reason})")
+        return
+    if err:
+        problems.append(f"WARN tick {tick}: write of 0x{data:08x} to 0x{word:04x} answered PSLVERR, expected none")
+    page["writes served"] += 1
+    name, index = wr.WORDS[word]
+    if wr.REGISTERS[name][2] == "WC":
+        clears.add((name, index))
+        page["counter clears"] += 1
+    else:
+        pending.append((word, data, strb))
+
+
+def page_read(read, in_reset, lock_drp, model, wcfg, page, problems):
+    """Check a read of the warning page, above it or of DRP_GROUP_LEVEL in its setup cycle."""
+    tick, addr, data, prot, err = read
+    word = addr & ~3
+    if word == GROUP_LEVEL_ADDR:
+        reason = "no setup phase" if in_reset else None
+        name = "DRP_GROUP_LEVEL"
+        want = sum(level << (4 * g) for g, level in enumerate(model.level))
+    else:
+        reason = wr.refusal(word, False, prot, in_reset, lock_drp)
+        if reason is None:
+            name, index = wr.WORDS[word]
+            if wr.REGISTERS[name][2] == "RW":
+                want = wcfg.values[(name, index)]
+            else:
+                want = model.warn.read(name, index)
+            name = f"{name}({index})" if wr.REGISTERS[name][1] > 1 else name
+    if reason is not None:
+        page["transfers refused"] += 1
+        if not err or data:
+            problems.append(f"WARN tick {tick}: read of 0x{word:04x} answered PSLVERR {err} with 0x{data:08x}, "
+                            f"expected PSLVERR with zero data ({reason})")
+        return
+    page["reads compared"] += 1
+    if err:
+        problems.append(f"WARN tick {tick}: read of {name} answered PSLVERR")
+    elif data != want:
+        problems.append(f"WARN tick {tick}: {name} set up in tick {tick - 1} reads 0x{data:08x}, "
+                        f"expected 0x{want:08x}")
+
+
+def check_latency(raised, observed, last_tick, counts, rate_lines):
+    """Check that every group raised by a warning or a droop changed at its ports exactly on time."""
+    problems = []
+    ticks = sorted(observed)
+
+    def ports_at(t):
+        index = bisect.bisect_right(ticks, t) - 1
+        return observed[ticks[index]] if index >= 0 else None
+
+    checked = {"warning": 0, "droop": 0}
+    for kind, sample, groups in raised:
+        port_tick = sample + LATENCY[kind]
+        if port_tick > last_tick:
+            continue
+        checked[kind] += 1
+        now = ports_at(port_tick)
+        before = ports_at(port_tick - 1)
+        for g, level in sorted(groups.items()):
+            cores = range(16 * g, 16 * g + 16)
+            late = now is None or any(int(now[c]) != level for c in cores)
+            early = before is not None and any(int(before[c]) == level for c in cores)
+            if late or early:
+                problems.append(f"LATENCY: {kind} of sample tick {sample} raises group {g} to {level}, expected at "
+                                f"every port of the group in tick {port_tick} and not before, seen {now} "
+                                f"after {before}")
+    print(f"droop model: {rate_lines} issue-rate lines, warning trips: {counts['warn raised']} raised the level "
+          f"in force, {counts['warn none']} raised none; droop crossings: {counts['droop raised']} raised the level "
+          f"in force, {counts['droop none']} raised none; {checked['warning']} warning raises checked at "
+          f"{WARN_LATENCY} cycles and {checked['droop']} droop raises at {DROOP_LATENCY}", flush=True)
+    return problems
 
 
 def check_pstates(variant, events, registers, last_tick):
@@ -505,16 +711,19 @@ class EventLog:
         self.dropped = 0
         self.holding = (0, 0, 0)
         self.overflow = 0
+        self.warn_trip = 0
         self.enable = 0
 
     def irq(self):
-        """Predicted o_irq, or None while a source other than the overflow is enabled."""
-        if self.enable & ~EVT_OVERFLOW & IRQ_BITS:
+        """Predicted o_irq, or None while a source other than the overflow and the warning trip is enabled."""
+        if self.enable & ~(EVT_OVERFLOW | wr.WARN_TRIP) & IRQ_BITS:
             return None
-        return 1 if self.overflow and self.enable & EVT_OVERFLOW else 0
+        if self.overflow and self.enable & EVT_OVERFLOW:
+            return 1
+        return 1 if self.warn_trip and self.enable & wr.WARN_TRIP else 0
 
-    def end_cycle(self, pop, pushed, writes):
-        """Apply the pop, the crossings and the writes at the edge that ends a cycle."""
+    def end_cycle(self, pop, pushed, writes, warn_set=False):
+        """Apply the pop, the crossings, the writes and a warning trip at the edge that ends a cycle."""
         free = EVENT_DEPTH - len(self.entries)
         if pop:
             self.holding = self.entries.pop(0)
@@ -524,8 +733,11 @@ class EventLog:
         for name, data, strb in writes:
             if name == "DRP_EVENT_DROPPED":
                 self.dropped = 0
-            elif name == "IRQ_STATUS" and strb >> 1 & 1 and data & EVT_OVERFLOW:
-                self.overflow = 0
+            elif name == "IRQ_STATUS" and strb >> 1 & 1:
+                if data & EVT_OVERFLOW:
+                    self.overflow = 0
+                if data & wr.WARN_TRIP:
+                    self.warn_trip = 0
             elif name == "IRQ_ENABLE":
                 lanes = 0
                 for lane in range(4):
@@ -536,11 +748,16 @@ class EventLog:
         self.dropped = min(DROP_MAX, self.dropped + drops)
         if drops:
             self.overflow = 1
+        if warn_set:
+            self.warn_trip = 1
         return len(written), drops
 
 
-def check_event_log(events, log_pushes, registers, last_tick):
-    """Replay the event log and compare every logged read and o_irq with it."""
+def check_event_log(events, log_pushes, registers, last_tick, warn_sets=frozenset()):
+    """Replay the event log and IRQ_STATUS.WARN_TRIP, and compare every logged read and o_irq with them.
+
+    warn_sets are the ticks whose trip pulse sets IRQ_STATUS.WARN_TRIP at their end.
+    """
     problems = []
     for name, addr in EVENT_REGS.items():
         if name in registers and registers[name]["addr"] != addr:
@@ -567,8 +784,8 @@ def check_event_log(events, log_pushes, registers, last_tick):
             resets[tick] = int(fields[0])
         elif kind == "IRQ":
             irq_seen[tick] = int(fields[0])
-    ticks = set(reads) | set(writes) | set(log_pushes) | set(resets) | set(irq_seen)
-    ticks |= {t + 1 for t in set(writes) | set(log_pushes)}
+    ticks = set(reads) | set(writes) | set(log_pushes) | set(resets) | set(irq_seen) | set(warn_sets)
+    ticks |= {t + 1 for t in set(writes) | set(log_pushes) | set(warn_sets)}
 
     log = EventLog()
     in_reset = True
@@ -635,8 +852,8 @@ def check_event_log(events, log_pushes, registers, last_tick):
             elif name == "DRP_EVENT_COUNT":
                 want = len(log.entries)
             elif name == "IRQ_STATUS":
-                want = EVT_OVERFLOW if log.overflow else 0
-                data &= EVT_OVERFLOW
+                want = (EVT_OVERFLOW if log.overflow else 0) | (wr.WARN_TRIP if log.warn_trip else 0)
+                data &= EVT_OVERFLOW | wr.WARN_TRIP
             else:
                 continue
             if err:
@@ -651,7 +868,7 @@ def check_event_log(events, log_pushes, registers, last_tick):
         if tick in log_pushes:
             timebase, entries = log_pushes[tick]
             pushed = [(timebase, k, code) for k, code in entries]
-        written, drops = log.end_cycle(pop, pushed, writes.get(tick, []))
+        written, drops = log.end_cycle(pop, pushed, writes.get(tick, []), tick in warn_sets)
         logged += written
         dropped += drops
         if drops:

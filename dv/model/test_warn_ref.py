@@ -374,6 +374,68 @@ def quiet_state():
     assert unit.flag[0] == 1 and not unit.quiet([37] * 16, settings(enable=1))
 
 
+def droop_model_log(replace=None):
+    """Run the droop model on a hand-worked bench log, with one line replaced, and give its exit code and output."""
+    import subprocess
+    import tempfile
+    from pathlib import Path
+
+    zeros = "0" * 64
+    lines = [
+        "RST 1 0", "RST 10 1",
+        "DRP 10 " + " ".join(f"{k}:48" for k in range(16)),
+        f"IR 10 {zeros}", "PG 10 0000000000000000", f"THR 10 {zeros}",
+        # enable in force from cycle 3, dwell 1 from 4, fast shift 0 and slow 7 from 5
+        "WR 12 1000 00000001 f 1 0", "WR 13 e48 00000001 f 1 0", "WR 14 100c 00000070 f 1 0",
+        # sample 10 (tick 20): cluster 0 at 60, F 15360 and S 120 in W2 from cycle 12
+        "IR 20 FFFF" + "0" * 60,
+        "RD 22 10c0 00000000 1 0", "RD 23 10c0 00783c00 1 0",
+        # flag from cycle 13, levels from 14, the counter and the interrupt bit from 15
+        "RD 23 1080 00000000 1 0", "RD 24 1080 00000001 1 0",
+        "RD 24 e84 00000000 1 0", "RD 25 e84 00002222 1 0",
+        "RD 25 1100 00000000 1 0", "RD 26 1100 00000001 1 0",
+        "EVR 24 040 00000000 0", "EVR 25 040 00000800 0",
+        "RD 26 1400 00000000 1 1", "WR 27 1080 ffffffff f 1 1", "RD 27 10bc 00000000 1 1",
+        # seven cycles from the sample to the ports
+        "THR 27 " + "2" * 64,
+        # enable 0 in force from 21 drops the flag in 22, the ramp steps at 22 and 23
+        "WR 30 1000 00000000 f 1 0",
+        "THR 36 " + "1" * 64, "THR 37 " + zeros,
+        # a counter clear with no strobe, a lock, and writes that the lock and the privilege refuse
+        "WR 33 1100 00000000 0 1 0", "RD 35 1100 00000000 1 0",
+        "WR 40 00c 00000001 1 1 0", "WR 42 1000 00000001 f 1 1", "WR 44 1100 00000000 f 1 0",
+        "WR 46 1104 00000000 f 0 1", "RD 48 1000 00000000 0 0",
+        "END 60",
+    ]
+    if replace:
+        lines = [replace[1] if line == replace[0] else line for line in lines]
+    with tempfile.TemporaryDirectory() as folder:
+        Path(folder, "bench.log").write_text("\n".join(lines) + "\n")
+        done = subprocess.run([sys.executable, str(Path(__file__).with_name("droop_model.py")), "--variant", "rail",
+                               "--case-dir", folder], capture_output=True, text=True)
+    return done.returncode, done.stdout + done.stderr
+
+
+@check
+def droop_model_warning_log():
+    code, text = droop_model_log()
+    assert code == 0, text
+    assert "warning trips: 1 raised the level in force, 0 raised none" in text, text
+    assert "1 warning raises checked at 7 cycles" in text, text
+    assert "warning page 10 reads compared, 5 transfers refused" in text, text
+    # the ports one cycle late fail the latency check
+    code, text = droop_model_log(("THR 27 " + "2" * 64, "THR 28 " + "2" * 64))
+    assert code == 1 and "LATENCY: warning of sample tick 20" in text, text
+    # a flag shown one cycle early, a level one cycle late and a bit 11 read as clear
+    for old, new, message in (("RD 23 1080 00000000 1 0", "RD 23 1080 00000001 1 0", "WARN_TRIPPED set up"),
+                              ("RD 25 e84 00002222 1 0", "RD 25 e84 00000000 1 0", "DRP_GROUP_LEVEL set up"),
+                              ("EVR 25 040 00000800 0", "EVR 25 040 00000000 0", "IRQ_STATUS expected"),
+                              ("WR 42 1000 00000001 f 1 1", "WR 42 1000 00000001 f 1 0", "expected PSLVERR (locked)"),
+                              ("RD 35 1100 00000000 1 0", "RD 35 1100 00000001 1 0", "WARN_COUNT(0) set up")):
+        code, text = droop_model_log((old, new))
+        assert code == 1 and message in text, (old, text)
+
+
 def main():
     failed = 0
     for func in CHECKS:
