@@ -564,8 +564,13 @@ leaves the front end is written with its timestamp, cluster and code, and
 every `EVR` read of the log, its timestamp, drop count, entry count and
 `IRQ_STATUS.EVT_OVERFLOW` is compared with the model. Where `IRQ` lines are
 logged and no interrupt but the overflow is enabled, `o_irq` is compared in
-every cycle. Use it as a post script. It skips cycles in which
-nothing can change, so long runs replay quickly.
+every cycle. It runs the early warning unit on the `IR` and `PG` lines, so
+the ports are predicted with the warning floor, and it checks the reads and
+refusals of the warning page, `DRP_GROUP_LEVEL` and
+`IRQ_STATUS.WARN_TRIP`, and the port latency of every warning and droop
+that raises a group (see Epoch-loop reference model, Droop model and early
+warning). Use it as a post script. It skips cycles in which nothing can
+change, so long runs replay quickly.
 
 `make formal` also proves the droop path from the detector codes to the core
 ports against a model written from the same sections of the specification,

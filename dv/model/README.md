@@ -18,7 +18,9 @@ results with it on every epoch.
 | `ep_log.py` | Cuts the bench log at every reset release, reads it whole or one segment at a time into timelines and replays the register writes with their commits |
 | `ep_check.py` | Post script of the epoch-loop tests, checks the log against the model, each reset segment on its own from the model's reset state |
 | `pi_check.py` | SciPy check of the shipped PI gains against the plant |
-| `droop_model.py` | Droop path model, kept with the bench |
+| `droop_model.py` | Droop path model, kept with the bench, with the early warning and its register page |
+| `warn_ref.py` | Early droop warning: cluster rates, averages, flags, blanking, statistics and counters, the sequencer's channel update with the warning floor, and the warning page with its refusals |
+| `test_warn_ref.py` | Self-tests of `warn_ref.py` on hand-worked cases, and a hand-worked bench log that `droop_model.py` must pass and on which it must report each of six altered lines |
 | `dvfs_ref.py` | Sequencer rules of the DVFS tests: the handshake engine, the safe bounds and the domain modes, with every code resolved to its P-state |
 | `post.py` | Arguments and closing verdict of the post scripts, and the stretches of a bench log with the direct registers and error clears that the DVFS checks replay |
 | `dvfs_program.py`, `dvfs_check.py` | Pre and post scripts of `dvfs_traffic`, and the pre script of `dvfs_devices` |
@@ -31,9 +33,10 @@ results with it on every epoch.
 | `table_check.py` | Post script of `table_random`, which replays the register writes, commits, locks and resets of the log through its own map of the estimator and allocator tables, written from the register tables of the specification and compared with the software header, and checks every read and `PSLVERR` |
 | `build_id.py` | Pre script of `build_id`, packs the `BUILD_ID` fields from the model's domain counts |
 
-Run the self-tests with `python3 dv/model/test_lat_ref.py`. The pre script
-of every epoch-loop test runs them first and refuses to write a program if
-one fails.
+Run the self-tests with `python3 dv/model/test_lat_ref.py` and
+`python3 dv/model/test_warn_ref.py`. The pre script of every epoch-loop test
+runs those of `test_lat_ref.py` first and refuses to write a program if one
+fails.
 
 ## Epoch-loop tests
 
@@ -194,3 +197,51 @@ window binding and a plant gain of 1 the linear loop rings (pole radius
 0.927, 31% overshoot of a step of the fast limit, with the allocator's
 targets 320 cycles after the grant). The grant is clamped to
 the fast limit, so that ringing cannot take the grant above it.
+
+## Droop model and early warning
+
+`droop_model.py` steps the front end, the current limiter, the sequencer,
+the throttle tree and the warning unit of `warn_ref.py` through every cycle
+from each reset release. It takes `DRP`, `CUR`, `IR`, `PG` and `WR` lines at
+their tick. A value holds until the next line, and a log with no `IR` line
+runs with every rate at 0, so no warning trips and the droop predictions
+are those of a design without the warning. A served write of a warning
+setting merges its strobed lanes and is in force from the next tick. A
+served write of a counter clears it at the end of its access phase, before
+that cycle's pulse is added. The model predicts the `PSLVERR` of every
+transfer to the warning page and above it, and takes the answer of the log
+for every other register, as before (`LOCK`, the droop settings and the
+`IRQ_STATUS` clears).
+
+A read is checked in its setup cycle, the tick before its `RD` line.
+
+| Read | Expected |
+|---|---|
+| A settings word of the page | The value in force |
+| `WARN_TRIPPED`, `WARN_AVG(k)` | The flags of W3 and the averages of W2 in the setup cycle |
+| `WARN_COUNT(k)`, `WARN_HIT(k)`, `DRP_UNWARNED(k)` | The counter after the pulses of earlier cycles |
+| `DRP_GROUP_LEVEL` | The sequencer's `o_level` in the setup cycle |
+| `IRQ_STATUS` (`EVR` line) | Bits 10 and 11 compared, bit 11 set at the end of a cycle with a trip pulse |
+| Unlisted word of the page, any address from 0x1400, a setup phase in reset | `PSLVERR` with zero data |
+
+A write to `WARN_TRIPPED` or `WARN_AVG`, an unprivileged write of the page
+and a settings write under `LOCK.DRP` must answer `PSLVERR`. `o_irq` is
+compared in every logged cycle while no source but `EVT_OVERFLOW` and
+`WARN_TRIP` is enabled.
+
+The model also sorts the events that reach the sequencer. A warning trip
+counts as a raise when its floor lifts a group in its scope above the level
+in force, and a droop crossing when its trip row lifts a group in its
+scope. Every other trip or crossing is counted as raising none. For every
+raise, each port of each raised group must change to the new level exactly
+7 cycles (warning) or 6 cycles (droop) after the sample, and not before.
+The summary prints both counts and the number of raises timed.
+
+| Summary line | Contents |
+|---|---|
+| `issue-rate lines, warning trips ...` | `IR` lines read, warning trips and crossings that raised the level in force or none, raises timed at the ports |
+| `warning page ...` | Page and `DRP_GROUP_LEVEL` reads compared, transfers refused, writes served, counter clears |
+
+The model skips a cycle only when every group level, flag, hold, blanking
+and window count is 0, no pulse is in flight and both averages of every
+cluster sit where the update leaves them unchanged at the present rate.
