@@ -613,9 +613,11 @@ def check_latency(raised, observed, last_tick, counts, rate_lines):
             late = now is None or any(int(now[c]) != level for c in cores)
             early = before is not None and any(int(before[c]) == level for c in cores)
             if late or early:
+                seen_now = now[16 * g:16 * g + 16] if now else None
+                seen_before = before[16 * g:16 * g + 16] if before else None
                 problems.append(f"LATENCY: {kind} of sample tick {sample} raises group {g} to {level}, expected at "
-                                f"every port of the group in tick {port_tick} and not before, seen {now} "
-                                f"after {before}")
+                                f"every port of the group in tick {port_tick} and not before, seen {seen_now} "
+                                f"after {seen_before}")
     print(f"droop model: {rate_lines} issue-rate lines, warning trips: {counts['warn raised']} raised the level "
           f"in force, {counts['warn none']} raised none; droop crossings: {counts['droop raised']} raised the level "
           f"in force, {counts['droop none']} raised none; {checked['warning']} warning raises checked at "
