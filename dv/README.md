@@ -665,7 +665,8 @@ The tests of the other unit benches are these.
 | `cap_ctrl:random`, `random_seed2`, `reset` | 400 runs of random settings and measurements with ties, `reset` with a reset halfway |
 | `cap_ctrl:floor_then_drop`, `windup_ki0`, `windup_ki1`, `none_enabled` | The fast limit exceeded at the floors then a load drop, a large headroom held with Ki 0 and 1, and no limit enabled |
 | `droop:latency`, `filter`, `rearm`, `ramp`, `current` | Directed crossings in both scopes, a trip code written in the crossing cycle, the two-of-three filter and its history after reset, re-arm at or below the trip code and at 63, the release ramp with trips and dwell rewrites, current trips and releases |
-| `droop:random_1`, `random_2`, `all` | 30,000 cycles of random droops, settings writes, current and thermal samples and resets against the bench model, and `all` runs every directed test then 10,000 random cycles |
+| `droop:warn` | The warning floor driven on the sequencer's flag inputs: a raise one cycle after the flag, the hold at the floor, the release when the flags drop, a ramp from 6 down to the floor at one step per dwell while flags toggle above the floor, a droop during a warning, group and all scope, level 0, and `WARN_LEVEL` and `WARN_SCOPE` written while a flag is high |
+| `droop:random_1`, `random_2`, `all` | 30,000 cycles of random droops, warning flags, settings writes (the warning scope and level included), current and thermal samples and resets against the bench model, and `all` runs every directed test then 10,000 random cycles |
 | `droop_warn:example`, `same_sample`, `window` | The statistics example of the specification (trips at samples 0 and 40, a crossing at 60, window 100), a trip and a crossing in one sample with and without an earlier trip, window 0, crossings 10 and 11 samples after a trip with window 10, and a crossing with no trip |
 | `droop_warn:blanking`, `hold`, `reset_full` | A decrease in the decision cycle, the last blanked cycle and the trip after it, a decrease while the count runs, blank 0, hold 0 and 10, release by rise code 0 and by enable off during a hold of 4095, and three resets under full-rate traffic with warnings on from cycle 0 |
 | `droop_warn:random_1`, `random_2`, `all` | 300,000 cycles of random issue rates, gating, settings writes, level steps, crossings and resets against the bench model, and `all` runs every directed test then 40,000 random cycles |
