@@ -8,6 +8,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 import post  # noqa: E402
+import test_warn_ref  # noqa: E402
 import warn_ref as wr  # noqa: E402
 from run_tests import parse_regs_header  # noqa: E402
 
@@ -344,6 +345,11 @@ def main():
     trace = [int(x) for x in args.trace.split(":")] if args.trace else None
     print(f"droop model: {len(events)} events up to tick {end_tick}", flush=True)
     page_problems = [f"WARN: {text}" for text in wr.header_mismatches(registers)]
+
+    # Run the warning model's self-tests first, all but the one that runs this script
+    ran, failures = test_warn_ref.run_checks(skip={"droop_model_warning_log"}, verbose=False)
+    print(f"droop model: {ran - len(failures)} of {ran} warning model self-tests passed", flush=True)
+    page_problems += failures
 
     # Group the inputs by tick, and the reads of the warning page and the group levels by setup phase
     by_tick = {}

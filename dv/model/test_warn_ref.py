@@ -436,17 +436,28 @@ def droop_model_warning_log():
         assert code == 1 and message in text, (old, text)
 
 
-def main():
-    failed = 0
+def run_checks(skip=(), verbose=True):
+    """Run every self-test not named in skip, and give the number run and the failures."""
+    failures = []
+    ran = 0
     for func in CHECKS:
+        if func.__name__ in skip:
+            continue
+        ran += 1
         try:
             func()
-            print(f"warning self-test {func.__name__}: pass", flush=True)
+            if verbose:
+                print(f"warning self-test {func.__name__}: pass", flush=True)
         except AssertionError as err:
-            failed += 1
-            print(f"warning self-test {func.__name__}: FAIL {err}", flush=True)
-    print(f"warning self-tests: {len(CHECKS) - failed} passed, {failed} failed")
-    return 1 if failed else 0
+            failures.append(f"warning self-test {func.__name__}: FAIL {err}")
+            print(failures[-1], flush=True)
+    return ran, failures
+
+
+def main():
+    ran, failures = run_checks()
+    print(f"warning self-tests: {ran - len(failures)} passed, {len(failures)} failed")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":

@@ -36,7 +36,8 @@ results with it on every epoch.
 Run the self-tests with `python3 dv/model/test_lat_ref.py` and
 `python3 dv/model/test_warn_ref.py`. The pre script of every epoch-loop test
 runs those of `test_lat_ref.py` first and refuses to write a program if one
-fails.
+fails. `droop_model.py` runs those of `test_warn_ref.py` first, all but the
+bench log that runs `droop_model.py` itself, and fails when one fails.
 
 ## Epoch-loop tests
 
