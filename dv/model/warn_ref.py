@@ -142,6 +142,8 @@ class Settings:
 
     def floors(self, flags):
         """Warning floor of every group channel from the flags the sequencer sees."""
+        if not any(flags):
+            return [0] * NGROUP
         result = []
         for g in range(NGROUP):
             high = any(flags[k] for k in range(NCLUSTER) if not self.scope_group or k // 4 == g)
@@ -211,36 +213,45 @@ class WarnUnit:
         counters whose WC write has its access phase in this cycle.
         """
         # Statistics stage on the trips and crossings of three cycles ago
-        trip_evt = [0] * NCLUSTER
-        hit_evt = [0] * NCLUSTER
-        unwarned_evt = [0] * NCLUSTER
-        for k in range(NCLUSTER):
-            self.window[k], self.credit[k], hit, unwarned = stats_next(
-                self.window[k], self.credit[k], self.trip[k], self.cross[k], cfg.window)
-            trip_evt[k] = self.trip[k]
-            hit_evt[k] = int(hit)
-            unwarned_evt[k] = int(unwarned)
+        quiet_stats = not (any(self.trip) or any(self.cross) or any(self.window))
+        if quiet_stats:
+            trip_evt = hit_evt = unwarned_evt = [0] * NCLUSTER
+        else:
+            trip_evt = [0] * NCLUSTER
+            hit_evt = [0] * NCLUSTER
+            unwarned_evt = [0] * NCLUSTER
+            for k in range(NCLUSTER):
+                self.window[k], self.credit[k], hit, unwarned = stats_next(
+                    self.window[k], self.credit[k], self.trip[k], self.cross[k], cfg.window)
+                trip_evt[k] = self.trip[k]
+                hit_evt[k] = int(hit)
+                unwarned_evt[k] = int(unwarned)
 
         # Counters take the pulses of this cycle after a clear
-        for name, pulses in zip(COUNTERS, self.pulses):
-            for k in range(NCLUSTER):
-                if (name, k) in clears:
-                    self.counters[name][k] = 0
-                self.counters[name][k] = min(COUNT_MAX, self.counters[name][k] + pulses[k])
         irq_set = any(self.pulses[0])
-        self.trips += sum(self.pulses[0])
-        self.hits += sum(self.pulses[1])
-        self.unwarned += sum(self.pulses[2])
+        if clears or irq_set or any(self.pulses[1]) or any(self.pulses[2]):
+            for name, pulses in zip(COUNTERS, self.pulses):
+                for k in range(NCLUSTER):
+                    if (name, k) in clears:
+                        self.counters[name][k] = 0
+                    self.counters[name][k] = min(COUNT_MAX, self.counters[name][k] + pulses[k])
+            self.trips += sum(self.pulses[0])
+            self.hits += sum(self.pulses[1])
+            self.unwarned += sum(self.pulses[2])
         self.pulses = (trip_evt, hit_evt, unwarned_evt)
 
         # Flags on the averages of W2 and the blanking counts of this cycle
         trip_now = [0] * NCLUSTER
-        for k in range(NCLUSTER):
-            d = self.fast[k] - self.slow[k]
-            self.flag[k], self.hold[k], tripped = flag_next(
-                self.flag[k], self.hold[k], d, cfg.rise[k], cfg.rearm[k], cfg.enable,
-                self.blank[k // 4] != 0, cfg.hold)
-            trip_now[k] = int(tripped)
+        if cfg.enable:
+            for k in range(NCLUSTER):
+                d = self.fast[k] - self.slow[k]
+                self.flag[k], self.hold[k], tripped = flag_next(
+                    self.flag[k], self.hold[k], d, cfg.rise[k], cfg.rearm[k], cfg.enable,
+                    self.blank[k // 4] != 0, cfg.hold)
+                trip_now[k] = int(tripped)
+        elif any(self.flag) or any(self.hold):
+            self.flag = [0] * NCLUSTER
+            self.hold = [0] * NCLUSTER
         self.trip = trip_now
         self.cross = list(cross)
 
@@ -258,10 +269,10 @@ class WarnUnit:
             self.slow = list(self.fast)
             self.loaded = 1
         elif self.loaded:
-            slow_shift = slow_shift_effective(cfg.fast_shift, cfg.slow_shift)
-            for k in range(NCLUSTER):
-                self.fast[k] = average_next(self.fast[k], self.rate[k], cfg.fast_shift)
-                self.slow[k] = average_next(self.slow[k], self.rate[k], slow_shift)
+            fast_shift = cfg.fast_shift
+            slow_shift = slow_shift_effective(fast_shift, cfg.slow_shift)
+            self.fast = [a - (a >> fast_shift) + (r << (8 - fast_shift)) for a, r in zip(self.fast, self.rate)]
+            self.slow = [a - (a >> slow_shift) + (r << (8 - slow_shift)) for a, r in zip(self.slow, self.rate)]
 
         # W1 takes this cycle's sample
         self.rate = list(rates)
