@@ -220,6 +220,22 @@ virtual class test_warn_base extends test_drp_base;
              values[1], second);
   endtask
 
+  // Reads of a list of registers set up two cycles apart from a tick, each compared
+  task expect_list_at(string what, string names[$], int elements[$], longint unsigned setup_tick,
+                      logic [31:0] expected[$]);
+    logic [13:0] addrs[$];
+    logic [31:0] values[$];
+    bit errors[$];
+    longint unsigned setups[$];
+    foreach (names[i]) addrs.push_back(14'(reg_addr(names[i], elements[i])));
+    env.apb.read_list(addrs, setup_tick, values, errors, setups);
+    foreach (values[i]) begin
+      if (errors[i]) error($sformatf("%s: %s[%0d] read answered PSLVERR", what, names[i], elements[i]));
+      check_eq($sformatf("%s: %s[%0d] set up in tick %0d", what, names[i], elements[i], setups[i]),
+               values[i], expected[i]);
+    end
+  endtask
+
   task expect_reg(string what, string reg_name, int element, logic [31:0] expected);
     logic [31:0] value;
     read(reg_name, value, element);

@@ -30,6 +30,7 @@ class test_warn_rise_zero_release extends test_warn_base;
     env.wait_tick(w + 2 + 2 * DWELL + 10);
     drain_expectations();
     warn_thresh(CLUSTER, RISE, REARM);
+    write("WARN_SCOPE", 0);
     settle();
   endtask
 

@@ -34,8 +34,8 @@ class test_warn_steady_one_trip extends test_warn_base;
     activity_at(t, CLUSTER, 1000);
     expect_all(t + PORT_DELAY - 1, 0, 0);
     expect_all(t + PORT_DELAY, 2);
-    expect_read_at("flag before its cycle", "WARN_TRIPPED", 0, t + FLAG_DELAY - 1, 0);
-    expect_read_at("count before its cycle", "WARN_COUNT", CLUSTER, t + COUNT_DELAY - 1, 0);
+    expect_list_at("cycles before the flag and the count", '{"WARN_TRIPPED", "WARN_COUNT"},
+                   '{0, CLUSTER}, t + FLAG_DELAY - 1, '{0, 0});
     env.wait_cycles(LONG_WAIT);
     drain_expectations();
     expect_quiet_groups("after the load settled");
@@ -59,8 +59,8 @@ class test_warn_steady_one_trip extends test_warn_base;
     for (int k = 0; k < NCLUSTER; k++) activity_at(t, k, 1000);
     expect_all(t + PORT_DELAY - 1, 0, 0);
     expect_all(t + PORT_DELAY, 2);
-    expect_read_at("flags in their cycle", "WARN_TRIPPED", 0, t + FLAG_DELAY, 32'hFFFF);
-    expect_read_at("count in its cycle", "WARN_COUNT", 0, t + COUNT_DELAY, 1);
+    expect_list_at("cycles of the flags and the count", '{"WARN_TRIPPED", "WARN_COUNT"}, '{0, 0},
+                   t + FLAG_DELAY, '{32'hFFFF, 1});
     env.wait_cycles(LONG_WAIT);
     drain_expectations();
     expect_quiet_groups("after every cluster settled");
