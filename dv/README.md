@@ -554,6 +554,37 @@ from the specification.
 | `spec_reset_edges` | Every output other than the APB response in every reset cycle and in cycle 0, over the power-up reset and three resets in traffic. In the first reset cycle the outputs must show what operation without the reset gives: a droop crossing placed so that its landing and epoch cycle 3 fall in that cycle (every core at the new level with its update bit high, `o_core_epoch` high), held P-states, `o_irq`, regulator and PLL codes, and a regulator and a PLL request raised three cycles before the reset. In every later reset cycle and in cycle 0 every output is 0, `o_vreg_code` and `o_pll_code` included. `o_pready`, `o_pslverr` and `o_prdata` are checked just before every rising edge of every reset cycle, with a read of `ID` in the access phase of each first reset cycle |
 | `spec_drp_status_timing` | `DRP_TRIPPED` and `DRP_GROUP_LEVEL` read in pairs set up two cycles apart around a crossing at sample t, the re-arm that follows it and a rail-current trip in cycle s: `DRP_TRIPPED` reads the old state in t + 1 and the new one in t + 2 for a trip and for a re-arm, and `DRP_GROUP_LEVEL` the old level in t + 2 and the new one in t + 3, and for the current trip the old level in s and the new one in s + 1 |
 
+## Early droop warning tests
+
+These tests are listed in `dv/tests/top/warn.tests` and run in both builds
+with the droop model as their post script, so every throttle change at the
+ports is compared with the model. Each test also checks its own cases at
+exact cycles, typed from the Early droop warning section of the interface
+specification: a warning trip of sample t at the ports in t + 7, a flag in
+`WARN_TRIPPED` from a read set up in t + 3, a count from t + 5, and a flag
+dropped by a write from the second cycle after its access phase. Most tests
+force the cluster rates (`force_cluster_rate`) and the detector codes, so
+the averages start exactly at the rate of sample 0, and use a fast shift of
+0 and a slow shift of 4, with which a step of the rise code plus two trips
+on its first sample. A pulse of a few samples makes the fall after it
+re-arm the flag as soon as its hold count has run out.
+
+| Test | Checks |
+|---|---|
+| `warn_steady_one_trip` | Rates from the core model. One cluster and then all 16 step from idle to full activity, so the floor at level 2 lowers their rates to 11 per core and its release raises them again. Every group is at level 2 seven cycles after the step, each cluster counts exactly one trip, and after 6,000 cycles every group is back at 0 |
+| `warn_droop_ramp_floor` | A droop at level 6 with a warning held under it at level 2 and then 4 (hold 600, dwell 24). The ramp steps one level per dwell down to the floor, holds there with `DRP_GROUP_LEVEL` at the floor, and steps on from the cycle the flag drops |
+| `warn_rise_zero_release` | A rise code of 0 written to a holding cluster in both scopes: `WARN_TRIPPED` reads 0 from the second cycle after the access phase, which is the first dwell cycle of the ramp at the ports. A step under rise code 0 trips nothing, and writing the code back while the rise lasts trips at the ports six cycles after the write |
+| `warn_reset_enable` | Every cluster trips under full activity, then a reset with the floor up and the rates throttled, and `WARN_CTRL` written with its setup phase in cycle 0. `WARN_AVG` reads 60 per cluster from cycle 3, and no cluster trips or counts for 2,000 cycles, also with every rise code at 1 |
+| `warn_window_two_trips` | Trips at samples t and t + 40 and crossings at t + 60, t + 80 and t + 200 with a window of 100 and `WARN_LEVEL` 0: `WARN_COUNT` 2, `WARN_HIT` 1 and `DRP_UNWARNED` 1, each read on both sides of its first cycle. A window of 0 leaves a crossing one sample after a trip unwarned |
+| `warn_same_sample_cross` | A trip and a crossing of severity 1 in one sample: level 1 at t + 6 and 2 at t + 7, the crossing unwarned and the next one a hit. A warning of sample t and a crossing of sample t + 1 reach the channel in one cycle, which goes straight to the larger level at t + 7, and a droop above the floor ramps down from it |
+| `warn_during_release` | With `WARN_BLANK` 20, a rise decided in the last blanked cycle trips one sample late and one decided in the cycle of a decrease trips on time. With blanking off, a warning while the ramp is above the floor leaves the ramp's steps where they were, and a floor of 3 raises a ramp at 2 at sample plus 7 |
+| `warn_droop_during_warning` | A warning holds every group at 2, a droop in group scope raises its group to 5 at sample plus 6 and escalates to 7, a crossing of severity 1 in another group changes nothing, and the droop group ramps down to the floor |
+| `warn_gate_wake` | A core gated and woken while its cluster holds: the fast average drops by the gated core and returns, the wake is not a trip and the floor leaves after its hold. A core gated until the averages settle trips on its wake sample |
+| `warn_settings_writes` | `WARN_SHIFT` written during a step, with every `WARN_AVG` read compared with the averages of the specification's update. `WARN_LEVEL` raised and lowered, `WARN_SCOPE` set and cleared, `WARN_HOLD`, `WARN_BLANK` and `WARN_WINDOW` written while their counts run, `WARN_CTRL.ENABLE` cleared while a flag holds and set during a rise, and a re-arm code raised while the flag waits on it, each at the cycle the specification gives |
+| `warn_reset_access` | A reset in mid-warning with reads set up from cycle 0 (flags, group level, averages of sample 0, counters, settings), a write and a read whose access phase is cycle 0 (`PSLVERR`, nothing changed), and an enable set up in cycle 0 with a step on sample 1, which reaches the ports in cycle 8 |
+| `warn_counter_saturation` | 1,000 trips each followed by a hitting crossing, then up to 65,534, 65,535 and beyond for `WARN_COUNT` and `WARN_HIT`, and for `DRP_UNWARNED` with a window of 0. A clear in the cycle of a pulse reads 1, a clear one cycle later reads 0 |
+| `warn_page_map` | Every word from 0x1000 to 0x13FC read after reset, written with all ones and read again, against the register table of the specification and the header. Every 64th word from 0x1400 to 0x3FFC, the last word and 64 random words answer `PSLVERR` to reads and writes. `IRQ_STATUS.WARN_TRIP` reads 0 in t + 4 and 1 in t + 5, `o_irq` follows it and falls after the clear, and another enable leaves it low. `LOCK.CT` leaves the page writable, `LOCK.DRP` refuses every warning setting and not the counters |
+
 ## Droop model
 
 `dv/model/droop_model.py` replays a `bench.log` through a cycle model of the
