@@ -224,7 +224,7 @@ class test_warn_page_map extends test_warn_base;
     write("IRQ_ENABLE", 32'h1 << 10);
     t = env.tick + 10;
     pulse(t, CLUSTER, 12, 4);
-    env.wait_cycles(20);
+    env.wait_tick(t + 25);
     for (longint unsigned i = t; i < t + 20; i++) expect_irq("trip not enabled", i, 0);
     expect_trip_bit("trip not enabled", 0, 1);
     write("IRQ_ENABLE", 0);

@@ -16,6 +16,7 @@ class test_warn_reset_access extends test_warn_base;
     longint unsigned setups[$];
     note("reset in mid-warning, reads set up from cycle 0");
     write("WARN_HOLD", 500);
+    warn_shift(0, 4);
     write("WARN_CTRL", 1);
     t = env.tick + 10;
     pulse(t, CLUSTER, 12, 4);

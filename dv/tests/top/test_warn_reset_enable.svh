@@ -36,15 +36,15 @@ class test_warn_reset_enable extends test_warn_base;
     env.reset_at(r, RESET_CYCLES);
     c0 = r + RESET_CYCLES;
 
+    // No floor, no flag and no count anywhere
+    for (longint unsigned i = 1; i <= WATCH / 50; i++) expect_all(c0 + 50 * i, 0, 0);
+
     // Enable with the setup phase in cycle 0, in force from cycle 2
     env.apb.write(14'(reg_addr("WARN_CTRL")), 1, slverr, 4'hf, -1, c0);
     if (slverr) error("WARN_CTRL write set up in cycle 0 answered PSLVERR");
     expect_read_at("averages after reset", "WARN_AVG", 0, c0 + 3, FULL_AVG << 16 | FULL_AVG);
     if (low_rise)
       for (int k = 0; k < NCLUSTER; k++) warn_thresh(k, 1, 1);
-
-    // No floor, no flag and no count anywhere
-    for (longint unsigned i = 1; i <= WATCH / 50; i++) expect_all(c0 + 50 * i, 0, 0);
     for (int i = 0; i < 5; i++) begin
       read("WARN_TRIPPED", value);
       check_eq("WARN_TRIPPED after reset", value, 0);
