@@ -1,4 +1,4 @@
-// Statistics counters counted exactly, saturated at 0xFFFF, and cleared against a pulse in one cycle
+// Warning statistics counters at saturation
 class test_warn_counter_saturation extends test_warn_base;
 
   localparam int CLUSTER = 5;

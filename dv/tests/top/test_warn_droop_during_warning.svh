@@ -1,4 +1,4 @@
-// Droops of one group while a warning holds every group at the floor
+// Droops during a warning
 class test_warn_droop_during_warning extends test_warn_base;
 
   localparam int DWELL = 20;

@@ -1,4 +1,4 @@
-// A droop release ramp from level 6 stops at the warning floor until the warning re-arms
+// Droop ramp down to the warning floor
 class test_warn_droop_ramp_floor extends test_warn_base;
 
   localparam int DWELL = 24;

@@ -1,4 +1,4 @@
-// Warnings during a droop release ramp: blanking edges, a floor below the ramp and a raise above it
+// Warnings during a release ramp
 class test_warn_during_release extends test_warn_base;
 
   localparam int DWELL = 30;

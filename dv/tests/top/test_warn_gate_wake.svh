@@ -1,4 +1,4 @@
-// A core gated and woken while its cluster's warning holds, and a wake that trips
+// Core gated and woken in a warning
 class test_warn_gate_wake extends test_warn_base;
 
   localparam int DWELL = 16;

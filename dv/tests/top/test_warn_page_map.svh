@@ -1,4 +1,4 @@
-// Every word of the warning page, a sample of the unmapped space above it, the DRP lock and IRQ bit 11
+// Warning register page
 class test_warn_page_map extends test_warn_base;
 
   localparam int PAGE = 'h1000;

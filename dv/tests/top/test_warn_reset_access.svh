@@ -1,4 +1,4 @@
-// Resets in mid-warning with APB accesses in the first cycle after them
+// Reset in mid-warning with APB accesses
 class test_warn_reset_access extends test_warn_base;
 
   localparam int RESET_CYCLES = 3;

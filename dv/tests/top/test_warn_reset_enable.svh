@@ -1,4 +1,4 @@
-// A reset under full-rate traffic with the floor up, warnings enabled at once after it, trips nothing
+// Reset under full-rate traffic, then enable
 class test_warn_reset_enable extends test_warn_base;
 
   localparam int FULL_AVG = 256 * 60;

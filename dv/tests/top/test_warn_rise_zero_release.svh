@@ -1,4 +1,4 @@
-// A rise code of 0 written to a holding cluster releases its floor, and no trip follows while it holds
+// Floor released by a rise code of 0
 class test_warn_rise_zero_release extends test_warn_base;
 
   localparam int DWELL = 20;

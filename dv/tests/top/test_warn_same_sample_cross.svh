@@ -1,4 +1,4 @@
-// A warning trip and a droop crossing of one cluster in one sample, and both sources in one cycle
+// Warning trip and droop crossing in one sample
 class test_warn_same_sample_cross extends test_warn_base;
 
   localparam int DWELL = 16;

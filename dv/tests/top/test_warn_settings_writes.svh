@@ -1,4 +1,4 @@
-// Every warning setting written while warnings hold or counts run
+// Warning settings written while warnings hold
 class test_warn_settings_writes extends test_warn_base;
 
   localparam int DWELL = 20;

@@ -1,4 +1,4 @@
-// One trip from a step to a steady full-rate load, with the cores' rates following the throttle
+// One trip on a steady full-rate load
 class test_warn_steady_one_trip extends test_warn_base;
 
   localparam int CLUSTER = 6;

@@ -1,4 +1,4 @@
-// Two trips inside one window and the crossings after them, counted per sample
+// Two trips in one window
 class test_warn_window_two_trips extends test_warn_base;
 
   localparam int CLUSTER = 7;
