@@ -18,6 +18,15 @@ run in the rail build. M86 to M89 are the rows of the telemetry tree
 lat_tlm_tree.sv`. They run on `tlm_tree:random` in the rail build, the test
 that the draw names for that file.
 
+M94 to M101 were drawn for the early droop warning, half in control and
+half in data lines: four from the warning unit (`lat_droop_warn.sv`, run on
+`droop_warn:all`), two from the sequencer's floor lines (`lat_droop_seq.sv`
+with `--match "warn|floor"`, run on `droop:all`) and two from the warning
+register sub-block (`lat_regs_warn.sv`, run on `regs:warn_counters`). M101
+turns the counter index `i_addr - 0x40` into `i_addr + 0x40`, which is the
+same 6-bit index because 0x40 is a multiple of 64, and the default eqy setup
+proves it equivalent.
+
 M90 to M93 were written by hand rather than drawn, each for a check that no
 drawn row showed to be needed, and the `# Highest id issued:` line was
 raised to M93 with them. Their operators follow the draw's list where one
