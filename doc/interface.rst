@@ -3121,8 +3121,8 @@ It reads the same from the first cycle after reset, and a write to it answers
      - 64
    * - [27:24]
      - ``MINOR``, minor version
-     - 0
-     - 0
+     - 1
+     - 1
    * - [30:28]
      - ``MAJOR``, major version
      - 1
@@ -3132,7 +3132,9 @@ It reads the same from the first cycle after reset, and a write to it answers
      - 0
      - 1
 
-The word is 0x10041040 in the rail build and 0x90404040 in the ivr build.
+The word is 0x11041040 in the rail build and 0x91404040 in the ivr build.
+Version 1.1 added the early droop warning and its register page to version
+1.0.
 
 Register map
 ~~~~~~~~~~~~
@@ -3211,7 +3213,7 @@ its word.
      - ``BUILD_ID``
      - RO
      - --
-     - 0x10041040 (rail), 0x90404040 (ivr)
+     - 0x11041040 (rail), 0x91404040 (ivr)
      - Build, version and domain counts, see Build identification
    * - 0x040
      - ``IRQ_STATUS``

@@ -151,9 +151,9 @@ module lat_regs
   // Identifier
   localparam data_t ID_VALUE = 32'h4C41_5401;
 
-  // Build identification, version 1.0
+  // Build identification, version 1.1
   localparam int BUILD_MAJOR = 1;
-  localparam int BUILD_MINOR = 0;
+  localparam int BUILD_MINOR = 1;
   localparam data_t BUILD_ID_VALUE = {
     BUILD_VARIANT == VARIANT_IVR, 3'(BUILD_MAJOR), 4'(BUILD_MINOR), 8'(NV), 8'(NF), 8'(NCORE)
   };

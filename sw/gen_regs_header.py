@@ -22,7 +22,7 @@ r("WIN_LONG_LAST_HI", 0x02C, "RO", "NONE", "0x0u", "0xFFFFFFFFu")
 r("WIN_LONG_NEXT_LO", 0x030, "RO", "NONE", "0x4000u", "0xFFFFFFFFu", read="HOLD")
 r("WIN_LONG_NEXT_HI", 0x034, "RO", "NONE", "0x0u", "0xFFFFFFFFu")
 build = [("CORES",0,8),("FDOMS",8,8),("VDOMS",16,8),("MINOR",24,4),("MAJOR",28,3),("VARIANT",31,1)]
-r("BUILD_ID", 0x038, "RO", "NONE", {"rail": "0x10041040u", "ivr": "0x90404040u"}, "0xFFFFFFFFu", fields=build)
+r("BUILD_ID", 0x038, "RO", "NONE", {"rail": "0x11041040u", "ivr": "0x91404040u"}, "0xFFFFFFFFu", fields=build)
 irq = [("TLM_MISSING",0,1),("TLM_OOS",1,1),("CAP_SAT_HI",2,1),("CAP_SAT_LO",3,1),("FLOOR_LIMIT",4,1),("DVFS_ERR",5,1),("ACK_UNEXPECTED",6,1),("THERM_OVER",7,1),("CUR_TRIP",8,1),("DRP_CROSS",9,1),("EVT_OVERFLOW",10,1),("WARN_TRIP",11,1)]
 r("IRQ_STATUS", 0x040, "W1C", "NONE", "0x0u", "0x00000FFFu", fields=irq)
 r("IRQ_ENABLE", 0x044, "RW", "DIRECT", "0x0u", "0x00000FFFu", fields=irq)

@@ -23,10 +23,10 @@ FIELDS = (
 )
 
 MAJOR = 1
-MINOR = 0
+MINOR = 1
 
 # Words stated beside the field table, compared with the packed fields
-STATED = {"rail": 0x10041040, "ivr": 0x90404040}
+STATED = {"rail": 0x11041040, "ivr": 0x91404040}
 
 
 def field_values(variant):

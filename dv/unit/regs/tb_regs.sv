@@ -538,7 +538,7 @@ module tb_regs;
     logic [31:0] data;
     logic        irq_before;
     settings_t   settings_before;
-    expected = BUILD_VARIANT == VARIANT_IVR ? 32'h9040_4040 : 32'h1004_1040;
+    expected = BUILD_VARIANT == VARIANT_IVR ? 32'h9140_4040 : 32'h1104_1040;
 
     // Read in the first cycle after reset
     $display("[%0d] BUILD_ID in the first cycle after reset, expecting 0x%08h", cycle, expected);
