@@ -152,7 +152,7 @@ class test_warn_page_map extends test_warn_base;
     read_page();
   endtask
 
-  // Every 64th word from 0x1400 up and 64 random words, read and written
+  // Every 16th word from 0x1400 up and 64 random words, read and written
   task unmapped_space();
     logic [31:0] value;
     bit slverr;
