@@ -102,8 +102,6 @@ endif
 # The placer fits about ten pins on each micrometre of the edge.
 PART_UTIL_estimator = $(if $(filter ivr,$(VARIANT)),14,25)
 PART_UTIL_tlm_tree = 28
-# The sequencer's whole settings structs are pins of its small partition, so its die is
-# sized for the pins rather than the cells
 PART_UTIL_droop_seq = 35
 PART_UTIL_thr_tree = $(if $(filter ivr,$(VARIANT)),18,50)
 PART_UTIL_regs_tables = 3
@@ -112,7 +110,7 @@ PART_UTIL_alloc_level = $(if $(filter ivr,$(VARIANT)),45,)
 PART_UTIL_alloc_publish = $(if $(filter ivr,$(VARIANT)),45,)
 PART_UTIL_alloc_ptab = $(if $(filter ivr,$(VARIANT)),55,40)
 PART_UTIL_regs_direct = $(if $(filter ivr,$(VARIANT)),38,55)
-PART_UTIL_regs = $(if $(filter ivr,$(VARIANT)),10,15)
+PART_UTIL_regs = $(if $(filter ivr,$(VARIANT)),5,11)
 PART_UTIL_regs_evt = 20
 PART_UTIL_sync_vreg = 5
 PART_UTIL_sync_pll = 5
