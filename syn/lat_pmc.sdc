@@ -156,9 +156,9 @@ set settle_table {
         lat_cut_u_direct__o_hit lat_cut_u_direct__o_read_only lat_cut_u_direct__o_vf_entry
         lat_cut_u_direct__o_lock* lat_cut_u_direct__o_value*
         lat_cut_u_evt__o_hit lat_cut_u_evt__o_read_only lat_cut_u_evt__o_value*
-        lat_cut_u_warn__o_hit lat_cut_u_warn__o_read_only lat_cut_u_warn__o_lock*
-        lat_cut_u_warn__o_value*}
+        lat_cut_u_warn__o_hit lat_cut_u_warn__o_read_only lat_cut_u_warn__o_lock*}
   0.75 {o_evt_pop i_pop}
+  0.78 {lat_cut_u_warn__o_value*}
 }
 # Ports of the register sub-blocks as partitions, named from their own side.
 # The decode of each sub-block is read from the address in the setup phase
@@ -171,7 +171,11 @@ set settle_table {
 # block's input budget, and the read strobe is three gates after PSEL,
 # PENABLE and PWRITE. The lock bits of the event sub-block are flops and
 # keep the default. The warning sub-block decodes and reads in the setup
-# phase like the direct one, so it takes the same budgets.
+# phase like the direct one, so it takes the same budgets, except that its
+# read value settles at 78%. Its read selects one of 91 words (48 of them
+# counters) and needed 766 ps from the address in its first routed layout,
+# 16 ps more than the 70% budget leaves, while lat_regs only passes the value
+# through its decode to the read flops.
 if {$design in {lat_regs_tables lat_regs_limits lat_regs_direct lat_regs_evt lat_regs_warn}} {
   lappend settle_table 0.36 {i_addr*} 0.42 {i_read_setup} \
     0.45 {i_clear_mask* i_set_mask* i_write} 0.50 {i_write_value*} \
@@ -186,8 +190,10 @@ if {$design in {lat_regs_tables lat_regs_limits lat_regs_direct lat_regs_evt lat
 # phase.
 if {$design eq "lat_regs_tables"} {
   lappend settle_table 0.30 {i_alloc_target*} 0.35 {o_value* o_base*} 0.45 {i_setup}
-} elseif {$design in {lat_regs_limits lat_regs_direct lat_regs_evt lat_regs_warn}} {
+} elseif {$design in {lat_regs_limits lat_regs_direct lat_regs_evt}} {
   lappend settle_table 0.70 {o_value* o_base*}
+} elseif {$design eq "lat_regs_warn"} {
+  lappend settle_table 0.78 {o_value*}
 }
 # The limit loads are the window boundaries (50%) gated by the pending
 # commit groups
