@@ -37,7 +37,7 @@ VERILATOR_OPTIONS = ["--output-groups 0", "-MAKEFLAGS OPT_FAST=-O1"]
 STAT_TOTALS = {"wires", "ports", "cells", "submodules", "memories", "processes"}
 
 # Droop path and whole epoch loop, each checked by its own model
-DEFAULT_TESTS = "^(droop_during_vramp|ep_random_a|ep_alloc_reset)$"
+DEFAULT_TESTS = "^(droop_during_vramp|ep_random_a|ep_alloc_reset|warn_steady_one_trip|warn_droop_ramp_floor)$"
 
 # Event-log data register, read in cycle 0
 DEFAULT_READ_ADDR = "ec0"

@@ -902,14 +902,16 @@ machine has less than 3 GB of available memory (`--min-free-gb`), and a
 stopped step fails the check.
 
 No test of the list is checked by both the droop model and the reference
-model, so two tests are run, and a third resets the block around the
-allocator run:
+model, so two tests are run, a third resets the block around the
+allocator run, and two more run the early droop warning:
 
 | Test | Reason |
 |---|---|
 | `droop_during_vramp` | Crossings on every group while a regulator slews and a PLL waits for its lock. The test checks level 2 exactly 6 cycles after each crossing, the droop model checks every `THR` line at the core ports, and the handshake checks and safety monitor run throughout |
 | `ep_random_a` | 20 epochs of the whole epoch loop with the epoch-group settings, limits, gating and activity changed by register writes every epoch. Telemetry, estimator, averages, PI loop, allocator, P-state commands and DVFS handshakes all run, and `ep_check.py` compares every result register with the reference model bit for bit, the estimator included |
 | `ep_alloc_reset` | Resets before, inside and at the end of allocator runs, with every segment after a reset checked against the reference model by `ep_reset_check.py` |
+| `warn_steady_one_trip` | One warning on a steady full-rate load, with the averages, the trip, the floor at every port 7 cycles after the sample, the blanked release ramp and the counters checked by the droop model |
+| `warn_droop_ramp_floor` | A droop ramp from level 6 under a held warning, stepping one level per dwell down to the warning floor and to 0 after the re-arm, checked at the ports and by the droop model |
 
 `GLS_TESTS=<regex>` runs other top-level tests instead.
 
