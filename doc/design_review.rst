@@ -4,7 +4,8 @@ Design review
 The plan was reviewed independently before any RTL was written, and
 concrete cases were worked through it. A second review of the
 plan added five cases, and rows 18 to 23 are faults found later in the
-design itself. After the changes of rows 21 and 22, the DVFS sequencer's
+design itself. The early droop warning had its own review, in the last
+table. After the changes of rows 21 and 22, the DVFS sequencer's
 specification and RTL were read again by a reader who had no part in them,
 working through the cycles in which an acknowledge, a timeout, a register
 write, a grant or a reset meet. That read found no departure from the
@@ -325,3 +326,78 @@ the cases found.
      - The cell counts of the allocator partitions from
        ``make pnr PNR_STEP=synth``, and the phase assertions
        (``a_*_at_spec``) of ``lat_alloc_rail``
+
+Early droop warning
+-------------------
+
+The early droop warning was planned as the first later feature. A reader
+who had no part in its plan worked concrete cases through it and
+recomputed its budgets before the specification was written, and found the
+six cases below. Each changed the plan, and the specification follows the
+changed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - The issue rate is the throttled rate. On a steady full-rate load a
+       trip at level 2 lowers the rate, the cluster re-arms, the ramp's step
+       to level 1 raises the rate and the rise trips again, every 140 cycles
+       for ever. With scope all, every step of a droop ramp re-trips a
+       warning and holds the droop level.
+     - High
+     - Trips of a group's clusters are blanked for ``WARN_BLANK`` cycles
+       after every level decrease of that group. A warning is a floor at
+       ``WARN_LEVEL`` and never holds a channel above it. The bench's cores
+       lower their issue rate with their throttle level.
+     - ``warn_steady_one_trip``, ``warn_droop_ramp_floor``, ``droop:warn``.
+       ``make formal``, ``droop_ramp``
+   * - W2
+     - ``WARN_RISE`` written to 0 on a cluster holding a warning leaves the
+       re-arm range empty, and a steady rate then holds the group at the
+       warning level for ever.
+     - Medium
+     - A rise code of 0 releases the cluster's flag in the next cycle. The
+       effective re-arm code is ``max(1, min(WARN_REARM, WARN_RISE))``.
+     - ``warn_rise_zero_release``
+   * - W3
+     - The cluster sum, subtract, variable shift and add in one stage take
+       2.5 to 2.9 ns against a 2.5 ns period, and the average's recurrence
+       cannot be pipelined.
+     - Medium
+     - The cluster sums are formed in their own stage (W1). The slow shift
+       is at most 7 with 8 fractional bits (14-bit state), and the update is
+       one carry-save add.
+     - ``make synth`` of both builds, the unit's own synthesis in
+       ``make pnr PART=droop_warn`` and its routed layout at both corners
+   * - W4
+     - After a reset in mid-traffic both averages start at 0, so an enable
+       early in boot trips all 16 clusters at once.
+     - Low
+     - Both averages load the first cluster rate after reset.
+     - ``warn_reset_enable``, ``droop_warn:reset_full``
+   * - W5
+     - Counting one hit per trip needs a record of every pending trip.
+       Trips at samples 0 and 40 and a crossing at 60 give 2 by the plan's
+       rule and 1 with one timer, so a model written from the plan disagrees
+       with the RTL.
+     - Low
+     - A hit is a crossing within ``WARN_WINDOW`` cycles of the cluster's
+       latest trip, at most one per trip, held by one window count and one
+       credit flag per cluster.
+     - ``warn_window_two_trips``, ``droop_warn:example``
+   * - W6
+     - A warning or droop that raises no level changes no port, so a
+       latency count that includes it checks only that the level is at
+       least the expected one, and a broken path passes.
+     - Low
+     - Only events that raise the level in force count toward the 10,000,
+       and the run reports how many counted.
+     - ``long_run``, whose post script counts only raising events and
+       fails below 10,000 warnings. ``make formal``, ``warn_latency``
