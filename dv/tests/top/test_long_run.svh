@@ -1,5 +1,91 @@
-// Long run of seeded droops with window boundary checks
+// Long run of seeded droops and warnings with window boundary checks
 class test_long_run extends test_drp_base;
+
+  // Step one cluster at a time from low to high activity while its groups sit quiet at level 0
+  class warn_step_hook extends lat_hook;
+    lat_rng pick;
+    bit active;
+    bit scope_group;
+    int blank_max = 256;
+    int low_hold = 300;
+    int gap_min = 200;
+    int gap_max = 1000;
+    int low_activity[NCLUSTER];
+    bit high[NCLUSTER];
+    longint unsigned changed[NCLUSTER];
+    longint unsigned high_until[NCLUSTER];
+    int last_level[NGROUP];
+    longint unsigned quiet_from[NGROUP];
+    longint unsigned next_try;
+    longint unsigned steps;
+    longint unsigned raises_seen;
+    longint unsigned step_tick[$];
+    logic [NGROUP-1:0] step_groups[$];
+
+    function new(longint unsigned seed);
+      pick = new(seed);
+      foreach (low_activity[k]) low_activity[k] = pick.range(100, 350);
+    endfunction
+
+    function void start(lat_env env);
+      for (int k = 0; k < NCLUSTER; k++) env.cores.set_cluster_activity(k, low_activity[k]);
+    endfunction
+
+    virtual function void cycle(lat_env env);
+      int level;
+      int k;
+      logic [NGROUP-1:0] groups;
+      logic [NGROUP-1:0] rose;
+      if (env.in_reset) return;
+
+      // Follow the level of each group at the ports
+      rose = '0;
+      for (int g = 0; g < NGROUP; g++) begin
+        level = int'(env.vif.core_thr_level[16*g]);
+        rose[g] = level > last_level[g];
+        if (level != 0) quiet_from[g] = env.tick + 1;
+        last_level[g] = level;
+      end
+
+      // Count a raise of a stepped group 7 to 40 cycles after the step
+      while (step_tick.size() > 0 && env.tick > step_tick[0] + 40) begin
+        void'(step_tick.pop_front());
+        void'(step_groups.pop_front());
+      end
+      foreach (step_tick[i]) begin
+        if (env.tick >= step_tick[i] + 7 && (rose & step_groups[i]) != '0) begin
+          raises_seen++;
+          step_groups[i] = '0;
+        end
+      end
+
+      // Return clusters to their low activity
+      for (k = 0; k < NCLUSTER; k++) begin
+        if (high[k] && env.tick >= high_until[k]) begin
+          env.cores.set_cluster_activity(k, low_activity[k]);
+          high[k] = 0;
+          changed[k] = env.tick;
+        end
+      end
+
+      // Step one settled cluster whose groups in scope are quiet and past blanking
+      if (!active || env.tick < next_try) return;
+      k = pick.range(0, NCLUSTER - 1);
+      if (high[k] || env.tick < changed[k] + longint'(low_hold)) return;
+      groups = scope_group ? NGROUP'(1) << (k / 4) : '1;
+      for (int g = 0; g < NGROUP; g++)
+        if (groups[g] && (last_level[g] != 0 || env.tick < quiet_from[g] + longint'(blank_max) + 8))
+          return;
+      env.cores.set_cluster_activity(k, pick.range(900, 1000));
+      high[k] = 1;
+      changed[k] = env.tick;
+      high_until[k] = env.tick + longint'(pick.range(100, 600));
+      steps++;
+      step_tick.push_back(env.tick);
+      step_groups.push_back(groups);
+      next_try = env.tick + longint'(pick.range(gap_min, gap_max));
+    endfunction
+  endclass
 
   longint unsigned cycles = 10000000;
   int events = 10000;
@@ -16,6 +102,11 @@ class test_long_run extends test_drp_base;
   longint unsigned events_seen;
   longint unsigned entries_drained;
   longint unsigned drains;
+  int warnings = 10000;
+  lat_rng warn_pick;
+  warn_step_hook stepper;
+  int warn_blank;
+  int warn_rewrites;
 
   virtual function void configure();
     droop_t droop;
@@ -24,8 +115,13 @@ class test_long_run extends test_drp_base;
     int kind;
     void'($value$plusargs("CYCLES=%d", cycles));
     void'($value$plusargs("EVENTS=%d", events));
+    void'($value$plusargs("WARNINGS=%d", warnings));
     pick = new(env.seed ^ 64'h10);
     drain_pick = new(env.seed ^ 64'h20);
+    warn_pick = new(env.seed ^ 64'h30);
+    stepper = new(env.seed ^ 64'h40);
+    stepper.start(env);
+    env.hooks.push_back(stepper);
     env.max_ticks = cycles + 100000;
     env.detector.noise_amp = 0;
     env.adc.enable = 0;
@@ -120,6 +216,84 @@ class test_long_run extends test_drp_base;
     if (value[10]) write("IRQ_STATUS", 32'h400);
   endtask
 
+  // Write the rise and re-arm codes of one cluster
+  task warn_thresh(int cluster);
+    int rise;
+    int rearm;
+    rise  = warn_pick.range(5, 10);
+    rearm = warn_pick.range(1, 6);
+    write("WARN_THRESH", 32'(rearm << 8 | rise), cluster);
+  endtask
+
+  // Blanking that the stepper waits out, the longer of the old and new count
+  task warn_blank_write(int value);
+    int longer;
+    longer = value > warn_blank ? value : warn_blank;
+    stepper.blank_max = longer;
+    write("WARN_BLANK", 32'(value));
+    env.wait_cycles(longer + 1);
+    warn_blank = value;
+    stepper.blank_max = value;
+  endtask
+
+  // Warning settings at the start, with every floor level above 0
+  task warn_setup();
+    for (int k = 0; k < NCLUSTER; k++) warn_thresh(k);
+    write("WARN_LEVEL", 32'(warn_pick.range(1, 7)));
+    stepper.scope_group = warn_pick.chance(700);
+    write("WARN_SCOPE", 32'(stepper.scope_group));
+    write("WARN_HOLD", 32'(warn_pick.range(16, 128)));
+    warn_blank = warn_pick.range(32, 256);
+    stepper.blank_max = warn_blank;
+    write("WARN_BLANK", 32'(warn_blank));
+    write("WARN_WINDOW", 32'(warn_pick.range(0, 4095)));
+    write("WARN_CTRL", 1);
+    stepper.active = 1;
+  endtask
+
+  // Rewrite one warning setting now and then
+  task warn_traffic();
+    bit scope;
+    int off_cycles;
+    int fast;
+    int slow;
+    forever begin
+      env.wait_cycles(warn_pick.range(20000, 60000));
+      warn_rewrites++;
+      case (warn_pick.range(
+          0, 7
+      ))
+        0: write("WARN_LEVEL", 32'(warn_pick.range(1, 7)));
+        1: begin
+          // Wait for quiet groups under both scopes until the new one is in force
+          scope = warn_pick.chance(700);
+          stepper.scope_group = 0;
+          write("WARN_SCOPE", 32'(scope));
+          env.wait_cycles(1);
+          stepper.scope_group = scope;
+        end
+        2: warn_thresh(warn_pick.range(0, NCLUSTER - 1));
+        3: write("WARN_HOLD", 32'(warn_pick.range(16, 128)));
+        4: warn_blank_write(warn_pick.range(32, 256));
+        5: write("WARN_WINDOW", 32'(warn_pick.range(0, 4095)));
+        6: begin
+          fast = warn_pick.range(0, 3);
+          slow = warn_pick.range(3, 7);
+          write("WARN_SHIFT", 32'(slow << 4 | fast));
+        end
+        default: begin
+          off_cycles = warn_pick.range(100, 2000);
+          stepper.active = 0;
+          write("WARN_CTRL", 0);
+          env.wait_cycles(off_cycles);
+          write("WARN_CTRL", 1);
+          env.wait_cycles(1);
+          stepper.active = 1;
+        end
+      endcase
+    end
+  endtask
+
   // Settings writes and DVFS targets in the background
   task traffic();
     write("DVFS_CTRL", 1);
@@ -146,9 +320,11 @@ class test_long_run extends test_drp_base;
     short_next = 1024 * longint'(short_len);
     long_next  = 1024 * longint'(long_len);
     write("DRP_RELEASE_DWELL", 6);
-    note($sformatf("%0d droops over %0d cycles", events, cycles));
+    warn_setup();
+    note($sformatf("%0d droops and %0d warnings over %0d cycles", events, warnings, cycles));
     fork
       traffic();
+      warn_traffic();
     join_none
     next_report = 1000000;
     while (env.cycle < cycles) begin
@@ -181,9 +357,11 @@ class test_long_run extends test_drp_base;
 
       if (env.cycle >= next_report) begin
         note($sformatf(
-             "cycle %0d: %0d droops started, %0d throttle changes, %0d boundaries checked, %0d safety checks, %0d log entries drained",
+             "cycle %0d: %0d droops started, %0d rate steps, %0d raised a level within 40 cycles, %0d throttle changes, %0d boundaries checked, %0d safety checks, %0d log entries drained",
              env.cycle,
              env.detector.events_started,
+             stepper.steps,
+             stepper.raises_seen,
              env.ports.thr_changes,
              boundaries_checked,
              env.safety.checks,
@@ -201,6 +379,12 @@ class test_long_run extends test_drp_base;
          boundaries_checked,
          entries_drained,
          drains
+         ));
+    note($sformatf(
+         "done: %0d rate steps, %0d of them raised a level at the ports within 40 cycles, %0d warning setting rewrites",
+         stepper.steps,
+         stepper.raises_seen,
+         warn_rewrites
          ));
     if (env.detector.events_started < longint'(events)) error("not every planned droop ran");
   endtask
