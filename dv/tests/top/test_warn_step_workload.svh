@@ -29,7 +29,7 @@ class test_warn_step_workload extends test_drp_base;
   endclass
 
   longint unsigned cycles = 150000;
-  int gain = 48;
+  int gain = 36;
   lat_rng pick;
   step_player player;
   int low_activity[NCLUSTER];
