@@ -2,7 +2,10 @@
 
 Latina-PMC is a droop-response and power-capping controller for a 64-core
 server processor. A droop detector that crosses its trip code throttles
-every affected core port on the same cycle, exactly six cycles later. Once
+every affected core port on the same cycle, exactly six cycles later. An
+early warning watches the cores' issue rates and, when a cluster's rate
+rises fast, raises the affected groups to a low throttle floor seven cycles
+after the rise, before the supply droops. Once
 every 1,024-cycle epoch the block estimates the chip's power from core event
 counts, averages it over three windows, runs a PI loop against three power
 limits, four rail-current limits and sixteen thermal limits, shares the
@@ -19,6 +22,7 @@ a safe order. It runs on one 400 MHz clock and is written in SystemVerilog.
                   ^ crossings
   i_drp_code --> lat_droop_fe --> lat_droop_seq --> lat_thr_tree --> 64 core ports
                  (R1, R2)         (R3, 4 groups)    (S1, S2, S3)     throttle level,
+  i_issue_rate -> lat_droop_warn ----^ (W1 to W3, a floor per group)
   i_cur_sample -> lat_cur_therm --trip-^               ^             P-state, epoch
   i_therm_code ->       |                              | P-state commands
                         v                              |
@@ -101,6 +105,16 @@ Only the allocator and the DVFS sequencer differ. Both build lists name
   code, and counts the crossings it has no room for.
 - Seven set-only lock bits, one per group of settings, that refuse writes
   with `PSLVERR` until reset.
+- Early droop warning (`lat_droop_warn`): per-cluster issue rates with
+  gated cores counted as 0, a fast and a slow average of each, a trip when
+  the rise reaches a per-cluster code, a minimum hold and a re-arm code, and
+  blanking after every level decrease of the cluster's group. A trip raises
+  the groups in its scope to `WARN_LEVEL` as a floor that the droop and
+  current trips rise above and ramp back down to. Per-cluster 16-bit counters
+  of trips, trips followed by a crossing, and crossings with no warning, and
+  an interrupt bit. The settings and counters are on their own register page
+  at 0x1000, and the APB address is 14 bits, every address outside the map
+  answering `PSLVERR`.
 
 ## Running
 
@@ -161,8 +175,8 @@ and no power figure is measured.
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles, with the timeout and the gap each held at a constant from 0 to 5 | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 63.7 s wall-clock time in the eight-core `.ci/run` of this release | `make equiv` |
-| One 400 MHz clock on ASAP7 | rail: 254,715 cells, 31,633 um2, worst setup slack +521.4 ps (a DVFS setting of the register block into a PLL handshake counter). ivr: 420,258 cells, 51,023 um2, worst setup slack +404.6 ps (a DVFS setting of the register block into a PLL handshake counter). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 10 min 45 s and 1.1 GB (rail) and 18 min 51 s and 1.8 GB (ivr), the two builds side by side beside layout runs. The allocator's partitions, each in the synthesis of its own layout run: rail alloc 20,280, alloc_level 22,044, alloc_ptab 4,899, alloc_rail_price 36,977; ivr alloc 33,576, alloc_level 26,676, alloc_ptab 3,232, alloc_publish 11,912 | `make synth`, `make pnr PNR_STEP=synth` |
-| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 26 of 27 partitions routed clean on their present RTL (the eleven units shared with ivr counted here), and alloc_level clean on the RTL before a reset that the rail build never reads. ivr: 16 of 16 routed clean on their present RTL, the dvfs partition at 16 of its 64 regulator and PLL domains. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
+| One 400 MHz clock on ASAP7 | rail: 273,836 cells, 34,110 um2, worst setup slack +364.8 ps (a regulator's low bound into a PLL handshake counter). ivr: 442,532 cells, 53,783 um2, worst setup slack +477.7 ps (the same kind of path). Slow corner, before placement, reset fan-out left out, on the present RTL. The yosys step of `make synth` took 8 min 40 s and 1.2 GB (rail) and 13 min 19 s and 1.9 GB (ivr), the two builds side by side beside layout runs. Before the early droop warning the same target gave rail 254,715 cells at +521.4 ps and ivr 420,258 cells at +404.6 ps. The rail build's worst path is in the DVFS sequencer, whose RTL did not change, so its 157 ps less slack comes from the whole-design mapping, not from a longer path. The allocator's partitions, each in the synthesis of its own layout run: rail alloc 20,280, alloc_level 22,044, alloc_ptab 4,899, alloc_rail_price 36,977; ivr alloc 33,576, alloc_level 26,676, alloc_ptab 3,232, alloc_publish 11,912 | `make synth`, `make pnr PNR_STEP=synth` |
+| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 28 of 29 partitions routed clean on their present RTL (the thirteen units shared with ivr counted here, among them droop_warn and regs_warn), and alloc_level clean on the RTL before a reset that the rail build never reads. ivr: 16 of 16 routed clean on their present RTL, the dvfs partition at 16 of its 64 regulator and PLL domains. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) and `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model) pass on the netlist of each build, synthesized from the present RTL (rail 25,315 and ivr 41,604 flops, the netlists above). The Verilator build of the netlist bench took 576 s and 3.2 GB (rail) and 426 s and 5.2 GB (ivr, on objects cached by a first build that stopped at the free-memory limit beside two layouts) | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, an APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with only the 2,368 event-log entry flops still X at its end (same netlists) | `make gls` |
 | 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 1,897 of 1,897, branches 686 of 686, cover points 127 of 127. ivr: lines 1,846 of 1,846, branches 679 of 679, cover points 127 of 127. 186 (rail) and 183 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`. Measured in the `.ci/run` of this release | `make test COVERAGE=1` |
@@ -204,7 +218,7 @@ the fast corner (BC), unrouted nets and router DRC count. It fails on a
 missing report, an unparsed line or any violation. `make pnr` runs outside
 CI.
 
-Neither build fits the flow whole (rail 254,715 and ivr 420,258 cells in
+Neither build fits the flow whole (rail 273,836 and ivr 442,532 cells in
 `make synth`, against 40,000), so the flow takes the block unit by unit from
 one `syn/config.mk` and one `syn/lat_pmc.sdc`. A partition is the module at
 one instance of the build, with the build's parameters, and with its child
@@ -248,7 +262,8 @@ and comments changed after their layout, which synthesis does not read.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `timebase` | both | lat_timebase |  | 2,421 | 373 | 60.9 | 111.4 | 0.0 | 18.1 | 0 | 0 | clean |
 | `droop_fe` | both | lat_droop_fe |  | 3,756 | 642 | 67.4 | 192.7 | 0.0 | 15.9 | 0 | 0 | clean |
-| `droop_seq` | both | lat_droop_seq |  | 1,206 | 161 | 60.3 | 212.2 | 0.0 | 18.4 | 0 | 0 | clean |
+| `droop_seq` | both | lat_droop_seq |  | 1,282 | 169 | 37.6 | 220.3 | 0.0 | 18.7 | 0 | 0 | clean with the warning floor, at 35% utilization for its 821 pins (at 55% they did not fit its edge) |
+| `droop_warn` | both | lat_droop_warn |  | 14,944 | 1,957 | 58.3 | 192.5 | 0.0 | 17.0 | 0 | 0 | clean. Its worst path is a flop to the averages' output port |
 | `evt_log` | both | lat_evt_log |  | 17,518 | 2,425 | 57.2 | 35.6 | 0.0 | 19.1 | 0 | 0 | clean on its second run, with the drop-count clear behind the adder (the first run missed by 141.2 ps with the clear in front of it, settling at 85%) |
 | `cur_therm` | both | lat_cur_therm |  | 2,080 | 331 | 71.7 | 14.9 | 0.0 | 18.8 | 0 | 0 | clean |
 | `tlm_tree` | both | lat_tlm_tree |  | 9,099 | 1,553 | 36.2 | 222.0 | 0.0 | 15.8 | 0 | 0 | clean |
@@ -260,7 +275,7 @@ and comments changed after their layout, which synthesis does not read.
 | `sync_pll` | rail | lat_sync | WIDTH 16 | 67 | 23 | 7.9 | 231.4 | 0.0 | 19.4 | 0 | 0 | clean |
 | `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,318 | 400 | 63.0 | 110.6 | 0.0 | 19.1 | 0 | 0 | clean |
 | `estimator` | rail | lat_estimator |  | 31,463 | 3,848 | 27.6 | 230.2 | 0.0 | 13.7 | 0 | 0 | clean |
-| `regs` | rail | lat_regs, sub-blocks cut |  | 2,953 | 542 | 20.7 | 10.4 | 0.0 | 14.8 | 0 | 0 | clean, with every register sub-block strobed without the VF lock. Its worst path is the short-window boundary (settling at 50%) to the limits load (60%) |
+| `regs` | rail | lat_regs, sub-blocks cut |  | 3,161 | 562 | 15.0 | 6.9 | 0.0 | 14.8 | 0 | 0 | clean with the warning page, at 11% utilization for its 2,524 pins (at 15% they did not fit its edge), with every register sub-block strobed without the VF lock. Its worst path is PSEL into the regs_direct write strobe (settling at 45%) |
 | `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 43.6 | 0.0 | 17.7 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | rail | lat_regs_alloc_domain, lat_regs_table |  | 2,611 | 377 | 61.7 | 37.8 | 0.0 | 19.4 | 0 | 0 | clean |
 | `regs_alloc_bound` | rail | lat_regs_alloc_bound, lat_regs_table |  | 6,927 | 982 | 61.1 | 101.6 | 0.0 | 19.1 | 0 | 0 | clean |
@@ -268,6 +283,7 @@ and comments changed after their layout, which synthesis does not read.
 | `regs_direct` | rail | lat_regs_direct |  | 5,390 | 831 | 67.0 | 31.2 | 0.0 | 16.7 | 0 | 0 | clean, with the VF lock at its VF table, the write strobe at 45%, the write value at 50% and the error clears at 65%. Its worst path is the address to the read value (settling at 70%) |
 | `regs_limits` | both | lat_regs_limits |  | 6,767 | 990 | 61.0 | 42.6 | 0.0 | 17.5 | 0 | 0 | clean, laid out in each build with identical figures before it became a unit the same in both (write strobe and value settling at 75%, later than the present 45% and 50%) |
 | `regs_evt` | rail | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
+| `regs_warn` | both | lat_regs_warn |  | 8,253 | 1,134 | 60.3 | 50.7 | 0.0 | 18.6 | 0 | 0 | clean on its second run, with its read value settling at 78%. The first run, with the read value at 70%, missed setup by 16.0 ps (TNS -27.1) on the address to the read value. Its worst path is still that one |
 | `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 20,280 | 2,531 | 38.2 | 20.2 | 0.0 | 17.6 | 0 | 0 | clean, laid out again after the promotion walk's staged last-beat flag, row and lane mask were given a reset |
 | `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 22,044 | 2,811 | 57.7 | 224.7 | 0.0 | 15.9 | 0 | 0 | clean, laid out again after its running sum was given a reset |
 | `alloc_ptab` | rail | lat_alloc_ptab | NMAX 4 | 4,899 | 736 | 47.1 | 123.4 | 0.0 | 16.0 | 0 | 0 | clean |
