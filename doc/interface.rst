@@ -729,7 +729,8 @@ Both reset to 0. In cycle ``u`` the unit updates both from the W1 rate
 
 * In the first cycle in which W1 holds a valid rate (cycle 1 after reset)
   both averages load ``256 r``. The averages in W2 in cycle 2 are therefore
-  both ``256 r_k(0)``, so a reset in mid-traffic leaves no rise.
+  both ``256 r_k(0)``, so a reset in mid-traffic leaves no rise. Both
+  averages read 0 in cycles 0 and 1.
 * In every later cycle, with ``s`` the shift in force in cycle ``u``
   (``fast_shift`` for ``F``, ``max(slow_shift, fast_shift + 1)`` for ``S``):
 
