@@ -31,34 +31,38 @@ a safe order. It runs on one 400 MHz clock and is written in SystemVerilog.
                  regulators, PLLs <-- lat_dvfs_{rail,ivr} <-- lat_alloc_{rail,ivr}
 ```
 
-## Release 1.0
+## Release 1.1
 
-This is release 1.0 of Latina-PMC, and `BUILD_ID` reads major version 1,
-minor version 0 in both builds. The release contains every feature listed
-below in both builds. Under the specification's rules no known issue
-corrupts data or stops the block. The one stall that is known, a regulator
-held in boot mode after a VF table rewrite that the specification forbids,
-ends when the table is written back (`dvfs_boot_vf_rewrite` and
-`dvfs_boot_vf_restore`). Known issues lists every test that still fails and
-every weakness of the checks.
+This is release 1.1 of Latina-PMC, and `BUILD_ID` reads major version 1,
+minor version 1 in both builds. Release 1.1 is release 1.0 with the early
+droop warning and its register page added, and the APB address widened to
+14 bits for that page. The release contains every feature listed below in
+both builds. Under the specification's rules no known issue corrupts data
+or stops the block. The one stall that is known, a regulator held in boot
+mode after a VF table rewrite that the specification forbids, ends when the
+table is written back (`dvfs_boot_vf_rewrite` and `dvfs_boot_vf_restore`).
+Known issues lists every test that still fails and every weakness of the
+checks.
 
-The release was signed off with these commands on its RTL. The `make synth`,
-`make pnr` and `make gls` figures are those of the RTL of this release, and
-the RTL has not changed since they were measured.
+The release was signed off with these commands on its RTL. The `make
+synth`, `make pnr` and `make gls` figures are those of the RTL of this
+release. The partitions whose RTL the warning did not touch keep their
+layouts of release 1.0, and the RTL has not changed since the figures of
+this release were measured.
 
 | Command | Result |
 |---|---|
-| `.ci/run` | Passed on a fresh clone with an empty HOME, in 13 min 31 s on eight cores and 46 min 6 s on two (see Measured results) |
+| `.ci/run` | @@CIROW@@ |
 | `make lint VARIANT=rail`, `make lint VARIANT=ivr` | Clean in both builds |
 | `make elab VARIANT=rail`, `make elab VARIANT=ivr` | No latch, combinational loop, undriven or multiply driven net in either build |
-| `make test VARIANT=rail COVERAGE=1` | 186 of 188 tests passed, the other two listed known issues. Lines 1,897 of 1,897, branches 686 of 686, cover points 127 of 127 |
-| `make test VARIANT=ivr COVERAGE=1` | 173 of 174 tests passed, the other one a listed known issue. Lines 1,846 of 1,846, branches 679 of 679, cover points 127 of 127 |
-| `make formal VARIANT=all` | 28 of 28 proofs and covers passed |
+| `make test VARIANT=rail COVERAGE=1` | 215 of 217 tests passed, the other two listed known issues. Lines 2,098 of 2,098, branches 752 of 752, cover points 140 of 140 |
+| `make test VARIANT=ivr COVERAGE=1` | 202 of 203 tests passed, the other one a listed known issue. Lines 2,047 of 2,047, branches 745 of 745, cover points 140 of 140 |
+| `make formal VARIANT=all` | 34 of 34 proofs and covers passed |
 | `make equiv` | The event log's entry write proved equivalent to the write before its rewrite |
-| `make mutants VARIANT=all` | 54 rows: 48 killed, 4 proved equivalent, 2 waived, none survived |
-| `make synth VARIANT=rail`, `make synth VARIANT=ivr` | rail 254,715 cells, worst setup slack +521.4 ps. ivr 420,258 cells, +404.6 ps. Slow corner, before placement |
-| `make pnr VARIANT=rail PART=name`, `make pnr VARIANT=ivr PART=name` | Every partition routed clean at the slow and fast corners at 400 MHz, 27 in the rail build and 16 in the ivr build, the ivr dvfs partition at 16 of its 64 regulator and PLL domains, each by its own run (see Layout) |
-| `make gls VARIANT=rail`, `make gls VARIANT=ivr` | Both builds pass the netlist tests and the reset from X |
+| `make mutants VARIANT=all` | @@MUTROW@@ |
+| `make synth VARIANT=rail`, `make synth VARIANT=ivr` | rail 273,836 cells, worst setup slack +364.8 ps. ivr 442,532 cells, +477.7 ps. Slow corner, before placement |
+| `make pnr VARIANT=rail PART=name`, `make pnr VARIANT=ivr PART=name` | Every partition routed clean at the slow and fast corners at 400 MHz, 29 in the rail build and 16 in the ivr build, the ivr dvfs partition at 16 of its 64 regulator and PLL domains, each by its own run (see Layout) |
+| `make gls VARIANT=rail`, `make gls VARIANT=ivr` | Both builds pass the netlist tests, the two warning tests among them, and the reset from X |
 
 ## Builds
 
@@ -180,10 +184,10 @@ and no power figure is measured.
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 63.7 s wall-clock time in the eight-core `.ci/run` of this release | `make equiv` |
 | One 400 MHz clock on ASAP7 | rail: 273,836 cells, 34,110 um2, worst setup slack +364.8 ps (a regulator's low bound into a PLL handshake counter). ivr: 442,532 cells, 53,783 um2, worst setup slack +477.7 ps (the same kind of path). Slow corner, before placement, reset fan-out left out, on the present RTL. The yosys step of `make synth` took 8 min 40 s and 1.2 GB (rail) and 13 min 19 s and 1.9 GB (ivr), the two builds side by side beside layout runs. Before the early droop warning the same target gave rail 254,715 cells at +521.4 ps and ivr 420,258 cells at +404.6 ps. The rail build's worst path is in the DVFS sequencer, whose RTL did not change, so its 157 ps less slack comes from the whole-design mapping, not from a longer path. The allocator's partitions, each in the synthesis of its own layout run: rail alloc 20,280, alloc_level 22,044, alloc_ptab 4,899, alloc_rail_price 36,977; ivr alloc 33,576, alloc_level 26,676, alloc_ptab 3,232, alloc_publish 11,912 | `make synth`, `make pnr PNR_STEP=synth` |
-| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 28 of 29 partitions routed clean on their present RTL (the thirteen units shared with ivr counted here, among them droop_warn and regs_warn), and alloc_level clean on the RTL before a reset that the rail build never reads. ivr: 16 of 16 routed clean on their present RTL, the dvfs partition at 16 of its 64 regulator and PLL domains. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
-| The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included) and `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model) pass on the netlist of each build, synthesized from the present RTL (rail 25,315 and ivr 41,604 flops, the netlists above). The Verilator build of the netlist bench took 576 s and 3.2 GB (rail) and 426 s and 5.2 GB (ivr, on objects cached by a first build that stopped at the free-memory limit beside two layouts) | `make gls` |
+| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 28 of 29 partitions routed clean on their present RTL (the thirteen units shared with ivr counted here, among them droop_warn and regs_warn), and alloc_level clean on the RTL before a reset that the rail build never reads. ivr: 16 of 16 routed clean on their present RTL, the dvfs partition at 16 of its 64 regulator and PLL domains, regs laid out again with the warning page. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
+| The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included), `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model), `warn_steady_one_trip` and `warn_droop_ramp_floor` (the warning floor at every port 7 cycles after its sample and the floor under a droop ramp, checked by the droop model) pass on the netlist of each build, synthesized from the present RTL (rail 27,398 and ivr 43,687 flops, the netlists above). The Verilator build of the netlist bench took 338 s and 3.4 GB (rail) and 534 s and 5.4 GB (ivr), beside layout runs and a two-core `.ci/run` | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, an APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with only the 2,368 event-log entry flops still X at its end (same netlists) | `make gls` |
-| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 1,897 of 1,897, branches 686 of 686, cover points 127 of 127. ivr: lines 1,846 of 1,846, branches 679 of 679, cover points 127 of 127. 186 (rail) and 183 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`. Measured in the `.ci/run` of this release | `make test COVERAGE=1` |
+| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 2,098 of 2,098, branches 752 of 752, cover points 140 of 140. ivr: lines 2,047 of 2,047, branches 745 of 745, cover points 140 of 140. 224 (rail) and 221 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`. Measured in the two-core `.ci/run` of this release | `make test COVERAGE=1` |
 
 The step workload of the early droop warning has no target either.
 `warn_step_workload` runs one seeded plan of cluster activity steps twice,
@@ -304,7 +308,7 @@ and comments changed after their layout, which synthesis does not read.
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
 | `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 651 | 23.4 | 26.4 | 0.0 | 18.4 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero (the first run missed by 12.4 ps on the P-state grant from 64 requests to o_ps_gnt) |
 | `estimator` | ivr | lat_estimator |  | 34,703 | 4,308 | 16.1 | 235.0 | 0.0 | 12.5 | 0 | 0 | clean |
-| `regs` | ivr | lat_regs, sub-blocks cut |  | 3,478 | 650 | 13.9 | 17.1 | 0.0 | 14.2 | 0 | 0 | clean on its third run, at 10% utilization for its 2,685 pins, after the VF lock moved to the VF table in regs_direct. The first run missed setup by 83.8 ps on the sequencer's busy (settling at 30%) through the VF lock into the tables' write strobe (45%), and the second, with only the other sub-blocks' strobes freed of the lock, by 78.5 ps on the same path into the regs_direct strobe. Its worst path is now the long-window boundary to the limits load |
+| `regs` | ivr | lat_regs, sub-blocks cut |  | 3,599 | 703 | 7.3 | 10.3 | 0.0 | 18.2 | 0 | 0 | clean with the warning page on its first run at 5% utilization for its pins, the VF lock at the VF table in regs_direct. Its worst path is the address's page bits into the event log's read strobe (settling at 42%). Before the warning page it was clean on its third run: the first missed setup by 83.8 ps on the sequencer's busy (settling at 30%) through the VF lock into the tables' write strobe (45%), and the second, with only the other sub-blocks' strobes freed of the lock, by 78.5 ps on the same path into the regs_direct strobe |
 | `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 41.0 | 0.0 | 16.6 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | ivr | lat_regs_alloc_domain, lat_regs_table |  | 9,426 | 1,410 | 60.9 | 30.5 | 0.0 | 16.5 | 0 | 0 | clean |
 | `regs_alloc_bound` | ivr | lat_regs_alloc_bound, lat_regs_table |  | 26,762 | 3,749 | 60.5 | 100.8 | 0.0 | 13.7 | 0 | 0 | clean |

@@ -1040,27 +1040,22 @@ set of cores in the loop run.
 
 ### Figures
 
-These figures were measured with `make gls VARIANT=rail BUILD_JOBS=2` and
-`make gls VARIANT=ivr BUILD_JOBS=2` on the netlists of `make synth` of the
-present RTL. The machine was shared with layout runs, so the times are
-longer than on an idle machine, and the ivr netlist tests were run with
-`GLS_CHECK=top` after the reset check (`GLS_CHECK=reset`), because the first
-netlist bench build stopped at the 3 GB free-memory limit while two layouts
-ran beside it. Every flop of both netlists is a `DFFHQx4`.
+These figures were measured with `make gls VARIANT=rail` and `make gls
+VARIANT=ivr` on the netlists of `make synth` of the present RTL. The machine
+was shared with layout runs and a two-core `.ci/run`, so the times are
+longer than on an idle machine.
 
 | Step | rail | ivr |
 |---|---|---|
-| `make synth` | 254,715 cells, 10 min 45 s, 1.1 GB | 420,258 cells, 18 min 51 s, 1.8 GB |
-| Netlist | 56 cell types, 25,315 flops | 52 cell types, 41,604 flops |
-| yosys cell flattening | 613,646 gates and flops, 66 s, 2.63 GB | 1,004,398 gates and flops, 120 s, 4.36 GB |
-| Verilator build of the flattened netlist bench | 576 s, 3.17 GB | 426 s, 5.17 GB, on objects cached by a first build stopped at the memory limit |
-| `droop_during_vramp` | Passed, 3.2 s | Passed, 4.6 s |
-| `ep_random_a` | Passed, 4.6 s | Passed, 6.4 s |
-| `ep_alloc_reset` | Passed, 59.7 s | Passed, 86.4 s |
-| Icarus compile of the reset bench | 22 s, 2.65 GB | 32 s, 4.37 GB |
-| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 6,796 still X after the reset edges, 2,368 at the end (`u_evt_log` entries only), 90 s | Passed. 7,166 X after the reset edges, 2,368 at the end (`u_evt_log` entries only), 156 s |
-| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 3,968 X at the end, 20 s | Passed, the same read, 4,702 X at the end, 32 s |
-| Loop run, 5,120 cycles | Passed. 313 writes, 1,870 reads from the first result on, none unknown, in 34 passes. 292 P-state landings up to P5, 19 regulator and 73 PLL requests, all acknowledged. 3,968 X at the end of epoch 0, 2,368 (`u_evt_log` only) from the end of epoch 1 on, 250 s, 0.89 GB | Passed. 361 writes, 1,899 reads from the first result on, none unknown, in 9 passes. 283 P-state landings up to P5, 283 regulator and 283 PLL requests, all acknowledged. 4,702 X at the end of epoch 0, 2,368 (`u_evt_log` only) from the end of epoch 1 on, 422 s, 1.45 GB |
+| `make synth` (yosys step) | 273,836 cells, 8 min 40 s, 1.2 GB | 442,532 cells, 13 min 19 s, 1.9 GB |
+| Netlist | 27,398 flops | 43,687 flops |
+| yosys cell flattening | 68 s, 2.85 GB | 120 s, 4.60 GB |
+| Verilator build of the flattened netlist bench | 338 s, 3.41 GB | 534 s, 5.41 GB |
+| Netlist test runs (`droop_during_vramp`, `ep_random_a`, `ep_alloc_reset`, `warn_steady_one_trip`, `warn_droop_ramp_floor`) | All passed, 68 s | All passed, 104 s |
+| Icarus compile of the reset bench | 18 s, 2.85 GB | 30 s, 4.58 GB |
+| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 6,796 still X after the reset edges, 2,368 at the end (`u_evt_log` entries only), 84 s | Passed. 7,166 X after the reset edges, 2,368 at the end (`u_evt_log` entries only), 158 s |
+| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 3,968 X at the end, 20 s | Passed, the same read, 32 s |
+| Loop run, 5,120 cycles | Passed. 313 writes, 1,870 reads from the first result on, none unknown, in 34 passes. 292 P-state landings up to P5, 19 regulator and 73 PLL requests, all acknowledged. 2,368 X (`u_evt_log` only) from the end of epoch 1 on | Passed. 361 writes, 1,899 reads from the first result on, none unknown, in 9 passes. 283 P-state landings up to P5, 283 regulator and 283 PLL requests, all acknowledged. 2,368 X (`u_evt_log` only) from the end of epoch 1 on, 448 s |
 
 The loop run of the ivr netlist failed before the ivr level search's running
 sum and the ivr front's pricing accumulator were given a reset. The first
