@@ -3799,8 +3799,8 @@ so cluster 5 re-arms at 0x2B, the trip code plus one.
      - WC
      - --
      - 0
-     - [15:0] saturating count of the trips of cluster k followed by a
-       crossing in the window
+     - [15:0] saturating count of the crossings of cluster k that took the
+       credit of a trip in the window (see Statistics)
    * - 0x1180 + 4k
      - ``DRP_UNWARNED(k)``, k = 0 to 15
      - WC
@@ -3821,7 +3821,8 @@ floor is level 2. Warnings are off until ``WARN_CTRL.ENABLE`` is written.
 Results and status words read the units' outputs live, so their reset value
 is the units' own reset value and they can change without a write. The
 capping controller resets its binding index to 31, so ``CAP_STATUS`` reads
-0x1F after reset. The header marks ``TIMEBASE_LO`` and ``DVFS_STATUS`` as
-volatile, which means they change on their own from cycle 0 and their reset
-value is the one seen in cycle 0. The
+0x1F after reset. The header marks ``TIMEBASE_LO``, ``DVFS_STATUS`` and ``WARN_AVG`` as
+volatile, which means they can change without a write, so their reset value
+is the one seen in the cycle of the read. ``TIMEBASE_LO`` and
+``DVFS_STATUS`` change from cycle 0, and ``WARN_AVG`` from cycle 2. The
 timebase and the window registers are described in the timebase section.
