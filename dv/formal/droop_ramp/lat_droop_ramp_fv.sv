@@ -39,6 +39,12 @@ module lat_droop_ramp_fv
   logic       [NGROUP-1:0] event_prev_r;
   thr_level_t [NGROUP-1:0] floor_now;
   thr_level_t [NGROUP-1:0] floor_prev_r;
+  logic       [NGROUP-1:0] hold_now;
+  logic       [NGROUP-1:0] release_now;
+  logic       [NGROUP-1:0] step_due;
+  run_t       [NGROUP-1:0] release_run_r;
+  logic       [NGROUP-1:0] release_prev_r;
+  logic       [NGROUP-1:0] step_due_prev_r;
 
   lat_droop_seq u_seq (
       .i_clk     (i_clk),
@@ -92,6 +98,20 @@ module lat_droop_ramp_fv
     end
   end
 
+  // Restate the hold and the release cycles above the floor
+  always_comb begin
+    for (int g = 0; g < NGROUP; g++) begin
+      hold_now[g] = i_cur_hold[g];
+      for (int k = 0; k < NCLUSTER; k++) begin
+        if ((!scope_d2_r || k / CLUSTERS_PER_GROUP == g) && i_tripped[k]) begin
+          hold_now[g] = 1'b1;
+        end
+      end
+      release_now[g] = level[g] > floor_now[g] && !event_now[g] && !hold_now[g];
+      step_due[g] = release_now[g] && release_run_r[g] + 1'b1 >= dwell_now;
+    end
+  end
+
   // Record the previous cycle
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
@@ -104,7 +124,12 @@ module lat_droop_ramp_fv
       scope_d1_r <= 1'b0;
       scope_d2_r <= 1'b0;
       run_r <= '0;
+      release_run_r <= '0;
+      release_prev_r <= '0;
+      step_due_prev_r <= '0;
     end else begin
+      release_prev_r <= release_now;
+      step_due_prev_r <= step_due;
       scope_d1_r <= i_drp_cfg.scope_group;
       scope_d2_r <= scope_d1_r;
       for (int g = 0; g < NGROUP; g++) begin
@@ -113,6 +138,7 @@ module lat_droop_ramp_fv
         end else if (run_r[g] != '1) begin
           run_r[g] <= run_r[g] + 1'b1;
         end
+        release_run_r[g] <= (release_now[g] && !step_due[g]) ? release_run_r[g] + 1'b1 : '0;
       end
     end
   end
@@ -125,6 +151,8 @@ module lat_droop_ramp_fv
         assert (!(level[g] < level_prev_r[g]) || run_r[g] >= dwell_prev_r);
         assert (!(level[g] > level_prev_r[g]) || event_prev_r[g]);
         assert (level[g] >= floor_prev_r[g]);
+        assert (!step_due_prev_r[g] || {1'b0, level[g]} + 4'd1 == {1'b0, level_prev_r[g]});
+        assert (!release_prev_r[g] || step_due_prev_r[g] || level[g] == level_prev_r[g]);
       end
     end
   end

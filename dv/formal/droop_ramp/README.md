@@ -18,6 +18,11 @@ edge was out of reset.
 | Dwell | `o_level` falls only after it has held its value for at least `D` cycles, with `D` in force in the cycle before the fall |
 | Sources | `o_level` rises only in the cycle after a cycle with an in-scope crossing, a current trip of its rail, an in-scope tripped cluster whose severity is above the level, or a warning floor above the level |
 | Floor | `o_level` is never below the warning floor of the cycle before, which is `level` when a flag in warning scope is high and 0 otherwise, with the scope and level of that cycle |
+| Release | In a release cycle (level above the floor, no source that may raise it and no hold), `o_level` steps down in the next cycle exactly when this is the `D`-th release cycle in a row at the level, and holds otherwise, with `D` in force in that cycle. A hold is a current hold of the rail or an in-scope tripped cluster |
+
+The release property counts release cycles only, so a warning flag whose
+floor lies below the level leaves the count running, and a warning never
+restarts the dwell of a channel above its floor.
 
 The proof is unbounded, by property-directed reachability (`abc pdr`). The
 cover file runs a bounded search of depth 40 (smtbmc yices) under the same
@@ -29,10 +34,9 @@ ramp and the floor alive.
 The same properties are written as concurrent assertions in
 `lat_droop_seq`, so every simulation checks them too. There the module also
 bounds each rise by the largest of the severities, the current-trip level
-and the floor, and checks that a release cycle above the floor either
-advances the dwell counter by one or steps down, so a warning never
-restarts the dwell of a channel above its floor. The proof does not cover
-these two.
+and the floor, which the proof does not cover, and checks that a release
+cycle above the floor either advances the dwell counter by one or steps
+down, which the release property states at the ports.
 
 ## Results
 
@@ -40,12 +44,13 @@ Measured with the command below, rail build folder, one job.
 
 | File | Kind | Result | CPU time |
 |---|---|---|---|
-| `droop_ramp.sby` | unbounded (abc pdr) | Pass | 3.2 s |
+| `droop_ramp.sby` | unbounded (abc pdr) | Pass | 3.6 s |
 | `droop_ramp_cover.sby` | cover depth 40 (smtbmc yices) | All three reached, in steps 6, 6 and 2 | 1.3 s |
 
 With the floor left out of the hold row of the channel update (a channel at
 the floor released as if no flag were high), the proof fails on the floor
-property.
+property. With the dwell count of a group cleared in every cycle that a
+warning flag is in its scope, it fails on the release property.
 
 ## Running
 
