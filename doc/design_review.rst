@@ -6,8 +6,7 @@ concrete cases were worked through it. A second review of the
 plan added five cases, and rows 18 to 23 are faults found later in the
 design itself. The early droop warning had its own review, in the last
 table. After the changes of rows 21 and 22, the DVFS sequencer's
-specification and RTL were read again by a reader who had no part in them,
-working through the cycles in which an acknowledge, a timeout, a register
+specification and RTL were read again, apart from their writing, working through the cycles in which an acknowledge, a timeout, a register
 write, a grant or a reset meet. That read found no departure from the
 specification. It found that a table rewrite which breaks the
 specification's rewrite rule still leaves a regulator in boot mode (row 22). Each row below is a case that held for the plan,
@@ -330,10 +329,9 @@ the cases found.
 Early droop warning
 -------------------
 
-The early droop warning was planned as the first later feature. A reader
-who had no part in its plan worked concrete cases through it and
-recomputed its budgets before the specification was written, and found the
-six cases below. Each changed the plan, and the specification follows the
+The early droop warning was planned as the first later feature. Concrete
+cases were worked through its plan and its budgets were recomputed before
+the specification was written, which found the six cases below. Each changed the plan, and the specification follows the
 changed plan.
 
 .. list-table::
@@ -357,7 +355,8 @@ changed plan.
        ``WARN_LEVEL`` and never holds a channel above it. The bench's cores
        lower their issue rate with their throttle level.
      - ``warn_steady_one_trip``, ``warn_droop_ramp_floor``, ``droop:warn``.
-       ``make formal``, ``droop_ramp``
+       ``make formal``, ``droop_ramp`` (the floor, and the release property
+       that a warning never restarts the dwell above its floor)
    * - W2
      - ``WARN_RISE`` written to 0 on a cluster holding a warning leaves the
        re-arm range empty, and a steady rate then holds the group at the
@@ -365,10 +364,12 @@ changed plan.
      - Medium
      - A rise code of 0 releases the cluster's flag in the next cycle. The
        effective re-arm code is ``max(1, min(WARN_REARM, WARN_RISE))``.
-     - ``warn_rise_zero_release``
+     - ``warn_rise_zero_release``. ``make formal``, ``warn_trip`` (the
+       flag table with the effective re-arm code), and ``a_flag_table`` of
+       ``lat_droop_warn`` in every simulation
    * - W3
      - The cluster sum, subtract, variable shift and add in one stage take
-       2.5 to 2.9 ns against a 2.5 ns period, and the average's recurrence
+       an estimated 2.5 to 2.9 ns against a 2.5 ns period, and the average's recurrence
        cannot be pipelined.
      - Medium
      - The cluster sums are formed in their own stage (W1). The slow shift

@@ -791,8 +791,9 @@ force in cycle ``u``, and W3 shows the result in cycle ``u+1``:
 A flag is therefore high for at least ``hold + 1`` cycles after its trip.
 The effective re-arm code is at least 1 and at most the rise code, so a
 cluster can never trip and re-arm on one rise, and under a constant rate
-``D`` falls to 0 or below, so every flag re-arms in a bounded time once its
-hold has run out, even at a saturated rate. Clearing ``enable`` or writing a
+``D`` falls below 256 (the truncation of the shifts can leave it up to 7
+above 0), so every flag re-arms in a bounded time once its hold has run
+out, even at a saturated rate. Clearing ``enable`` or writing a
 rise code of 0 drops the flag in the cycle after the setting is in force,
 whatever its hold count, and no trip is possible while either holds.
 
@@ -816,7 +817,9 @@ neither drops a flag nor stops a re-arm. A decrease in the cycle after
 reset cannot happen, since the level is 0, and ``level(u-1)`` is taken as 0
 in cycle 0. ``blank`` of 0 turns blanking off. The reset value, 256 cycles,
 is twice the time in which the slow average at its reset shift settles to
-within one rate unit of a full-scale step (129 cycles).
+within one rate unit of a full-scale step (129 cycles). At a slow shift of
+6 or 7 the slow average takes about 250 or 500 cycles to settle, so
+``blank`` must be raised with it to keep blanking a release step.
 
 Sequencer floor
 ~~~~~~~~~~~~~~~

@@ -249,6 +249,17 @@ module lat_droop_warn
   warn_count_t               hold_d1_r;
   warn_count_t               window_d1_r;
 
+  // Keep the port rates of two cycles, the averages and shifts of the cycle before, and the
+  // cycle count from reset, to restate the average step from the ports
+  int                        port_rate    [NCLUSTER];
+  int                        rate_d1_r    [NCLUSTER];
+  int                        rate_d2_r    [NCLUSTER];
+  int                        fast_d1_r    [NCLUSTER];
+  int                        slow_d1_r    [NCLUSTER];
+  int                        fast_shift_d1_r;
+  int                        slow_shift_d1_r;
+  logic        [        1:0] since_reset_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       warn_d1_r   <= '0;
@@ -267,6 +278,35 @@ module lat_droop_warn
     end
   end
 
+  // Sum the ungated port rates of each cluster
+  always_comb begin
+    for (int k = 0; k < NCLUSTER; k++) begin
+      port_rate[k] = 0;
+      for (int c = 0; c < CLUSTER_CORES; c++) begin
+        if (!i_core_pg[CLUSTER_CORES*k+c]) begin
+          port_rate[k] += int'(i_issue_rate[CLUSTER_CORES*k+c]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (since_reset_r != 2'd3) begin
+      since_reset_r <= since_reset_r + 1'b1;
+    end
+    for (int k = 0; k < NCLUSTER; k++) begin
+      rate_d1_r[k] <= port_rate[k];
+      rate_d2_r[k] <= rate_d1_r[k];
+      fast_d1_r[k] <= int'(o_fast[k]);
+      slow_d1_r[k] <= int'(o_slow[k]);
+    end
+    fast_shift_d1_r <= int'(i_cfg.fast_shift);
+    slow_shift_d1_r <= (i_cfg.slow_shift > 3'(i_cfg.fast_shift)) ? int'(i_cfg.slow_shift)
+                                                                  : int'(i_cfg.fast_shift) + 1;
+  end
+
   for (genvar k = 0; k < NCLUSTER; k++) begin : g_cluster_check
     localparam int G = k / CLUSTERS_PER_GROUP;
 
@@ -280,6 +320,47 @@ module lat_droop_warn
     logic              credit_left_r;
     logic              hit_due_r;
     logic              expect_hit;
+    int                fast_expect;
+    int                slow_expect;
+    int                rise_whole;
+    int                rearm_at;
+    logic              trip_due;
+    logic              below_rearm;
+    logic              flag_expect;
+    logic              flag_expect_r;
+    warn_count_t       hold_left_r;
+
+    // Restate the averages from the port rates: 0 in cycles 0 and 1, 256 r(0) in cycle 2, then
+    // A - (A >> s) + (r << (8 - s)) with the shift in force in the cycle before
+    always_comb begin
+      fast_expect = 0;
+      slow_expect = 0;
+      if (since_reset_r == 2'd2) begin
+        fast_expect = rate_d2_r[k] << WARN_FRAC;
+        slow_expect = rate_d2_r[k] << WARN_FRAC;
+      end else if (since_reset_r == 2'd3) begin
+        fast_expect = fast_d1_r[k] - (fast_d1_r[k] >>> fast_shift_d1_r)
+            + ((rate_d2_r[k] << WARN_FRAC) >>> fast_shift_d1_r);
+        slow_expect = slow_d1_r[k] - (slow_d1_r[k] >>> slow_shift_d1_r)
+            + ((rate_d2_r[k] << WARN_FRAC) >>> slow_shift_d1_r);
+      end
+    end
+
+    // Restate the flag table: trip when armed, re-arm below max(1, min(rearm, R)) after the hold
+    always_comb begin
+      rise_whole  = (int'(o_fast[k]) - int'(o_slow[k])) >>> WARN_FRAC;
+      rearm_at    = (i_cfg.rearm[k] < i_cfg.rise[k]) ? int'(i_cfg.rearm[k]) : int'(i_cfg.rise[k]);
+      rearm_at    = (rearm_at < 1) ? 1 : rearm_at;
+      trip_due    = !o_warn[k] && blank_r[G] == '0 && rise_seen;
+      below_rearm = o_fast[k] < o_slow[k] || rise_whole < rearm_at;
+      if (released) begin
+        flag_expect = 1'b0;
+      end else if (!o_warn[k]) begin
+        flag_expect = trip_due;
+      end else begin
+        flag_expect = hold_left_r != '0 || !below_rearm;
+      end
+    end
 
     // Restate the rise test on the averages
     assign released   = !i_cfg.enable || i_cfg.rise[k] == '0;
@@ -290,6 +371,22 @@ module lat_droop_warn
     // Track the cycle before, the cycles the flag must stay high, and the window and credit
     // The cycle before is held in flops rather than written with |=>, because in Verilator 5.052
     // an antecedent met in one iteration of this loop made the check of another iteration fail.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        flag_expect_r <= 1'b0;
+        hold_left_r   <= '0;
+      end else begin
+        flag_expect_r <= flag_expect;
+        if (released) begin
+          hold_left_r <= '0;
+        end else if (trip_due) begin
+          hold_left_r <= i_cfg.hold;
+        end else if (o_warn[k] && hold_left_r != '0) begin
+          hold_left_r <= hold_left_r - 1'b1;
+        end
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         released_r    <= 1'b0;
@@ -324,6 +421,15 @@ module lat_droop_warn
 
     a_slow_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slow[k] <= warn_avg_t'(AVG_MAX));
+
+    a_fast_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_fast[k]) == fast_expect);
+
+    a_slow_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_slow[k]) == slow_expect);
+
+    a_flag_table :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_warn[k] == flag_expect_r);
 
     a_rise_allowed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) held_low_r |-> !o_warn[k]);

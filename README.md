@@ -5,7 +5,7 @@ server processor. A droop detector that crosses its trip code throttles
 every affected core port on the same cycle, exactly six cycles later. An
 early warning watches the cores' issue rates and, when a cluster's rate
 rises fast, raises the affected groups to a low throttle floor seven cycles
-after the rise, before the supply droops. Once
+after the rise, so that the throttle can act before the supply droops. Once
 every 1,024-cycle epoch the block estimates the chip's power from core event
 counts, averages it over three windows, runs a PI loop against three power
 limits, four rail-current limits and sixteen thermal limits, shares the
@@ -166,10 +166,10 @@ and no power figure is measured.
 
 | Target (specification) | Measured | Where |
 |---|---|---|
-| Droop latency exactly 6 cycles from the crossing to the throttle at every affected port, all ports on the same cycle, over 10,000 droops with traffic | Proved from the detector codes to every core port on the front end, sequencer and throttle tree as the top level wires them, both builds, k-induction depth 7 (smtbmc yices), 15.9 s CPU (rail) and 17.9 s CPU (ivr), with codes, current trips, warning flags and reset free and the droop and warning settings free under the register rule. In simulation, 10,000 droops over 10^7 cycles gave 27,807 crossings, of which 15,354 raised the level in force and were each seen at every port of their groups exactly 6 cycles after their sample, with warnings, DVFS, telemetry, settings writes and event-log reads running. The droop model matched all 136,986 throttle changes | `make formal`, `droop_latency`. `make test VARIANT=rail`, `long_run` |
-| A warning trip reaches every affected port exactly 7 cycles after the issue-rate sample that trips, all ports on the same cycle, over 10,000 seeded warnings that raise the level in force, with droops, telemetry, DVFS transitions and register writes running | In the same run, 21,357 warning trips raised the level in force and each was seen at every port of its groups exactly 7 cycles after its sample. 8 trips raised no level and were not counted. Proved in two parts meeting at the warning flag: the unit's averages of sample t at t+2, its flag at t+3 and its trip pulse at t+4 against a model of the specification (`warn_trip`, k-induction depth 4, 59.5 s CPU), and a rising flag at every port of its scope at t+4 after the flag and at no other port (`warn_latency`, warning unit, sequencer and tree as the top level wires them, k-induction depth 6, 3.9 s CPU rail and 4.4 s ivr) | `make test VARIANT=rail`, `long_run`. `make formal`, `warn_trip` and `warn_latency` |
+| Droop latency exactly 6 cycles from the crossing to the throttle at every affected port, all ports on the same cycle, over 10,000 droops with traffic | Proved from the detector codes to every core port on the front end, sequencer and throttle tree as the top level wires them, both builds, k-induction depth 7 (smtbmc yices), with codes, current trips, warning flags and reset free and the droop and warning settings free under the register rule. In simulation, 10,000 droops over 10^7 cycles gave 27,807 crossings, of which 15,354 raised the level in force and were each seen at every port of their groups exactly 6 cycles after their sample, with warnings, DVFS, telemetry, settings writes and event-log reads running. The droop model matched all 136,986 throttle changes | `make formal`, `droop_latency`. `make test VARIANT=rail`, `long_run` |
+| A warning trip reaches every affected port exactly 7 cycles after the issue-rate sample that trips, all ports on the same cycle, over 10,000 seeded warnings that raise the level in force, with droops, telemetry, DVFS transitions and register writes running | In the same run, 21,357 warning trips raised the level in force and each was seen at every port of its groups exactly 7 cycles after its sample. 8 trips raised no level and were not counted. Proved in two parts meeting at the warning flag: the unit's averages of sample t at t+2, its flag at t+3 and its trip pulse at t+4 against a model of the specification (`warn_trip`, k-induction depth 4), and a rising flag at every port of its scope at t+4 after the flag and at no other port (`warn_latency`, warning unit, sequencer and tree as the top level wires them, k-induction depth 6) | `make test VARIANT=rail`, `long_run`. `make formal`, `warn_trip` and `warn_latency` |
 | The averages, trips, holds, blanking and counters bit-exact against the reference model on every cycle | The droop model predicts every throttle port in every cycle from the issue rates and checks every read of the warning page (settings, flags, averages and counters) and `IRQ_STATUS.WARN_TRIP` at its setup cycle, with no mismatch in the 13 directed warning tests and `warn_step_workload` of both builds and in `long_run` (rail). The averages are seen only through `WARN_AVG` reads and the throttle ports at the top level. The unit bench compares every register stage of the unit with its own model in every cycle (`droop_warn:random_1` made 60.3 million checks) | `make test`, the `warn_*` tests, `long_run`, `droop_warn:*` |
-| One warning on a steady full-rate load gives exactly one trip | One trip (`WARN_COUNT` 1 after the ramp has returned every channel to 0 and the blanking has ended), both builds | `make test`, `warn_steady_one_trip` |
+| One warning on a steady full-rate load gives exactly one trip and the channel returns to 0 | One trip (`WARN_COUNT` 1 after the ramp has returned every channel to 0 and the blanking has ended), both builds | `make test`, `warn_steady_one_trip` |
 | `lat_droop_warn` under 15,000 cells | 14,944 cells in its own synthesis, routed clean at both corners (see Layout) | `make pnr PART=droop_warn` |
 | Every window boundary on its computed cycle over 10^7 cycles | 7,465 boundaries, all on their cycles, with window lengths recommitted during the run | `make test VARIANT=rail`, `long_run` |
 | Estimator bit-exact against the reference model on every epoch | 819 epochs (rail) and 774 epochs (ivr), summed over the 28 (rail) and 25 (ivr) tests whose post script compares the estimator (the `ep_*` tests, the `spec_*` epoch tests, `dvfs_traffic`, `dvfs_pll_yield` and `dvfs_devices`), no mismatch, in the `.ci/run` of this release. The epochs of `ep_alloc_reset` are compared as well but not counted here | `make test`, the tests named |
@@ -177,7 +177,7 @@ and no power figure is measured.
 | Fast-window overshoot of at most 5% after the same step | Peak 191,933 mW (rail) and 191,963 mW (ivr) against a 200,000 mW fast limit (-4.0%) | `make test`, `ep_closed_loop` |
 | Closed-loop stability of the shipped gains Kp 0x1400, Ki 0x0600 (SciPy, floating-point plant with two epochs of dead time, regulator and PLL times and P-state quantization) | Stable, pole radius at most 0.927 (fast window at plant gain 1, with the targets now 320 cycles after the grant), activity step settling in 20 epochs in both builds | `make test`, `ep_closed_loop` (runs `dv/model/pi_check.py`) |
 | A command that enters the throttle tree at t is at every addressed port at t+3 and at no other | Proved, k-induction depth 6, both builds | `make formal`, `thr_tree` |
-| The release ramp never skips a level or leaves a level before its dwell | Proved, unbounded (abc pdr), dwell 0 to 4, with the warning flags and settings free, together with the floor rule that no level falls below an active warning floor in scope, 3.1 s CPU | `make formal`, `droop_ramp` |
+| The release ramp never skips a level or leaves a level before its dwell | Proved, unbounded (abc pdr), dwell 0 to 4, with the warning flags and settings free, together with the floor rule that no level falls below an active warning floor in scope and the release rule that a release cycle above the floor steps down on the dwell-th release cycle in a row and holds otherwise | `make formal`, `droop_ramp` |
 | Frequency never exceeds the VF-table entry for the acknowledged voltage | Proved on `lat_dvfs_core`, k-induction depth 1 (bitwuzla), in each build at its own shape (one regulator with two PLLs in rail, two regulators with one PLL each in ivr) and at two regulators with two PLLs each, with VF-table writes under the register rule that keep the table safe for the bounds held (frequency codes that do not decrease, entry 0 unchanged, and each regulator's code at its low bound at or above the high bounds of its PLLs), and with the timeouts and the gap held at 3, 2 and 2 cycles. Under tables whose codes fall, the bound of the locked frequency is checked in simulation only (`dvfs_vf_falling`, `dvfs_vf_falling_locked`, `dvfs_vf_falling_ivr`, `dvfs_boot_falling`, `ep_vf_falling`) | `make formal`, `dvfs_freq` |
 | A PLL request never exceeds the ceiling of its regulator, `min(vf[vlb].fcode, pend)`, whatever the VF table | Proved on `lat_dvfs_core`, k-induction depth 1 (bitwuzla), at the shapes of `dvfs_freq`, with any table that the register rule accepts, falling ones included, and also with table writes taken during a domain error. A code held by an idle engine and a locked frequency can exceed the ceiling after a table write until the next lock, and the proof does not bound them | `make formal`, `dvfs_ceiling` |
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles, with the timeout and the gap each held at a constant from 0 to 5 | `make formal`, `dvfs_vreq` |
@@ -187,10 +187,10 @@ and no power figure is measured.
 | Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 28 of 29 partitions routed clean on their present RTL (the thirteen units shared with ivr counted here, among them droop_warn and regs_warn), and alloc_level clean on the RTL before a reset that the rail build never reads. ivr: 16 of 16 routed clean on their present RTL, the dvfs partition at 16 of its 64 regulator and PLL domains, regs laid out again with the warning page. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included), `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model), `warn_steady_one_trip` and `warn_droop_ramp_floor` (the warning floor at every port 7 cycles after its sample and the floor under a droop ramp, checked by the droop model) pass on the netlist of each build, synthesized from the present RTL (rail 27,398 and ivr 43,687 flops, the netlists above). The Verilator build of the netlist bench took 338 s and 3.4 GB (rail) and 534 s and 5.4 GB (ivr), beside layout runs and a two-core `.ci/run` | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, an APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with only the 2,368 event-log entry flops still X at its end (same netlists) | `make gls` |
-| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset | rail: lines 2,098 of 2,098, branches 752 of 752, cover points 140 of 140. ivr: lines 2,047 of 2,047, branches 745 of 745, cover points 140 of 140. 224 (rail) and 221 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`. Measured in the two-core `.ci/run` of this release | `make test COVERAGE=1` |
+| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning, lines and branches stay at 100% in both builds, with cover points for the warning unit | rail: lines 2,098 of 2,098, branches 752 of 752, cover points 140 of 140. ivr: lines 2,047 of 2,047, branches 745 of 745, cover points 140 of 140. 224 (rail) and 221 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`. Measured in the two-core `.ci/run` of this release | `make test COVERAGE=1` |
 
 The step workload of the early droop warning has no target either.
-`warn_step_workload` runs one seeded plan of cluster activity steps twice,
+`warn_step_workload` (`make test`, seed 141) runs one seeded plan of cluster activity steps twice,
 with the detector's current-following droop at gain 36, once with warnings
 off and once on with their reset settings. Both builds counted 454 droop
 crossings with warnings off and 382 with them on, from 497 warning trips
@@ -300,7 +300,7 @@ and comments changed after their layout, which synthesis does not read.
 | `regs_evt` | rail | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
 | `regs_warn` | both | lat_regs_warn |  | 8,253 | 1,134 | 60.3 | 50.7 | 0.0 | 18.6 | 0 | 0 | clean on its second run, with its read value settling at 78%. The first run, with the read value at 70%, missed setup by 16.0 ps (TNS -27.1) on the address to the read value. Its worst path is still that one |
 | `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 20,280 | 2,531 | 38.2 | 20.2 | 0.0 | 17.6 | 0 | 0 | clean, laid out again after the promotion walk's staged last-beat flag, row and lane mask were given a reset |
-| `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 22,044 | 2,811 | 57.7 | 224.7 | 0.0 | 15.9 | 0 | 0 | clean, laid out again after its running sum was given a reset |
+| `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 22,044 | 2,811 | 57.7 | 224.7 | 0.0 | 15.9 | 0 | 0 | clean, on the RTL before the running sum was given a reset, which the rail build never reads (one beat a pass) |
 | `alloc_ptab` | rail | lat_alloc_ptab | NMAX 4 | 4,899 | 736 | 47.1 | 123.4 | 0.0 | 16.0 | 0 | 0 | clean |
 | `alloc_rail_price` | rail | lat_alloc_rail_price |  | 36,977 | 4,374 | 55.9 | 214.3 | 0.0 | 16.5 | 0 | 0 | clean |
 | `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 22,774 | 2,664 | 56.5 | 1.1 | 0.0 | 16.6 | 0 | 0 | clean, laid out again with the regulators' pending frequency code and boot fallback, with 1.1 ps of setup to spare |

@@ -172,6 +172,7 @@ counts a level search that drops trial bit 0.
 | PLL faults and request choices | `lat_dvfs_pll_cover` | `c_pll_timeout_rise`, `c_pll_timeout_fall`, `c_pll_timeout_low`, `c_pll_error`, `c_pll_error_in_boot`, `c_pll_error_cleared`, `c_pll_unexpected`, `c_pll_boot_start`, `c_pll_fresh_start`, `c_pll_raise`, `c_pll_lower`, `c_pll_wait_voltage`, `c_pll_yield_to_vreg`, `c_pll_wait_command`, `c_pll_lock_in_grant` |
 | Commit timing against the boundaries | `lat_regs_cover` | `c_commit_before_epoch`, `c_commit_on_epoch`, `c_commit_after_epoch` and the same for `short` and `long`, `c_commit_while_pending`, `c_commit_on_pending_boundary` |
 | Event log full and drops | `lat_evt_log_cover`, `lat_regs_evt_cover` | `c_evt_full`, `c_evt_drop`, `c_evt_drop_with_pop`, `c_evt_drop_partial`, `c_evt_drop_on_clear`, `c_evt_drop_saturated`, `c_evt_multi_write`, `c_evt_pop_last`, `c_evt_read_empty` |
+| Early droop warning | `lat_droop_warn_cover` | `c_warn_trip`, `c_warn_trip_hold_zero`, `c_warn_rearm_after_hold`, `c_warn_release_rise_zero`, `c_warn_release_disable`, `c_warn_blanked_rise`, `c_warn_blank_end_trip`, `c_warn_hit`, `c_warn_unwarned`, `c_warn_credit_taken`, `c_warn_same_sample`, `c_warn_average_full`, `c_warn_shift_change` |
 | Locks | `lat_regs_evt_cover`, `lat_regs_cover` | `c_lock_drp`, `c_lock_ct`, `c_lock_lim`, `c_lock_cap`, `c_lock_est`, `c_lock_alloc`, `c_lock_dvfs`, `c_write_locked`, `c_commit_locked`, `c_vf_write_domain_error` |
 
 ## Known issues
@@ -373,7 +374,8 @@ the reset settings (level 2), the warning of the step reaches the ports
 seven cycles after it, the rates fall to 11 per core two cycles later, and
 the droop peaks at 12 codes. The gain was measured on the rail build with
 one cluster stepped at a time, 1,500 cycles at each activity, 64 steps and
-seed 31.
+seed 31, in a calibration run that is not a committed test, so no make
+target repeats the table below.
 
 | `current_gain` | Steps that cross, warnings off | Steps that cross, warnings on |
 |---|---|---|
@@ -584,7 +586,7 @@ re-arm the flag as soon as its hold count has run out.
 | `warn_droop_ramp_floor` | A droop at level 6 with a warning held under it at level 2 and then 4 (hold 600, dwell 24). The ramp steps one level per dwell down to the floor, holds there with `DRP_GROUP_LEVEL` at the floor, and steps on from the cycle the flag drops |
 | `warn_rise_zero_release` | A rise code of 0 written to a holding cluster in both scopes: `WARN_TRIPPED` reads 0 from the second cycle after the access phase, which is the first dwell cycle of the ramp at the ports. A step under rise code 0 trips nothing, and writing the code back while the rise lasts trips at the ports six cycles after the write |
 | `warn_reset_enable` | Every cluster trips under full activity, then a reset with the floor up and the rates throttled, and `WARN_CTRL` written with its setup phase in cycle 0. `WARN_AVG` reads 60 per cluster from cycle 3, and no cluster trips or counts for 2,000 cycles, also with every rise code at 1 |
-| `warn_window_two_trips` | Trips at samples t and t + 40 and crossings at t + 60, t + 80 and t + 200 with a window of 100 and `WARN_LEVEL` 0: `WARN_COUNT` 2, `WARN_HIT` 1 and `DRP_UNWARNED` 1, each read on both sides of its first cycle. A window of 0 leaves a crossing one sample after a trip unwarned |
+| `warn_window_two_trips` | Trips at samples t and t + 40 and crossings at t + 60, t + 80 and t + 200 with a window of 100 and `WARN_LEVEL` 0: `WARN_COUNT` 2, `WARN_HIT` 1 and `DRP_UNWARNED` 1, each read two cycles apart around its first cycle. A window of 0 leaves a crossing one sample after a trip unwarned |
 | `warn_same_sample_cross` | A trip and a crossing of severity 1 in one sample: level 1 at t + 6 and 2 at t + 7, the crossing unwarned and the next one a hit. A warning of sample t and a crossing of sample t + 1 reach the channel in one cycle, which goes straight to the larger level at t + 7, and a droop above the floor ramps down from it |
 | `warn_during_release` | With `WARN_BLANK` 20, a rise decided in the last blanked cycle trips one sample late and one decided in the cycle of a decrease trips on time. With blanking off, a warning while the ramp is above the floor leaves the ramp's steps where they were, and a floor of 3 raises a ramp at 2 at sample plus 7 |
 | `warn_droop_during_warning` | A warning holds every group at 2, a droop in group scope raises its group to 5 at sample plus 6 and escalates to 7, a crossing of severity 1 in another group changes nothing, and the droop group ramps down to the floor |
@@ -832,9 +834,9 @@ sequencer are described with their proofs under `dv/formal/`.
 
 | Unit | Asserts |
 |---|---|
-| Top level (`lat_pmc`) | A crossing that the sequencer sees in cycle `u` puts every port of each group in its scope at least at its severity in `u+4`, a warning flag seen in `u` puts every port of each group in its warning scope at least at `WARN_LEVEL` of `u` in `u+4`, and a port never rises in `u+4` when its group had no crossing, escalation, current trip or warning floor above its level in `u` |
+| Top level (`lat_pmc`) | A crossing that the sequencer sees in cycle `u` puts every port of each group in its scope at least at its severity in `u+4` (a lower bound, where the `droop_latency` and `warn_latency` proofs state the exact level and cycle, which the droop model checks in simulation), a warning flag seen in `u` puts every port of each group in its warning scope at least at `WARN_LEVEL` of `u` in `u+4`, and a port never rises in `u+4` when its group had no crossing, escalation, current trip or warning floor above its level in `u` |
 | Limit averager (`lat_limit_avg`) | Its three outputs match a model of the update rule in every cycle, and each state stays within `[0, M]`. The `o_valid` pulse has no assertion of its own, because its rule is the flop that delays `i_est_valid` |
-| Early droop warning (`lat_droop_warn`) | Each average stays at or below 15360, a flag rises only when enabled, with a non-zero rise code, its group's blanking count at 0 and `D >= 256 R`, a flag stays high for at least `hold + 1` cycles unless the enable or rise code drops it, and drops in the cycle after either is 0, each trip earns at most one hit, and the three pulses match the statistics rules, restated from the flag, the crossings and the window in force |
+| Early droop warning (`lat_droop_warn`) | Each average equals, in every cycle, the average step restated in plain arithmetic from the port rates of two cycles before and the shifts in force (0 in cycles 0 and 1 after reset, `256 r(0)` in cycle 2), and each flag equals the flag table restated from the averages, the enable, the rise and re-arm codes, the group's blanking count and a hold count of the assertion's own, which together are the `warn_trip` proof's statement as concurrent assertions. Each average stays at or below 15360, a flag rises only when enabled, with a non-zero rise code, its group's blanking count at 0 and `D >= 256 R`, a flag stays high for at least `hold + 1` cycles unless the enable or rise code drops it, and drops in the cycle after either is 0, each trip earns at most one hit, and the three pulses match the statistics rules, restated from the flag, the crossings and the window in force |
 | Budget allocator | A run starts no later than epoch cycle 362, every phase of the phase table begins and ends at its cycle from `t0`, `o_valid` comes exactly 320 cycles after a run starts and by epoch cycle 700, no run is in progress at an epoch boundary, `o_target` changes only in an `o_valid` cycle, every gated domain has target P0, and the final total (rail-priced in the rail build) is at most `E` whenever `R >= 0` outside manual mode |
 
 The epoch cycles 362 and 700 are limits with margin. The schedule of the

@@ -18,6 +18,14 @@ into two proofs, each on the units as `lat_pmc` wires them.
 Together they give `t+3+4 = t+7`. A flag rises only at a trip, because the
 trip row of the flag table is the only row that sets a low flag.
 
+Every simulation checks the same two statements as concurrent assertions.
+`a_fast_step`, `a_slow_step` and `a_flag_table` of `lat_droop_warn` restate
+the averages from the port rates and the flag table from the averages, so
+the flag of sample `t` is checked in W3 at `t+3`. `a_warn_at_ports` of
+`lat_pmc` checks only a lower bound at the ports, every port of the scope
+at least at the warning level four cycles after the flag, and the droop
+model checks the exact level and cycle at every port.
+
 ## Inputs
 
 | Input | In the proofs |
@@ -133,7 +141,15 @@ Each copy below was run in a build folder of its own and is not part of
 |---|---|---|
 | Trip model with the slow shift taken as `max(slow_shift, fast_shift)` | `warn_trip` | The induction step fails at depth 4 (status UNKNOWN), and a bounded check of depth 10 fails at step 4 on the slow average |
 | Wrapper that checks the ports one cycle early, at `u+3` | `warn_latency` `rail` | Fails in the base case at step 5 on the no-other-port check |
-| Sequencer that registers `i_warn` once more before the floor | `warn_latency` `rail` | Fails in the base case at step 2 on the state check that `o_level` is at least the floor of the cycle before |
+| Sequencer that registers `i_warn` once more, in a flop with reset, before the floor | `warn_latency` `rail` | The induction step fails (status UNKNOWN) |
+| Sequencer whose group scope also takes the flags of the next group's clusters | `warn_latency` `rail` | The induction step fails (status UNKNOWN) on the check that a group with no flag in scope does not rise |
+
+From reset the earliest flag is high in step 5 and first moves a level in
+step 6, beyond the steps 0 to 5 of the base case, so the base case does not
+reach a warning.
+A fault on the warning path therefore shows as a failed induction step, with
+status UNKNOWN, which `make formal` counts as a failure like any other. The
+cover file is what shows a trip reaching the ports from reset.
 
 ## Running
 
