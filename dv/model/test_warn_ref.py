@@ -71,7 +71,20 @@ def average_saturated_value():
         # every value from 0 to 15360 stays in range at the top rate
         top = max(wr.average_next(a, 60, shift) for a in range(wr.AVG_MAX + 1))
         assert top == wr.AVG_MAX, (shift, top)
-    assert wr.AVG_MAX < 1 << 14
+
+
+@check
+def average_climbs_to_saturation():
+    # from 0 at the top rate every shift reaches AVG_MAX, never passes it and fits the WARN_AVG field
+    field = wr.REGISTERS["WARN_AVG"][3] & 0xFFFF
+    for shift in range(8):
+        value = 0
+        steps = 0
+        while value != wr.AVG_MAX and steps < 64 << shift:
+            value = wr.average_next(value, 60, shift)
+            steps += 1
+            assert value <= wr.AVG_MAX and value & field == value, (shift, steps, value)
+        assert value == wr.AVG_MAX, (shift, steps, value)
 
 
 @check
@@ -181,28 +194,28 @@ def earliest_trip_is_sample_one():
 @check
 def hold_and_rearm():
     # hold 2: high for hold + 1 decisions whatever D, then the re-arm
-    w, h, tripped = wr.flag_next(0, 0, 2048, 8, 4, 1, False, 2)
+    w, h, tripped = wr.flag_next(0, 0, 2048, 8, 4, False, 2)
     assert (w, h, tripped) == (1, 2, True)
     steps = []
     for _ in range(4):
-        w, h, _ = wr.flag_next(w, h, 0, 8, 4, 1, False, 2)
+        w, h, _ = wr.flag_next(w, h, 0, 8, 4, False, 2)
         steps.append((w, h))
     assert steps == [(1, 1), (1, 0), (0, 0), (0, 0)], steps
     # hold 0: the flag stays while D stays at or above 256 A
-    w, h, _ = wr.flag_next(0, 0, 2048, 8, 4, 1, False, 0)
+    w, h, _ = wr.flag_next(0, 0, 2048, 8, 4, False, 0)
     assert (w, h) == (1, 0)
-    assert wr.flag_next(w, h, 1024, 8, 4, 1, False, 0)[:2] == (1, 0)
-    assert wr.flag_next(w, h, 1023, 8, 4, 1, False, 0)[:2] == (0, 0)
+    assert wr.flag_next(w, h, 1024, 8, 4, False, 0)[:2] == (1, 0)
+    assert wr.flag_next(w, h, 1023, 8, 4, False, 0)[:2] == (0, 0)
     # the effective re-arm code: 0 is taken as 1, above the rise code as the rise code
-    assert wr.flag_next(1, 0, 255, 8, 0, 1, False, 0)[0] == 0
-    assert wr.flag_next(1, 0, 256, 8, 0, 1, False, 0)[0] == 1
-    assert wr.flag_next(1, 0, 2047, 8, 63, 1, False, 0)[0] == 0
-    assert wr.flag_next(1, 0, 2048, 8, 63, 1, False, 0)[0] == 1
+    assert wr.flag_next(1, 0, 255, 8, 0, False, 0)[0] == 0
+    assert wr.flag_next(1, 0, 256, 8, 0, False, 0)[0] == 1
+    assert wr.flag_next(1, 0, 2047, 8, 63, False, 0)[0] == 0
+    assert wr.flag_next(1, 0, 2048, 8, 63, False, 0)[0] == 1
     # a negative rise re-arms
-    assert wr.flag_next(1, 0, -300, 8, 4, 1, False, 0)[0] == 0
+    assert wr.flag_next(1, 0, -300, 8, 4, False, 0)[0] == 0
     # a tripped flag is never tripped again and a blanked decision never trips
-    assert wr.flag_next(1, 5, 4000, 8, 4, 1, False, 9) == (1, 4, False)
-    assert wr.flag_next(0, 0, 4000, 8, 4, 1, True, 9) == (0, 0, False)
+    assert wr.flag_next(1, 5, 4000, 8, 4, False, 9) == (1, 4, False)
+    assert wr.flag_next(0, 0, 4000, 8, 4, True, 9) == (0, 0, False)
 
 
 @check

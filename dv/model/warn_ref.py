@@ -6,8 +6,6 @@ NGROUP = 4
 AVG_MAX = 256 * 60
 COUNT_MAX = 0xFFFF
 PAGE_BASE = 0x1000
-PAGE_END = 0x1400
-ADDR_END = 0x4000
 WARN_TRIP = 1 << 11
 
 # Register page of the warning: address, count, access, implemented bits, reset
@@ -36,7 +34,7 @@ for _name, (_base, _count, _access, _bits, _reset) in REGISTERS.items():
 
 
 def header_mismatches(registers):
-    """Differences between the page as specified and the register header."""
+    """Differences between the warning page and the register header."""
     problems = []
     for name, (base, count, access, bits, reset) in REGISTERS.items():
         entry = registers.get(name)
@@ -68,9 +66,9 @@ def average_next(value, rate, shift):
     return value - (value >> shift) + (rate << (8 - shift))
 
 
-def flag_next(w, h, d, rise, rearm, enable, blanked, hold):
-    """New flag, new hold count and the trip of one cluster, first matching row."""
-    if not enable or rise == 0:
+def flag_next(w, h, d, rise, rearm, blanked, hold):
+    """New flag, new hold count and the trip of one enabled cluster, first matching row."""
+    if rise == 0:
         return 0, 0, False
     if not w and not blanked and d >= 256 * rise:
         return 1, hold, True
@@ -153,8 +151,6 @@ class Settings:
 
 def refusal(word, write, prot, setup_in_reset, lock_drp):
     """Reason for PSLVERR of a transfer to the page or above it, or None when it is served."""
-    if word >= PAGE_END:
-        return "unmapped"
     if word not in WORDS:
         return "unmapped"
     if setup_in_reset:
@@ -246,8 +242,7 @@ class WarnUnit:
             for k in range(NCLUSTER):
                 d = self.fast[k] - self.slow[k]
                 self.flag[k], self.hold[k], tripped = flag_next(
-                    self.flag[k], self.hold[k], d, cfg.rise[k], cfg.rearm[k], cfg.enable,
-                    self.blank[k // 4] != 0, cfg.hold)
+                    self.flag[k], self.hold[k], d, cfg.rise[k], cfg.rearm[k], self.blank[k // 4] != 0, cfg.hold)
                 trip_now[k] = int(tripped)
         elif any(self.flag) or any(self.hold):
             self.flag = [0] * NCLUSTER
@@ -271,8 +266,8 @@ class WarnUnit:
         elif self.loaded:
             fast_shift = cfg.fast_shift
             slow_shift = slow_shift_effective(fast_shift, cfg.slow_shift)
-            self.fast = [a - (a >> fast_shift) + (r << (8 - fast_shift)) for a, r in zip(self.fast, self.rate)]
-            self.slow = [a - (a >> slow_shift) + (r << (8 - slow_shift)) for a, r in zip(self.slow, self.rate)]
+            self.fast = [average_next(a, r, fast_shift) for a, r in zip(self.fast, self.rate)]
+            self.slow = [average_next(a, r, slow_shift) for a, r in zip(self.slow, self.rate)]
 
         # W1 takes this cycle's sample
         self.rate = list(rates)
