@@ -41,6 +41,7 @@ GROUP_LEVEL_ADDR = 0xE84
 # Cycles from a sample to the core ports
 WARN_LATENCY = 7
 DROOP_LATENCY = 6
+LATENCY = {"warning": WARN_LATENCY, "droop": DROOP_LATENCY}
 
 
 class Settings:
@@ -541,9 +542,6 @@ def main():
         return 1
     print("droop model: every throttle event, P-state landing, event-log read and warning-page transfer matches")
     return 0
-
-
-LATENCY = {"warning": WARN_LATENCY, "droop": DROOP_LATENCY}
 
 
 def page_write(tick, word, data, strb, prot, err, setup_in_reset, lock_drp, pending, clears, page, problems):

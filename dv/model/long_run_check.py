@@ -7,29 +7,28 @@ import sys
 from pathlib import Path
 
 import post
+from droop_model import DROOP_LATENCY, WARN_LATENCY
 
 HERE = Path(__file__).resolve().parent
-PLAN = re.compile(r"MARK \d+ (\d+) droops and (\d+) warnings over (\d+) cycles")
+REQUIRED = re.compile(r"MARK \d+ (\d+) droops and at least (\d+) warnings over (\d+) cycles")
 COUNTS = re.compile(
     r"warning trips: (\d+) raised the level in force, (\d+) raised none; "
     r"droop crossings: (\d+) raised the level in force, (\d+) raised none; "
     r"(\d+) warning raises checked at (\d+) cycles and (\d+) droop raises at (\d+)")
-WARN_LATENCY = 7
-DROOP_LATENCY = 6
 
 
-def planned(path):
-    """Droops and warnings that the test planned, from its MARK line."""
+def required(path):
+    """Droops and warnings that must raise the level in force, from the test's MARK line."""
     for line in open(path, errors="replace"):
-        match = PLAN.match(line)
+        match = REQUIRED.match(line)
         if match:
             return int(match.group(1)), int(match.group(2))
-    raise SystemExit("bench.log has no line with the planned droops and warnings")
+    raise SystemExit("bench.log has no line with the required droops and warnings")
 
 
 def main():
     args = post.arguments(__doc__)
-    droops, warnings = planned(post.bench_log(args))
+    droops, warnings = required(post.bench_log(args))
 
     # Run the droop model and keep its output
     print(f"long run: droop model on {args.case_dir}", flush=True)
@@ -54,17 +53,17 @@ def main():
         print(f"long run: {warn_raised} warning trips raised the level in force ({warn_none} raised none), "
               f"{droop_raised} droop crossings raised it ({droop_none} raised none), "
               f"{warn_timed} and {droop_timed} raises timed at the ports, "
-              f"{warnings} warnings and {droops} droops planned", flush=True)
+              f"at least {warnings} warning and {droops} droop raises required", flush=True)
         if warn_lat != WARN_LATENCY or droop_lat != DROOP_LATENCY:
             failures.append(f"latencies checked were {warn_lat} and {droop_lat}, "
                             f"expected {WARN_LATENCY} and {DROOP_LATENCY}")
         if warn_raised < warnings:
-            failures.append(f"{warn_raised} warning trips raised the level, fewer than the {warnings} planned")
+            failures.append(f"{warn_raised} warning trips raised the level, fewer than the {warnings} required")
         if droop_raised < droops:
-            failures.append(f"{droop_raised} droop crossings raised the level, fewer than the {droops} planned")
+            failures.append(f"{droop_raised} droop crossings raised the level, fewer than the {droops} required")
         if warn_timed < warnings or droop_timed < droops:
             failures.append(f"{warn_timed} warning and {droop_timed} droop raises timed at the ports, "
-                            f"fewer than planned")
+                            "fewer than required")
     for text in failures:
         print(f"  FAILED {text}", flush=True)
     return post.verdict("long run", failures)

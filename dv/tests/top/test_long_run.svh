@@ -321,7 +321,7 @@ class test_long_run extends test_drp_base;
     long_next  = 1024 * longint'(long_len);
     write("DRP_RELEASE_DWELL", 6);
     warn_setup();
-    note($sformatf("%0d droops and %0d warnings over %0d cycles", events, warnings, cycles));
+    note($sformatf("%0d droops and at least %0d warnings over %0d cycles", events, warnings, cycles));
     fork
       traffic();
       warn_traffic();
