@@ -83,10 +83,12 @@ virtual class test_warn_base extends test_drp_base;
 
   // Cycles from a sample to its results
   localparam int FLAG_DELAY = 3;
-  localparam int LEVEL_DELAY = 4;
   localparam int PORT_DELAY = 7;
   localparam int COUNT_DELAY = 5;
   localparam int DROOP_PORT_DELAY = 6;
+
+  // IRQ_STATUS bit of a warning trip
+  localparam int WARN_TRIP = 11;
 
   // Per-core rate every cluster drives unless a test moves it
   localparam int BASE_RATE = 5;

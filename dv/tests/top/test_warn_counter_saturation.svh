@@ -5,9 +5,10 @@ class test_warn_counter_saturation extends test_warn_base;
   localparam int CODE = 20;
   localparam int FULL = 65535;
 
-  // Trips on even samples and hitting crossings on odd ones, from s for 2 * pairs samples
+  // Trips on even samples and hitting crossings on odd ones over 2 * pairs samples, 10 cycles ahead
   // With fast shift 0 and hold 0, a rate of 60 trips and the 0 after it re-arms.
-  task trips_and_hits(int pairs, bit with_trips = 1, output longint unsigned s);
+  task trips_and_hits(int pairs, bit with_trips = 1);
+    longint unsigned s;
     s = env.tick + 10;
     if (with_trips) toggle(CLUSTER, s, s + 2 * longint'(pairs), 15, 0);
     cross_every_other(CLUSTER, s, s + 2 * longint'(pairs), CODE);
@@ -40,8 +41,6 @@ class test_warn_counter_saturation extends test_warn_base;
   endtask
 
   virtual task run();
-    longint unsigned s;
-    bit slverr;
     write("WARN_LEVEL", 0);
     write("WARN_HOLD", 0);
     warn_shift(0, 4);
@@ -49,18 +48,18 @@ class test_warn_counter_saturation extends test_warn_base;
     env.wait_cycles(200);
 
     note("1000 trips, each followed by a hitting crossing");
-    trips_and_hits(1000, 1, s);
+    trips_and_hits(1000, 1);
     expect_three("1000 pairs", 1000, 1000, 0);
     settle();
 
     note("counted up to one below saturation");
-    trips_and_hits(FULL - 1 - 1000, 1, s);
+    trips_and_hits(FULL - 1 - 1000, 1);
     expect_three("one below saturation", FULL - 1, FULL - 1, 0);
     settle();
-    trips_and_hits(1, 1, s);
+    trips_and_hits(1, 1);
     expect_three("saturated", FULL, FULL, 0);
     settle();
-    trips_and_hits(5, 1, s);
+    trips_and_hits(5, 1);
     expect_three("held at saturation", FULL, FULL, 0);
     settle();
 
@@ -69,19 +68,19 @@ class test_warn_counter_saturation extends test_warn_base;
     clear_against_pulse("WARN_COUNT", 4, 1, 0);
     clear_against_pulse("WARN_HIT", 5, 0, 1);
     clear_against_pulse("WARN_HIT", 5, 1, 0);
-    env.apb.write(14'(reg_addr("WARN_HIT", CLUSTER)), 0, slverr);
+    write("WARN_HIT", 0, CLUSTER);
     expect_reg("clear with no pulse", "WARN_HIT", CLUSTER, 0);
     settle();
 
     note("window 0: every crossing unwarned, up to saturation");
     write("WARN_WINDOW", 0);
-    trips_and_hits(FULL - 1, 0, s);
+    trips_and_hits(FULL - 1, 0);
     expect_reg("one below saturation", "DRP_UNWARNED", CLUSTER, FULL - 1);
     settle();
-    trips_and_hits(1, 0, s);
+    trips_and_hits(1, 0);
     expect_reg("saturated", "DRP_UNWARNED", CLUSTER, FULL);
     settle();
-    trips_and_hits(5, 0, s);
+    trips_and_hits(5, 0);
     expect_reg("held at saturation", "DRP_UNWARNED", CLUSTER, FULL);
     settle();
     clear_against_pulse("DRP_UNWARNED", 5, 0, 1);

@@ -4,7 +4,6 @@ class test_warn_page_map extends test_warn_base;
   localparam int PAGE = 'h1000;
   localparam int PAGE_END = 'h1400;
   localparam int SPACE_END = 'h4000;
-  localparam int WARN_TRIP = 11;
   localparam int CLUSTER = 10;
 
   typedef struct {
@@ -37,7 +36,7 @@ class test_warn_page_map extends test_warn_base;
     map.push_back(entry);
   endfunction
 
-  // The page as the register map of the specification lists it
+  // Warning page
   function void build_map();
     add("WARN_CTRL", 'h1000, 1, "RW", 0, 'h1);
     add("WARN_SCOPE", 'h1004, 1, "RW", 0, 'h1);
@@ -96,12 +95,6 @@ class test_warn_page_map extends test_warn_base;
       return 32'(256 * 4 * BASE_RATE) << 16 | 32'(256 * 4 * BASE_RATE);
     return map[index].reset;
   endfunction
-
-  task access(int unsigned addr, bit write_access, logic [31:0] data, output logic [31:0] value,
-              output bit slverr);
-    if (write_access) env.apb.write(14'(addr), data, slverr);
-    else env.apb.read(14'(addr), value, slverr);
-  endtask
 
   task read_page();
     int index;

@@ -57,7 +57,7 @@ class test_warn_reset_enable extends test_warn_base;
     for (int k = 0; k < NCLUSTER; k++)
       expect_reg("settled averages", "WARN_AVG", k, FULL_AVG << 16 | FULL_AVG);
     read("IRQ_STATUS", value);
-    if (value[11]) error("IRQ_STATUS.WARN_TRIP set after the reset");
+    if (value[WARN_TRIP]) error("IRQ_STATUS.WARN_TRIP set after the reset");
   endtask
 
   virtual task run();

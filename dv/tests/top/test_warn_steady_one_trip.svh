@@ -70,7 +70,7 @@ class test_warn_steady_one_trip extends test_warn_base;
     end
     expect_counters("every cluster", count, zero, zero);
     read("IRQ_STATUS", value);
-    if (!value[11]) error("IRQ_STATUS.WARN_TRIP is not set after the trips");
+    if (!value[WARN_TRIP]) error("IRQ_STATUS.WARN_TRIP is not set after the trips");
   endtask
 
   virtual task run();

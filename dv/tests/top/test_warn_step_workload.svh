@@ -162,7 +162,7 @@ class test_warn_step_workload extends test_drp_base;
     if (crossings == 0) error($sformatf("no crossing with %s, so the half measured nothing", label));
     if (warn_on) begin
       if (trips == 0) error("no warning trip with warnings on, so the half measured nothing");
-      if (!word[11]) error("IRQ_STATUS.WARN_TRIP low after warning trips");
+      if (!word[test_warn_base::WARN_TRIP]) error("IRQ_STATUS.WARN_TRIP low after warning trips");
       if (unwarned + hits > crossings)
         error($sformatf("%0d unwarned and %0d hit crossings, more than the %0d logged", unwarned,
                         hits, crossings));
@@ -176,7 +176,7 @@ class test_warn_step_workload extends test_drp_base;
     end else begin
       check_eq("WARN_COUNT sum with warnings off", trips, 0);
       check_eq("WARN_HIT sum with warnings off", hits, 0);
-      check_eq("IRQ_STATUS.WARN_TRIP with warnings off", word[11], 0);
+      check_eq("IRQ_STATUS.WARN_TRIP with warnings off", word[test_warn_base::WARN_TRIP], 0);
       check_eq("DRP_UNWARNED sum against the crossings", unwarned, crossings);
       if (dropped == 0)
         for (int k = 0; k < NCLUSTER; k++)

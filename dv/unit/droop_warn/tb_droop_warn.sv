@@ -107,7 +107,7 @@ module tb_droop_warn;
     end
   end
 
-  // Reference model of the specification
+  // Reference model
 
   function automatic int at_least(int value, int low);
     return (value < low) ? low : value;
@@ -392,7 +392,6 @@ module tb_droop_warn;
     longint t0;
     $display("example: trips at samples 0 and 40, crossing at 60, window 100");
     set_sharp(0, 0, 100);
-    cfg.rise[3] = 6'd20;
     next_cycle(300);
     clear_counts();
     t0 = cycle;
