@@ -72,6 +72,7 @@ class test_warn_reset_cycles extends test_warn_base;
     crossing(t, CLUSTER, code_for_level(CLUSTER, 1), t + 1);
     env.reset_at(t + 4, 1);
     c0 = t + 5;
+    expect_all(t + PORT_DELAY, 0, 0);
     addrs = '{14'(reg_addr("WARN_COUNT", CLUSTER)), 14'(reg_addr("WARN_HIT", CLUSTER)),
               14'(reg_addr("DRP_UNWARNED", CLUSTER)), 14'(reg_addr("IRQ_STATUS")),
               14'(reg_addr("WARN_TRIPPED"))};
@@ -82,7 +83,6 @@ class test_warn_reset_cycles extends test_warn_base;
       check_eq($sformatf("read of 0x%04x set up in cycle %0d after reset", addrs[i], setups[i] - c0),
                i == 3 ? values[i] & (32'h1 << WARN_TRIP) : values[i], 0);
     end
-    expect_all(t + PORT_DELAY, 0, 0);
     env.wait_cycles(300);
   endtask
 
@@ -109,7 +109,7 @@ class test_warn_reset_cycles extends test_warn_base;
     pulse(t, TRIP_CLUSTER, HIGH, 4);
     expect_all(t + PORT_DELAY, 1);
     u = t + HOLD + 4 + DWELL;
-    expect_all(u + 2, 1, 0);
+    expect_all(u - 1, 1, 0);
     env.reset_at(u, 1);
     c0 = u + 1;
 

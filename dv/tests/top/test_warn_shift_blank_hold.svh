@@ -25,6 +25,8 @@ class test_warn_shift_blank_hold extends test_warn_base;
     int diff;
     bit flag;
     int count;
+    longint unsigned rearm;
+    rearm = 0;
     fast = 256 * 4 * BASE_RATE;
     slow = fast;
     flag = 0;
@@ -49,13 +51,17 @@ class test_warn_shift_blank_hold extends test_warn_base;
         if (diff >= 256 * RISE) begin
           flag = 1;
           count = hold;
-          trip_cycle = y;
+          if (rearm == 0) trip_cycle = y;
         end
-      end else if (count == 0 && diff < 256 * REARM) return y;
-      else if (count != 0) count--;
+      end else if (count == 0 && diff < 256 * REARM) begin
+        // Keep the averages after the re-arm for the reads
+        if (rearm == 0) rearm = y;
+        flag = 0;
+        count = 0;
+      end else if (count != 0) count--;
     end
-    error("the averages never re-arm the cluster");
-    return 0;
+    if (rearm == 0) error("the averages never re-arm the cluster");
+    return rearm;
   endfunction
 
   // Shift written in access phase a while the flag of a held step is high
