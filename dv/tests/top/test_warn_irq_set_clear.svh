@@ -2,7 +2,6 @@
 class test_warn_irq_set_clear extends test_warn_base;
 
   localparam int DWELL = 20;
-  localparam int WARN_TRIP = 11;
   localparam int CLUSTER = 6;
 
   lat_irq_trace trace;

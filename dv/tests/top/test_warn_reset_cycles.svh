@@ -3,7 +3,6 @@ class test_warn_reset_cycles extends test_warn_base;
 
   localparam int DWELL = 20;
   localparam int HIGH = 12;
-  localparam int WARN_TRIP = 11;
 
   function logic [31:0] avg_word(int fast, int slow);
     return 32'(slow) << 16 | 32'(fast);

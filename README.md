@@ -168,7 +168,7 @@ and no power figure is measured.
 |---|---|---|
 | Droop latency exactly 6 cycles from the crossing to the throttle at every affected port, all ports on the same cycle, over 10,000 droops with traffic | Proved from the detector codes to every core port on the front end, sequencer and throttle tree as the top level wires them, both builds, k-induction depth 7 (smtbmc yices), with codes, current trips, warning flags and reset free and the droop and warning settings free under the register rule. In simulation, 10,000 droops over 10^7 cycles gave 27,807 crossings, of which 15,354 raised the level in force and were each seen at every port of their groups exactly 6 cycles after their sample, with warnings, DVFS, telemetry, settings writes and event-log reads running. The droop model matched all 136,986 throttle changes | `make formal`, `droop_latency`. `make test VARIANT=rail`, `long_run` |
 | A warning trip reaches every affected port exactly 7 cycles after the issue-rate sample that trips, all ports on the same cycle, over 10,000 seeded warnings that raise the level in force, with droops, telemetry, DVFS transitions and register writes running | In the same run, 21,357 warning trips raised the level in force and each was seen at every port of its groups exactly 7 cycles after its sample. 8 trips raised no level and were not counted. Proved in two parts meeting at the warning flag: the unit's averages of sample t at t+2, its flag at t+3 and its trip pulse at t+4 against a model of the specification (`warn_trip`, k-induction depth 4), and a rising flag at every port of its scope at t+4 after the flag and at no other port (`warn_latency`, warning unit, sequencer and tree as the top level wires them, k-induction depth 6) | `make test VARIANT=rail`, `long_run`. `make formal`, `warn_trip` and `warn_latency` |
-| The averages, trips, holds, blanking and counters bit-exact against the reference model on every cycle | The droop model predicts every throttle port in every cycle from the issue rates and checks every read of the warning page (settings, flags, averages and counters) and `IRQ_STATUS.WARN_TRIP` at its setup cycle, with no mismatch in the 13 directed warning tests and `warn_step_workload` of both builds and in `long_run` (rail). The averages are seen only through `WARN_AVG` reads and the throttle ports at the top level. The unit bench compares every register stage of the unit with its own model in every cycle (`droop_warn:random_1` made 60.3 million checks) | `make test`, the `warn_*` tests, `long_run`, `droop_warn:*` |
+| The averages, trips, holds, blanking and counters bit-exact against the reference model on every cycle | The droop model predicts every throttle port in every cycle from the issue rates and checks every read of the warning page (settings, flags, averages and counters) and `IRQ_STATUS.WARN_TRIP` at its setup cycle, with no mismatch in the 20 directed warning tests and `warn_step_workload` of both builds and in `long_run` (rail). The averages are seen only through `WARN_AVG` reads and the throttle ports at the top level. The unit bench compares every register stage of the unit with its own model in every cycle (`droop_warn:random_1` made 60.3 million checks) | `make test`, the `warn_*` tests, `long_run`, `droop_warn:*` |
 | One warning on a steady full-rate load gives exactly one trip and the channel returns to 0 | One trip (`WARN_COUNT` 1 after the ramp has returned every channel to 0 and the blanking has ended), both builds | `make test`, `warn_steady_one_trip` |
 | `lat_droop_warn` under 15,000 cells | 14,944 cells in its own synthesis, routed clean at both corners (see Layout) | `make pnr PART=droop_warn` |
 | Every window boundary on its computed cycle over 10^7 cycles | 7,465 boundaries, all on their cycles, with window lengths recommitted during the run | `make test VARIANT=rail`, `long_run` |
