@@ -27,7 +27,7 @@ module lat_droop_warn
 
   localparam int CLUSTER_CORES = NCORE / NCLUSTER;
   localparam int CLUSTERS_PER_GROUP = NCLUSTER / NGROUP;
-  localparam int AVG_MAX = 256 * 60;
+  localparam int AVG_MAX = 60 << WARN_FRAC;
 
   typedef logic [2:0] shift_t;
 
@@ -142,9 +142,9 @@ module lat_droop_warn
     end
   end
 
-  // Compare the whole part of the rise with the rise and re-arm codes
+  // Compare rise with the codes
   // The re-arm test, rise < max(1, min(rearm, R)), is made as rise < 1 or rise below both codes,
-  // which needs no compare to pick the code first and saves about 750 cells.
+  // so no compare is needed to pick the smaller code first.
   always_comb begin
     logic      [WARN_AVG_W:0] diff;
     warn_code_t               rise;
@@ -156,7 +156,7 @@ module lat_droop_warn
     end
   end
 
-  // Decide the flag and hold count of each cluster
+  // Decide flags and holds
   always_comb begin
     for (int k = 0; k < NCLUSTER; k++) begin
       trip[k]     = 1'b0;
@@ -177,7 +177,7 @@ module lat_droop_warn
     end
   end
 
-  // Blank the trips of a group after each level decrease
+  // Blank trips after a decrease
   always_comb begin
     for (int g = 0; g < NGROUP; g++) begin
       if (i_grp_level[g] < level_prev_r[g]) begin
@@ -204,7 +204,7 @@ module lat_droop_warn
     end
   end
 
-  // Match each crossing with the window and credit of the latest trip
+  // Match crossings with trips
   always_comb begin
     for (int k = 0; k < NCLUSTER; k++) begin
       warned[k]     = window_r[k] != '0;
@@ -241,7 +241,7 @@ module lat_droop_warn
   assign o_unwarned_evt = unwarned_evt_r;
 
 `ifndef SYNTHESIS
-  // Keep two cycles of flags and crossings, and the settings of the cycle before
+  // Delay flags, crossings and settings
   logic        [NCLUSTER-1:0] warn_d1_r;
   logic        [NCLUSTER-1:0] warn_d2_r;
   logic        [NCLUSTER-1:0] cross_d1_r;
@@ -364,13 +364,13 @@ module lat_droop_warn
 
     // Restate the rise test on the averages
     assign released   = !i_cfg.enable || i_cfg.rise[k] == '0;
-    assign rise_floor = (WARN_AVG_W + 2)'(o_slow[k]) + (WARN_AVG_W + 2)'({i_cfg.rise[k], 8'h00});
+    assign rise_floor = (WARN_AVG_W + 2)'(o_slow[k]) + (WARN_AVG_W + 2)'({i_cfg.rise[k], WARN_FRAC'(0)});
     assign rise_seen  = (WARN_AVG_W + 2)'(o_fast[k]) >= rise_floor;
     assign expect_hit = cross_d2_r[k] && window_left_r != '0 && credit_left_r;
 
-    // Track the cycle before, the cycles the flag must stay high, and the window and credit
-    // The cycle before is held in flops rather than written with |=>, because in Verilator 5.052
-    // an antecedent met in one iteration of this loop made the check of another iteration fail.
+    // Track holds, windows and credits
+    // The cycle before is held in flops rather than written with |=>, because Verilator 5.052
+    // was seen to apply an antecedent met in one iteration of a generate loop to another one.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         flag_expect_r <= 1'b0;

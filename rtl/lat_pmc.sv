@@ -593,8 +593,8 @@ module lat_pmc
   end
 
   // Keep each cycle's sources until the ports show the level they produce.
-  // The checks read flops rather than |-> ##4, because Verilator 5.052 mixes the antecedents of
-  // different iterations of a generate loop.
+  // The checks read flops rather than |-> ##4, because Verilator 5.052 was seen to apply the
+  // antecedent of one iteration of a generate loop to another one.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drp_scope_d1_r <= 1'b0;
