@@ -47,19 +47,20 @@ checks.
 The release was signed off with these commands on its RTL. The `make
 synth`, `make pnr` and `make gls` figures are those of the RTL of this
 release. The partitions whose RTL the warning did not touch keep their
-layouts of release 1.0, and the RTL has not changed since the figures of
-this release were measured.
+layouts of release 1.0. Since the figures of this release were measured,
+the RTL has changed only in comments and in the simulation-only assertions
+of the warning unit, which synthesis does not read.
 
 | Command | Result |
 |---|---|
-| `.ci/run` | @@CIROW@@ |
+| `.ci/run` | Passed on a fresh clone with an empty HOME, in 25 min 19 s on eight cores and 1 h 4 min 14 s on two (see the CI time table below) |
 | `make lint VARIANT=rail`, `make lint VARIANT=ivr` | Clean in both builds |
 | `make elab VARIANT=rail`, `make elab VARIANT=ivr` | No latch, combinational loop, undriven or multiply driven net in either build |
-| `make test VARIANT=rail COVERAGE=1` | 215 of 217 tests passed, the other two listed known issues. Lines 2,098 of 2,098, branches 752 of 752, cover points 140 of 140 |
-| `make test VARIANT=ivr COVERAGE=1` | 202 of 203 tests passed, the other one a listed known issue. Lines 2,047 of 2,047, branches 745 of 745, cover points 140 of 140 |
+| `make test VARIANT=rail COVERAGE=1` | 222 of 224 tests passed, the other two listed known issues. Lines 2,098 of 2,098, branches 752 of 752, cover points 140 of 140 |
+| `make test VARIANT=ivr COVERAGE=1` | 209 of 210 tests passed, the other one a listed known issue. Lines 2,047 of 2,047, branches 745 of 745, cover points 140 of 140 |
 | `make formal VARIANT=all` | 34 of 34 proofs and covers passed |
 | `make equiv` | The event log's entry write proved equivalent to the write before its rewrite |
-| `make mutants VARIANT=all` | @@MUTROW@@ |
+| `make mutants VARIANT=all` | 62 rows: 55 killed, 5 proved equivalent by eqy, 2 waived with their reasons, none survived |
 | `make synth VARIANT=rail`, `make synth VARIANT=ivr` | rail 273,836 cells, worst setup slack +364.8 ps. ivr 442,532 cells, +477.7 ps. Slow corner, before placement |
 | `make pnr VARIANT=rail PART=name`, `make pnr VARIANT=ivr PART=name` | Every partition routed clean at the slow and fast corners at 400 MHz, 29 in the rail build and 16 in the ivr build, the ivr dvfs partition at 16 of its 64 regulator and PLL domains, each by its own run (see Layout) |
 | `make gls VARIANT=rail`, `make gls VARIANT=ivr` | Both builds pass the netlist tests, the two warning tests among them, and the reset from X |
@@ -168,13 +169,13 @@ and no power figure is measured.
 |---|---|---|
 | Droop latency exactly 6 cycles from the crossing to the throttle at every affected port, all ports on the same cycle, over 10,000 droops with traffic | Proved from the detector codes to every core port on the front end, sequencer and throttle tree as the top level wires them, both builds, k-induction depth 7 (smtbmc yices), with codes, current trips, warning flags and reset free and the droop and warning settings free under the register rule. In simulation, 10,000 droops over 10^7 cycles gave 27,807 crossings, of which 15,354 raised the level in force and were each seen at every port of their groups exactly 6 cycles after their sample, with warnings, DVFS, telemetry, settings writes and event-log reads running. The droop model matched all 136,986 throttle changes | `make formal`, `droop_latency`. `make test VARIANT=rail`, `long_run` |
 | A warning trip reaches every affected port exactly 7 cycles after the issue-rate sample that trips, all ports on the same cycle, over 10,000 seeded warnings that raise the level in force, with droops, telemetry, DVFS transitions and register writes running | In the same run, 21,357 warning trips raised the level in force and each was seen at every port of its groups exactly 7 cycles after its sample. 8 trips raised no level and were not counted. Proved in two parts meeting at the warning flag: the unit's averages of sample t at t+2, its flag at t+3 and its trip pulse at t+4 against a model of the specification (`warn_trip`, k-induction depth 4), and a rising flag at every port of its scope at t+4 after the flag and at no other port (`warn_latency`, warning unit, sequencer and tree as the top level wires them, k-induction depth 6) | `make test VARIANT=rail`, `long_run`. `make formal`, `warn_trip` and `warn_latency` |
-| The averages, trips, holds, blanking and counters bit-exact against the reference model on every cycle | The droop model predicts every throttle port in every cycle from the issue rates and checks every read of the warning page (settings, flags, averages and counters) and `IRQ_STATUS.WARN_TRIP` at its setup cycle, with no mismatch in the 20 directed warning tests and `warn_step_workload` of both builds and in `long_run` (rail). The averages are seen only through `WARN_AVG` reads and the throttle ports at the top level. The unit bench compares every register stage of the unit with its own model in every cycle (`droop_warn:random_1` made 60.3 million checks) | `make test`, the `warn_*` tests, `long_run`, `droop_warn:*` |
+| The averages, trips, holds, blanking and counters bit-exact against the reference model on every cycle | The droop model predicts every throttle port in every cycle from the issue rates and checks every read of the warning page (settings, flags, averages and counters) and `IRQ_STATUS.WARN_TRIP` at its setup cycle, with no mismatch in the 20 directed warning tests and `warn_step_workload` of both builds. `long_run` (rail) rewrites the warning settings but reads no warning register, so there the model checks the throttle ports only. The averages are seen only through `WARN_AVG` reads and the throttle ports at the top level. The unit bench compares every register stage of the unit with its own model in every cycle (`droop_warn:random_1` made 60.3 million checks) | `make test`, the `warn_*` tests, `long_run`, `droop_warn:*` |
 | One warning on a steady full-rate load gives exactly one trip and the channel returns to 0 | One trip (`WARN_COUNT` 1 after the ramp has returned every channel to 0 and the blanking has ended), both builds | `make test`, `warn_steady_one_trip` |
 | `lat_droop_warn` under 15,000 cells | 14,944 cells in its own synthesis, routed clean at both corners (see Layout) | `make pnr PART=droop_warn` |
-| Every window boundary on its computed cycle over 10^7 cycles | 7,465 boundaries, all on their cycles, with window lengths recommitted during the run | `make test VARIANT=rail`, `long_run` |
+| Every window boundary on its computed cycle over 10^7 cycles | 7,515 boundaries, all on their cycles, with window lengths recommitted during the run | `make test VARIANT=rail`, `long_run` |
 | Estimator bit-exact against the reference model on every epoch | 819 epochs (rail) and 774 epochs (ivr), summed over the 28 (rail) and 25 (ivr) tests whose post script compares the estimator (the `ep_*` tests, the `spec_*` epoch tests, `dvfs_traffic`, `dvfs_pll_yield` and `dvfs_devices`), no mismatch, in the `.ci/run` of this release. The epochs of `ep_alloc_reset` are compared as well but not counted here | `make test`, the tests named |
 | Long-window average within 2% of the limit inside 40 epochs after a 50 to 100% activity step | 22 epochs in both builds | `make test`, `ep_closed_loop` |
-| Fast-window overshoot of at most 5% after the same step | Peak 191,933 mW (rail) and 191,963 mW (ivr) against a 200,000 mW fast limit (-4.0%) | `make test`, `ep_closed_loop` |
+| Fast-window overshoot of at most 5% after the same step | Peak 191,933 mW (rail) and 191,964 mW (ivr) against a 200,000 mW fast limit (-4.0%) | `make test`, `ep_closed_loop` |
 | Closed-loop stability of the shipped gains Kp 0x1400, Ki 0x0600 (SciPy, floating-point plant with two epochs of dead time, regulator and PLL times and P-state quantization) | Stable, pole radius at most 0.927 (fast window at plant gain 1, with the targets now 320 cycles after the grant), activity step settling in 20 epochs in both builds | `make test`, `ep_closed_loop` (runs `dv/model/pi_check.py`) |
 | A command that enters the throttle tree at t is at every addressed port at t+3 and at no other | Proved, k-induction depth 6, both builds | `make formal`, `thr_tree` |
 | The release ramp never skips a level or leaves a level before its dwell | Proved, unbounded (abc pdr), dwell 0 to 4, with the warning flags and settings free, together with the floor rule that no level falls below an active warning floor in scope and the release rule that a release cycle above the floor steps down on the dwell-th release cycle in a row and holds otherwise | `make formal`, `droop_ramp` |
@@ -182,12 +183,12 @@ and no power figure is measured.
 | A PLL request never exceeds the ceiling of its regulator, `min(vf[vlb].fcode, pend)`, whatever the VF table | Proved on `lat_dvfs_core`, k-induction depth 1 (bitwuzla), at the shapes of `dvfs_freq`, with any table that the register rule accepts, falling ones included, and also with table writes taken during a domain error. A code held by an idle engine and a locked frequency can exceed the ceiling after a table write until the next lock, and the proof does not bound them | `make formal`, `dvfs_ceiling` |
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles, with the timeout and the gap each held at a constant from 0 to 5 | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
-| The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 63.7 s wall-clock time in the eight-core `.ci/run` of this release | `make equiv` |
+| The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 73.2 s wall-clock time in the eight-core `.ci/run` of this release | `make equiv` |
 | One 400 MHz clock on ASAP7 | rail: 273,836 cells, 34,110 um2, worst setup slack +364.8 ps (a regulator's low bound into a PLL handshake counter). ivr: 442,532 cells, 53,783 um2, worst setup slack +477.7 ps (the same kind of path). Slow corner, before placement, reset fan-out left out, on the present RTL. The yosys step of `make synth` took 8 min 40 s and 1.2 GB (rail) and 13 min 19 s and 1.9 GB (ivr), the two builds side by side beside layout runs. Before the early droop warning the same target gave rail 254,715 cells at +521.4 ps and ivr 420,258 cells at +404.6 ps. The rail build's worst path is in the DVFS sequencer, whose RTL did not change, so its 157 ps less slack comes from the whole-design mapping, not from a longer path. The allocator's partitions, each in the synthesis of its own layout run: rail alloc 20,280, alloc_level 22,044, alloc_ptab 4,899, alloc_rail_price 36,977; ivr alloc 33,576, alloc_level 26,676, alloc_ptab 3,232, alloc_publish 11,912 | `make synth`, `make pnr PNR_STEP=synth` |
 | Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 28 of 29 partitions routed clean on their present RTL (the thirteen units shared with ivr counted here, among them droop_warn and regs_warn), and alloc_level clean on the RTL before a reset that the rail build never reads. ivr: 16 of 16 routed clean on their present RTL, the dvfs partition at 16 of its 64 regulator and PLL domains, regs laid out again with the warning page. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included), `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model), `warn_steady_one_trip` and `warn_droop_ramp_floor` (the warning floor at every port 7 cycles after its sample and the floor under a droop ramp, checked by the droop model) pass on the netlist of each build, synthesized from the present RTL (rail 27,398 and ivr 43,687 flops, the netlists above). The Verilator build of the netlist bench took 338 s and 3.4 GB (rail) and 534 s and 5.4 GB (ivr), beside layout runs and a two-core `.ci/run` | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, an APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with only the 2,368 event-log entry flops still X at its end (same netlists) | `make gls` |
-| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning, lines and branches stay at 100% in both builds, with cover points for the warning unit | rail: lines 2,098 of 2,098, branches 752 of 752, cover points 140 of 140. ivr: lines 2,047 of 2,047, branches 745 of 745, cover points 140 of 140. 224 (rail) and 221 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`. Measured in the two-core `.ci/run` of this release | `make test COVERAGE=1` |
+| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning, lines and branches stay at 100% in both builds, with cover points for the warning unit | rail: lines 2,098 of 2,098, branches 752 of 752, cover points 140 of 140. ivr: lines 2,047 of 2,047, branches 745 of 745, cover points 140 of 140. 255 (rail) and 252 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`, among them the simulation-only checks. Measured in the eight-core `.ci/run` of this release | `make test COVERAGE=1` |
 
 The step workload of the early droop warning has no target either.
 `warn_step_workload` (`make test`, seed 141) runs one seeded plan of cluster activity steps twice,
@@ -198,24 +199,25 @@ in the second half.
 
 The step of the long limit itself has no target. `ep_limit_step` measures
 it. From 160,000 to 120,000 mW the long window is within 2% of the limit in
-20 epochs (rail and ivr), and back up in 21 (rail) and 20 (ivr) epochs, with
-overshoots of 19.8% and 13.8% of the step in the rail build.
+20 epochs and back up in 20 epochs in both builds, with overshoots of 19.9%
+and 14.1% of the step in the rail build and 20.4% and 13.9% in the ivr
+build.
 
-`make test COVERAGE=1` in the `.ci/run` of this release ran 188 tests in the
-rail build and 174 in the ivr build. All passed except the failing tests
+`make test COVERAGE=1` in the `.ci/run` of this release ran 224 tests in the
+rail build and 210 in the ivr build. All passed except the failing tests
 listed as known issues, `spec_reset_first_cycle` in both builds and
-`dvfs_boot_vf_rewrite` in the rail build. The mutant step ran 48 rail rows
-and 6 ivr rows (48 killed, 4 proved equivalent, 2 waived, none survived), and
-`make formal VARIANT=all` passed 28 of 28 proofs and covers. On a fresh clone
-with an empty HOME, measured with `/usr/bin/time`, `.ci/run` passed and took:
+`dvfs_boot_vf_rewrite` in the rail build. The mutant step ran 62 rows (55
+killed, 5 proved equivalent, 2 waived, none survived), and `make formal
+VARIANT=all` passed 34 of 34 proofs and covers. On a fresh clone with an
+empty HOME, measured with `/usr/bin/time`, `.ci/run` passed and took:
 
 | Cores | Wall time | CPU seconds | Tests | Proofs and equivalence | Mutants |
 |---|---|---|---|---|---|
-| 8 | 13 min 31 s | 5,370 | rail and ivr beside the rest, `long_run` 571 s | 28 proofs and covers (403 CPU s) and `make equiv` (63 CPU s) | 632 s wall, 1,737 CPU s |
-| 2 (`taskset -c 0,1`) | 46 min 6 s | 5,507 | rail 21 min 44 s, ivr 39 min 32 s, `long_run` 618 s | 497 and 74 CPU s, started after the rail tests and done 18 min 22 s later | 1,461 s wall, 1,797 CPU s, started after the rail tests |
+| 8 | 25 min 19 s | 7,701 | rail and ivr beside the rest, `long_run` 1,314 s | 34 proofs and covers (585 CPU s) and `make equiv` (72 CPU s) | 829 s wall, 2,294 CPU s |
+| 2 (`taskset -c 0,1`) | 1 h 4 min 14 s | 7,666 | rail 40 min 38 s, ivr 41 min 41 s, `long_run` 1,479 s | 587 and 69 CPU s, started after the rail tests and done 15 min 5 s later | 1,416 s wall, 2,114 CPU s, started after the rail tests |
 
 Both rows were measured on the same commit with no other job on the
-machine. The longest single step is `long_run` under coverage. A machine that is slower per core takes longer in proportion. The Verilator builds go through ccache when it is installed
+machine, and the commits after it changed documents only. Both are inside the CI's limit of 120 minutes. The longest single step is `long_run` under coverage. A machine that is slower per core takes longer in proportion. The Verilator builds go through ccache when it is installed
 (`.ci/run` installs it), so the mutant copies reuse the objects of the
 modules they do not change, and a unit bench that compiles to the same
 objects in both builds is compiled once.
@@ -290,7 +292,7 @@ and comments changed after their layout, which synthesis does not read.
 | `sync_pll` | rail | lat_sync | WIDTH 16 | 67 | 23 | 7.9 | 231.4 | 0.0 | 19.4 | 0 | 0 | clean |
 | `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,318 | 400 | 63.0 | 110.6 | 0.0 | 19.1 | 0 | 0 | clean |
 | `estimator` | rail | lat_estimator |  | 31,463 | 3,848 | 27.6 | 230.2 | 0.0 | 13.7 | 0 | 0 | clean |
-| `regs` | rail | lat_regs, sub-blocks cut |  | 3,161 | 562 | 15.0 | 6.9 | 0.0 | 14.8 | 0 | 0 | clean with the warning page, at 11% utilization for its 2,524 pins (at 15% they did not fit its edge), with every register sub-block strobed without the VF lock. Its worst path is PSEL into the regs_direct write strobe (settling at 45%) |
+| `regs` | rail | lat_regs, sub-blocks cut |  | 3,161 | 562 | 15.0 | 6.9 | 0.0 | 14.8 | 0 | 0 | clean with the warning page, at 11% utilization for its 2,524 pins (at 15% they did not fit its edge), with every register sub-block strobed without the VF lock. Its worst path is PSEL into the regs_direct write strobe (settling at 45%). Laid out again with the warning read value arriving at 78%, with the same figures |
 | `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 43.6 | 0.0 | 17.7 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | rail | lat_regs_alloc_domain, lat_regs_table |  | 2,611 | 377 | 61.7 | 37.8 | 0.0 | 19.4 | 0 | 0 | clean |
 | `regs_alloc_bound` | rail | lat_regs_alloc_bound, lat_regs_table |  | 6,927 | 982 | 61.1 | 101.6 | 0.0 | 19.1 | 0 | 0 | clean |
@@ -308,7 +310,7 @@ and comments changed after their layout, which synthesis does not read.
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
 | `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 651 | 23.4 | 26.4 | 0.0 | 18.4 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero (the first run missed by 12.4 ps on the P-state grant from 64 requests to o_ps_gnt) |
 | `estimator` | ivr | lat_estimator |  | 34,703 | 4,308 | 16.1 | 235.0 | 0.0 | 12.5 | 0 | 0 | clean |
-| `regs` | ivr | lat_regs, sub-blocks cut |  | 3,599 | 703 | 7.3 | 10.3 | 0.0 | 18.2 | 0 | 0 | clean with the warning page on its first run at 5% utilization for its pins, the VF lock at the VF table in regs_direct. Its worst path is the address's page bits into the event log's read strobe (settling at 42%). Before the warning page it was clean on its third run: the first missed setup by 83.8 ps on the sequencer's busy (settling at 30%) through the VF lock into the tables' write strobe (45%), and the second, with only the other sub-blocks' strobes freed of the lock, by 78.5 ps on the same path into the regs_direct strobe |
+| `regs` | ivr | lat_regs, sub-blocks cut |  | 3,599 | 703 | 7.3 | 10.3 | 0.0 | 18.2 | 0 | 0 | clean with the warning page on its first run at 5% utilization for its pins, the VF lock at the VF table in regs_direct, and again with the warning read value arriving at 78%, with the same figures. Its worst path is the address's page bits into the event log's read strobe (settling at 42%). Before the warning page it was clean on its third run: the first missed setup by 83.8 ps on the sequencer's busy (settling at 30%) through the VF lock into the tables' write strobe (45%), and the second, with only the other sub-blocks' strobes freed of the lock, by 78.5 ps on the same path into the regs_direct strobe |
 | `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 41.0 | 0.0 | 16.6 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | ivr | lat_regs_alloc_domain, lat_regs_table |  | 9,426 | 1,410 | 60.9 | 30.5 | 0.0 | 16.5 | 0 | 0 | clean |
 | `regs_alloc_bound` | ivr | lat_regs_alloc_bound, lat_regs_table |  | 26,762 | 3,749 | 60.5 | 100.8 | 0.0 | 13.7 | 0 | 0 | clean |
