@@ -246,7 +246,6 @@ module lat_droop_warn
   logic        [NCLUSTER-1:0] warn_d2_r;
   logic        [NCLUSTER-1:0] cross_d1_r;
   logic        [NCLUSTER-1:0] cross_d2_r;
-  warn_count_t               hold_d1_r;
   warn_count_t               window_d1_r;
 
   // Keep the port rates of two cycles, the averages and shifts of the cycle before, and the
@@ -266,14 +265,12 @@ module lat_droop_warn
       warn_d2_r   <= '0;
       cross_d1_r  <= '0;
       cross_d2_r  <= '0;
-      hold_d1_r   <= '0;
       window_d1_r <= '0;
     end else begin
       warn_d1_r   <= o_warn;
       warn_d2_r   <= warn_d1_r;
       cross_d1_r  <= i_cross;
       cross_d2_r  <= cross_d1_r;
-      hold_d1_r   <= i_cfg.hold;
       window_d1_r <= i_cfg.window;
     end
   end
@@ -312,10 +309,6 @@ module lat_droop_warn
 
     logic              released;
     logic              rise_seen;
-    logic              released_r;
-    logic              held_low_r;
-    logic [WARN_AVG_W+1:0] rise_floor;
-    warn_count_t       stay_r;
     warn_count_t       window_left_r;
     logic              credit_left_r;
     logic              hit_due_r;
@@ -349,10 +342,11 @@ module lat_droop_warn
     // Restate the flag table: trip when armed, re-arm below max(1, min(rearm, R)) after the hold
     always_comb begin
       rise_whole  = (int'(o_fast[k]) - int'(o_slow[k])) >>> WARN_FRAC;
+      rise_seen   = rise_whole >= int'(i_cfg.rise[k]);
       rearm_at    = (i_cfg.rearm[k] < i_cfg.rise[k]) ? int'(i_cfg.rearm[k]) : int'(i_cfg.rise[k]);
       rearm_at    = (rearm_at < 1) ? 1 : rearm_at;
       trip_due    = !o_warn[k] && blank_r[G] == '0 && rise_seen;
-      below_rearm = o_fast[k] < o_slow[k] || rise_whole < rearm_at;
+      below_rearm = rise_whole < rearm_at;
       if (released) begin
         flag_expect = 1'b0;
       end else if (!o_warn[k]) begin
@@ -362,10 +356,8 @@ module lat_droop_warn
       end
     end
 
-    // Restate the rise test on the averages
+    // Restate the release and the hit
     assign released   = !i_cfg.enable || i_cfg.rise[k] == '0;
-    assign rise_floor = (WARN_AVG_W + 2)'(o_slow[k]) + (WARN_AVG_W + 2)'({i_cfg.rise[k], WARN_FRAC'(0)});
-    assign rise_seen  = (WARN_AVG_W + 2)'(o_fast[k]) >= rise_floor;
     assign expect_hit = cross_d2_r[k] && window_left_r != '0 && credit_left_r;
 
     // Track holds, windows and credits
@@ -375,6 +367,9 @@ module lat_droop_warn
       if (!i_rst_n) begin
         flag_expect_r <= 1'b0;
         hold_left_r   <= '0;
+        window_left_r <= '0;
+        credit_left_r <= 1'b0;
+        hit_due_r     <= 1'b0;
       end else begin
         flag_expect_r <= flag_expect;
         if (released) begin
@@ -383,28 +378,6 @@ module lat_droop_warn
           hold_left_r <= i_cfg.hold;
         end else if (o_warn[k] && hold_left_r != '0) begin
           hold_left_r <= hold_left_r - 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        released_r    <= 1'b0;
-        held_low_r    <= 1'b0;
-        stay_r        <= '0;
-        window_left_r <= '0;
-        credit_left_r <= 1'b0;
-        hit_due_r     <= 1'b0;
-      end else begin
-        released_r <= released;
-        held_low_r <= !o_warn[k]
-            && !(i_cfg.enable && i_cfg.rise[k] != '0 && blank_r[G] == '0 && rise_seen);
-        if (released) begin
-          stay_r <= '0;
-        end else if (o_warn[k] && !warn_d1_r[k]) begin
-          stay_r <= hold_d1_r;
-        end else if (stay_r != '0) begin
-          stay_r <= stay_r - 1'b1;
         end
         if (o_trip_evt[k]) begin
           window_left_r <= window_d1_r;
@@ -430,15 +403,6 @@ module lat_droop_warn
 
     a_flag_table :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_warn[k] == flag_expect_r);
-
-    a_rise_allowed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) held_low_r |-> !o_warn[k]);
-
-    a_hold_kept :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) stay_r != '0 |-> o_warn[k]);
-
-    a_release :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) released_r |-> !o_warn[k]);
 
     a_one_hit_per_trip :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hit_evt[k] |-> hit_due_r);

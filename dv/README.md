@@ -843,7 +843,7 @@ sequencer are described with their proofs under `dv/formal/`.
 |---|---|
 | Top level (`lat_pmc`) | A crossing that the sequencer sees in cycle `u` puts every port of each group in its scope at least at its severity in `u+4` (a lower bound, where the `droop_latency` and `warn_latency` proofs state the exact level and cycle, which the droop model checks in simulation), a warning flag seen in `u` puts every port of each group in its warning scope at least at `WARN_LEVEL` of `u` in `u+4`, and a port never rises in `u+4` when its group had no crossing, escalation, current trip or warning floor above its level in `u` |
 | Limit averager (`lat_limit_avg`) | Its three outputs match a model of the update rule in every cycle, and each state stays within `[0, M]`. The `o_valid` pulse has no assertion of its own, because its rule is the flop that delays `i_est_valid` |
-| Early droop warning (`lat_droop_warn`) | Each average equals, in every cycle, the average step restated in plain arithmetic from the port rates of two cycles before and the shifts in force (0 in cycles 0 and 1 after reset, `256 r(0)` in cycle 2), and each flag equals the flag table restated from the averages, the enable, the rise and re-arm codes, the group's blanking count and a hold count of the assertion's own, which together are the `warn_trip` proof's statement as concurrent assertions. Each average stays at or below 15360, a flag rises only when enabled, with a non-zero rise code, its group's blanking count at 0 and `D >= 256 R`, a flag stays high for at least `hold + 1` cycles unless the enable or rise code drops it, and drops in the cycle after either is 0, each trip earns at most one hit, and the three pulses match the statistics rules, restated from the flag, the crossings and the window in force |
+| Early droop warning (`lat_droop_warn`) | Each average equals, in every cycle, the average step restated in plain arithmetic from the port rates of two cycles before and the shifts in force (0 in cycles 0 and 1 after reset, `256 r(0)` in cycle 2), and each flag equals the flag table restated from the averages, the enable, the rise and re-arm codes, the group's blanking count and a hold count of the assertion's own, which together are the `warn_trip` proof's statement as concurrent assertions. The flag table holds the rules that a flag rises only when enabled, with a non-zero rise code, its group's blanking count at 0 and `D >= 256 R`, stays high for at least `hold + 1` cycles unless the enable or rise code drops it, and drops in the cycle after either is 0. Each average stays at or below 15360, each trip earns at most one hit, and the three pulses match the statistics rules, restated from the flag, the crossings and the window in force |
 | Budget allocator | A run starts no later than epoch cycle 362, every phase of the phase table begins and ends at its cycle from `t0`, `o_valid` comes exactly 320 cycles after a run starts and by epoch cycle 700, no run is in progress at an epoch boundary, `o_target` changes only in an `o_valid` cycle, every gated domain has target P0, and the final total (rail-priced in the rail build) is at most `E` whenever `R >= 0` outside manual mode |
 
 The epoch cycles 362 and 700 are limits with margin. The schedule of the
