@@ -53,7 +53,7 @@ of the warning unit, which synthesis does not read.
 
 | Command | Result |
 |---|---|
-| `.ci/run` | Passed on a fresh clone with an empty HOME, in 25 min 19 s on eight cores and 1 h 4 min 14 s on two (see the CI time table below) |
+| `.ci/run` | Passed on a fresh clone with an empty HOME, in 30 min 0 s on eight cores and 1 h 4 min 14 s on two (see the CI time table below) |
 | `make lint VARIANT=rail`, `make lint VARIANT=ivr` | Clean in both builds |
 | `make elab VARIANT=rail`, `make elab VARIANT=ivr` | No latch, combinational loop, undriven or multiply driven net in either build |
 | `make test VARIANT=rail COVERAGE=1` | 222 of 224 tests passed, the other two listed known issues. Lines 2,098 of 2,098, branches 752 of 752, cover points 140 of 140 |
@@ -183,12 +183,12 @@ and no power figure is measured.
 | A PLL request never exceeds the ceiling of its regulator, `min(vf[vlb].fcode, pend)`, whatever the VF table | Proved on `lat_dvfs_core`, k-induction depth 1 (bitwuzla), at the shapes of `dvfs_freq`, with any table that the register rule accepts, falling ones included, and also with table writes taken during a domain error. A code held by an idle engine and a locked frequency can exceed the ceiling after a table write until the next lock, and the proof does not bound them | `make formal`, `dvfs_ceiling` |
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles, with the timeout and the gap each held at a constant from 0 to 5 | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
-| The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 73.2 s wall-clock time in the eight-core `.ci/run` of this release | `make equiv` |
+| The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 83.7 s wall-clock time in the eight-core `.ci/run` of this release | `make equiv` |
 | One 400 MHz clock on ASAP7 | rail: 273,836 cells, 34,110 um2, worst setup slack +364.8 ps (a regulator's low bound into a PLL handshake counter). ivr: 442,532 cells, 53,783 um2, worst setup slack +477.7 ps (the same kind of path). Slow corner, before placement, reset fan-out left out, on the present RTL. The yosys step of `make synth` took 8 min 40 s and 1.2 GB (rail) and 13 min 19 s and 1.9 GB (ivr), the two builds side by side beside layout runs. Before the early droop warning the same target gave rail 254,715 cells at +521.4 ps and ivr 420,258 cells at +404.6 ps. The rail build's worst path is in the DVFS sequencer, whose RTL did not change, so its 157 ps less slack comes from the whole-design mapping, not from a longer path. The allocator's partitions, each in the synthesis of its own layout run: rail alloc 20,280, alloc_level 22,044, alloc_ptab 4,899, alloc_rail_price 36,977; ivr alloc 33,576, alloc_level 26,676, alloc_ptab 3,232, alloc_publish 11,912 | `make synth`, `make pnr PNR_STEP=synth` |
 | Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 28 of 29 partitions routed clean on their present RTL (the thirteen units shared with ivr counted here, among them droop_warn and regs_warn), and alloc_level clean on the RTL before a reset that the rail build never reads. ivr: 16 of 16 routed clean on their present RTL, the dvfs partition at 16 of its 64 regulator and PLL domains, regs laid out again with the warning page. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included), `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model), `warn_steady_one_trip` and `warn_droop_ramp_floor` (the warning floor at every port 7 cycles after its sample and the floor under a droop ramp, checked by the droop model) pass on the netlist of each build, synthesized from the present RTL (rail 27,398 and ivr 43,687 flops, the netlists above). The Verilator build of the netlist bench took 338 s and 3.4 GB (rail) and 534 s and 5.4 GB (ivr), beside layout runs and a two-core `.ci/run` | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, an APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with only the 2,368 event-log entry flops still X at its end (same netlists) | `make gls` |
-| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning, lines and branches stay at 100% in both builds, with cover points for the warning unit | rail: lines 2,098 of 2,098, branches 752 of 752, cover points 140 of 140. ivr: lines 2,047 of 2,047, branches 745 of 745, cover points 140 of 140. 255 (rail) and 252 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`, among them the simulation-only checks. Measured in the eight-core `.ci/run` of this release | `make test COVERAGE=1` |
+| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning, lines and branches stay at 100% in both builds, with cover points for the warning unit | rail: lines 2,098 of 2,098, branches 752 of 752, cover points 140 of 140. ivr: lines 2,047 of 2,047, branches 745 of 745, cover points 140 of 140. 248 (rail) and 245 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`, among them the simulation-only checks. Measured in the eight-core `.ci/run` of this release | `make test COVERAGE=1` |
 
 The step workload of the early droop warning has no target either.
 `warn_step_workload` (`make test`, seed 141) runs one seeded plan of cluster activity steps twice,
@@ -213,11 +213,15 @@ empty HOME, measured with `/usr/bin/time`, `.ci/run` passed and took:
 
 | Cores | Wall time | CPU seconds | Tests | Proofs and equivalence | Mutants |
 |---|---|---|---|---|---|
-| 8 | 25 min 19 s | 7,701 | rail and ivr beside the rest, `long_run` 1,314 s | 34 proofs and covers (585 CPU s) and `make equiv` (72 CPU s) | 829 s wall, 2,294 CPU s |
+| 8 | 30 min 0 s | 8,633 | rail and ivr beside the rest, `long_run` 1,510 s | 34 proofs and covers (571 CPU s) and `make equiv` (83 CPU s) | 894 s wall, 2,473 CPU s |
 | 2 (`taskset -c 0,1`) | 1 h 4 min 14 s | 7,666 | rail 40 min 38 s, ivr 41 min 41 s, `long_run` 1,479 s | 587 and 69 CPU s, started after the rail tests and done 15 min 5 s later | 1,416 s wall, 2,114 CPU s, started after the rail tests |
 
-Both rows were measured on the same commit with no other job on the
-machine, and the commits after it changed documents only. Both are inside the CI's limit of 120 minutes. The longest single step is `long_run` under coverage. A machine that is slower per core takes longer in proportion. The Verilator builds go through ccache when it is installed
+Both rows were measured with no other job on the machine. The eight-core
+row is of the present RTL and tests, and the commits after it changed
+documents only. The two-core row is of the commit before it, whose warning
+unit carried three more simulation-only assertions, which the flag-table
+assertion implies, and an eight-core run of that commit took 25 min 19 s
+(7,701 CPU s, `long_run` 1,314 s). Both are inside the CI's limit of 120 minutes. The longest single step is `long_run` under coverage. A machine that is slower per core takes longer in proportion. The Verilator builds go through ccache when it is installed
 (`.ci/run` installs it), so the mutant copies reuse the objects of the
 modules they do not change, and a unit bench that compiles to the same
 objects in both builds is compiled once.
