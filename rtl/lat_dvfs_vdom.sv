@@ -198,7 +198,14 @@ module lat_dvfs_vdom
       vcode_prev_r <= '0;
       changed_r    <= 1'b0;
       change_at_r  <= NO_CHANGE;
-      vrep_r       <= '{old_idx: '0, new_idx: '0, n_old: NO_CHANGE, vcode: '0};
+      vrep_r       <= '{
+          old_idx: '0,
+          new_idx: '0,
+          old_level: '0,
+          new_level: '0,
+          n_old: NO_CHANGE,
+          vcode: '0
+      };
     end else begin
       vidx_prev_r  <= vidx_r;
       vcode_prev_r <= vcode_now;
@@ -207,6 +214,8 @@ module lat_dvfs_vdom
         vrep_r.new_idx <= vidx_prev_r;
         vrep_r.n_old   <= changed_r ? change_at_r : NO_CHANGE;
         vrep_r.vcode   <= vcode_prev_r;
+        vrep_r.old_level <= '0;
+        vrep_r.new_level <= '0;
         start_idx_r    <= vidx_r;
         changed_r      <= 1'b0;
       end else if (!changed_r && (vidx_r != vidx_prev_r)) begin

@@ -86,10 +86,36 @@ package lat_pkg;
     logic [31:0] data;
   } tlm_beat_t;
 
+  // Voltage-guardband adaptation: four levels per cluster, level 0 exactly the VF table
+  localparam int GB_LEVELS = 4;
+  typedef logic [1:0] gb_level_t;
+  typedef logic [7:0] gb_count_t;
+  typedef logic [3:0] gb_calm_t;
+  typedef logic [4:0] gb_step_t;
+  typedef logic [11:0] gb_scale_t;
+
+  // Guardband settings, in force at the next epoch boundary
+  typedef struct packed {
+    logic       enable;
+    logic [7:0] period;
+    gb_count_t  high;
+    gb_count_t  low;
+    gb_calm_t   calm;
+    thr_level_t severe;
+    gb_level_t  min_level;
+    gb_level_t  max_level;
+  } gb_cfg_t;
+
+  // Guardband table parts above level 0, committed with the estimator and allocator tables
+  typedef gb_scale_t [GB_LEVELS-1:1][NPSTATE-1:0] gb_scale_tab_t;
+  typedef logic [GB_LEVELS-1:1][NPSTATE-1:0][15:0] gb_vsq_tab_t;
+
   // Voltage report of one voltage domain for the counted epoch
   typedef struct packed {
     pstate_t     old_idx;
     pstate_t     new_idx;
+    gb_level_t   old_level;
+    gb_level_t   new_level;
     epoch_span_t n_old;
     vcode_t      vcode;
   } vrep_t;

@@ -458,7 +458,14 @@ module tb_dvfs;
       any_ack_v[d] = 1'b0;
       acked_vcode[d] = 0;
       changes_in_epoch[d] = 0;
-      exp_rep[d] = '{old_idx: '0, new_idx: '0, n_old: epoch_span_t'(1024), vcode: '0};
+      exp_rep[d] = '{
+          old_idx: '0,
+          new_idx: '0,
+          old_level: '0,
+          new_level: '0,
+          n_old: epoch_span_t'(1024),
+          vcode: '0
+      };
       rep_start[d] = 0;
       rep_prev[d] = 0;
       rep_prev_vcode[d] = 0;
