@@ -962,6 +962,320 @@ Outcomes in one cycle
    * - A reset cycle and any of the above
      - The reset wins: every count, flag and counter is 0 after it
 
+Voltage-guardband adaptation
+----------------------------
+
+A droop that the throttle cannot stop in time is paid for with a voltage
+guardband, a margin that the regulators carry above the voltage that the
+frequency needs. The guardband unit (``lat_guardband``) counts the droops
+of every cluster over a period of epochs and keeps a guardband level of 0
+to 3 per cluster. It raises a level at once when the droops are frequent or
+deep and lowers it one step at a time after calm periods. The DVFS
+sequencer adds the level's voltage to every code it requests, and the
+estimator and the allocator price each domain at its level, as their own
+sections state. No top-level port is added, and the droop and warning
+paths are not changed.
+
+The guardband is added on top of the VF table and is never subtracted from
+it. With the adaptation in use, you write the table with the lowest voltage
+at which each frequency is safe, and the guardband raises every request
+above it. The acknowledged voltage of a domain is then never below the
+table voltage of its acknowledged P-state, so the DVFS safe bounds, which
+are kept in P-state index space, and the frequency rule hold as before.
+
+A level is ``GB_STEP`` voltage codes, so a domain at P-state index ``v`` and
+level ``L`` requests
+
+.. code-block:: text
+
+   code = min(255, vf[v].vcode + L * GB_STEP)
+
+The level of a voltage domain is the largest level of its clusters: rail
+``d`` takes the largest of clusters ``4d`` to ``4d+3``, and core ``c`` of the
+ivr build takes the level of cluster ``c/4``.
+
+After reset every level is 0 and ``GB_STEP`` is 0, so the block behaves
+exactly as it did without the adaptation until you program it.
+``GB_MAX`` with ``GB_CTRL.ENABLE`` at 0 gives a fixed guardband.
+
+Ports
+~~~~~
+
+.. list-table:: Guardband unit ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``gb_cfg_t``
+     - Guardband settings as written, used at the boundaries as stated below
+   * - ``i_epoch_start``
+     - in
+     - 1
+     - High in epoch cycle 0, the boundary
+   * - ``i_cross``, ``i_tripped``, ``i_severity``
+     - in
+     - 16, 16, 16 x 3
+     - ``o_cross``, ``o_tripped`` and ``o_severity`` of the droop front end
+   * - ``o_level``
+     - out
+     - 16 x 2
+     - Level of each cluster
+   * - ``o_dom_level``
+     - out
+     - ``NV`` x 2
+     - Level of each voltage domain, the largest of its clusters' levels
+   * - ``o_count``, ``o_calm``, ``o_severe``
+     - out
+     - 16 x 8, 16 x 4, 16
+     - Crossing count, calm count and severe flag of each cluster
+   * - ``o_period_left``
+     - out
+     - 9
+     - Period down-counter
+   * - ``o_raise_evt``, ``o_lower_evt``
+     - out
+     - 16, 16
+     - One-cycle pulses of a raise and of a lowering of each cluster
+   * - ``o_max_evt``
+     - out
+     - 1
+     - One-cycle pulse of a raise requested at ``GB_MAX`` by any cluster
+
+Every output is a register. The DVFS sequencer and the allocator take
+``o_dom_level``, and the register block reads every output.
+
+Settings
+~~~~~~~~
+
+The settings are direct registers with no shadow copy, in the DVFS lock
+group. The unit keeps its own copy of every setting, loaded in every
+boundary cycle from the value written. A boundary cycle uses the settings
+as they stand in that cycle, and every other cycle uses the copy loaded at
+the last boundary. A write therefore takes effect at the next boundary: a
+write whose access phase is the cycle before a boundary is used at that
+boundary, and one whose access phase is the boundary cycle itself is used
+from the boundary after it. Before the first boundary after reset the copy
+holds the reset values.
+
+.. list-table:: Guardband settings
+   :header-rows: 1
+
+   * - Field
+     - Register
+     - Width
+     - Reset
+     - Use
+   * - ``enable``
+     - ``GB_CTRL`` [0]
+     - 1
+     - 0
+     - Adaptation on. While it is 0 every level is ``GB_MAX``
+   * - ``period``
+     - ``GB_PERIOD`` [7:0]
+     - 8
+     - 16
+     - Period in epochs, 1 to 255, and 0 for 256
+   * - ``high``
+     - ``GB_HIGH`` [7:0]
+     - 8
+     - 4
+     - A count at or above it raises the level by one. 0 raises at every
+       boundary
+   * - ``low``
+     - ``GB_LOW`` [7:0]
+     - 8
+     - 0
+     - A period whose count is at or below it is calm
+   * - ``calm``
+     - ``GB_CALM`` [3:0]
+     - 4
+     - 4
+     - Calm periods in a row that lower the level by one. 0 acts as 1
+   * - ``severe``
+     - ``GB_SEVERE`` [2:0]
+     - 3
+     - 0
+     - Severity at or above which a tripped cycle sets the severe flag. 0
+       turns the severe rule off
+   * - ``min_level``
+     - ``GB_MIN`` [1:0]
+     - 2
+     - 0
+     - Lowest level. The smaller of ``GB_MIN`` and ``GB_MAX`` applies
+   * - ``max_level``
+     - ``GB_MAX`` [1:0]
+     - 2
+     - 0
+     - Highest level, and the level of every cluster while ``enable`` is 0
+
+``GB_STEP`` (5 bits, reset 0) is not a unit setting. The DVFS sequencer
+reads it, and it is written under the rule of the VF table, because it
+changes the meaning of every acknowledged code.
+
+Counting
+~~~~~~~~
+
+The front end shows sample ``t`` of the detector codes in cycle ``t+2``.
+In every cycle ``u`` that is not a boundary, with ``enable`` in force, each
+cluster ``k`` updates
+
+.. code-block:: text
+
+   count[k]  = min(255, count[k] + o_cross[k])
+   severe[k] = severe[k] or (severe_setting != 0 and o_tripped[k]
+                             and o_severity[k] >= severe_setting)
+
+with the front-end outputs of cycle ``u``. The severity is read in every
+tripped cycle, not only at the crossing, because the crossing is the
+shallowest point of a droop, and a droop that deepens after it sets the flag
+when it reaches the setting. With ``enable`` low in force the counts and
+flags stay 0.
+
+Boundary decision
+~~~~~~~~~~~~~~~~~
+
+In every boundary cycle ``b`` the unit decides from its registers as they
+stand in ``b``, which hold what was counted up to cycle ``b-1``, and from
+the settings of cycle ``b``. A crossing or a severe trip seen in cycle
+``b`` itself counts toward the next decision. The new levels, counts, calm
+counts, flags, period counter and the three pulses are seen in cycle
+``b+1``, and a register read whose setup phase is cycle ``b+1`` is the first
+to show them.
+
+With ``enable`` low in cycle ``b``, every level becomes ``GB_MAX``, every
+count, calm count, severe flag and raised flag becomes 0, the period
+counter becomes 0, no pulse is sent, and nothing seen in cycle ``b`` is
+counted.
+
+With ``enable`` high, ``P`` the period (256 for 0), ``hi = max_level`` and
+``lo = min(min_level, max_level)``:
+
+.. code-block:: text
+
+   period_end  = (period_left == 1)
+   period_left = (period_left <= 1) ? P : period_left - 1
+
+and for each cluster, with its registers as they stand:
+
+.. code-block:: text
+
+   if severe or count >= high:                        raise
+       R      = severe ? hi : (level >= hi ? level : level + 1)
+       count  = 0, severe = 0, calm = 0
+       raised = not period_end
+       max_evt when level >= hi
+   else if period_end:
+       if not raised and count <= low:                calm period
+           c = min(calm + 1, 15)
+           if c >= calm_setting:  R = max(level - 1, 0), calm = 0, lower rule
+           else:                  R = level,             calm = c
+       else:
+           R = level, calm = 0
+       count = 0, severe = 0, raised = 0
+   else:
+       R = level
+   level = min(max(R, lo), hi)
+
+after which the crossing and the severe trip of cycle ``b`` are added as in
+any other cycle. ``raised`` is a flag per cluster, so that a cluster raised
+during a period is not calm at its end. A raise at the period end starts
+the next period clean, and the lowering needs ``calm`` whole periods after
+it.
+
+``o_raise_evt[k]`` pulses when the raise rule fired and the new level is
+above the old one, and ``o_lower_evt[k]`` when the lower rule fired and the
+new level is below the old one. A level moved only by ``GB_MIN``,
+``GB_MAX`` or ``enable`` sends no pulse. ``o_max_evt`` pulses when the
+raise rule fired for any cluster whose level was at or above ``hi``,
+because the droops then stay frequent at the full guardband. The period
+counter is shared by all clusters and reloads from the value in force when
+it expires. The first enabled boundary after reset or after ``enable`` was
+low loads it without ending a period, so the first period ends ``P``
+boundaries later.
+
+The domain levels ``o_dom_level`` are loaded from the new cluster levels in
+the same cycle, so they also change in cycle ``b+1``.
+
+Use of the levels
+~~~~~~~~~~~~~~~~~
+
+The level decided at the boundary of epoch ``n`` is used as follows.
+
+* The allocator prices each domain at the larger of its voltage domain's
+  decided level and the level that voltage domain had acknowledged in the
+  grant cycle, so an allocation stays an upper bound on the domain's power
+  through the move (see Budget allocator).
+* The DVFS sequencer loads the decided levels with the allocator's targets
+  in epoch cycle 645 and uses them from epoch cycle 646, so a level change and
+  a P-state change of one epoch make one voltage move. A new move started
+  from then until the next load carries the level. A retry and the recovery
+  after an error keep the code of the move they repeat (see DVFS sequencer).
+* The estimator weighs each core's events with the scale of the
+  acknowledged (index, level) pair before and after its domain's one change
+  in the counted epoch (see Power estimator).
+
+Statistics and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each cluster counts its raise and lower pulses in 16-bit saturating
+counters, ``GB_RAISES(k)`` and ``GB_LOWERS(k)``. The register block adds a
+pulse of cycle ``b+1`` at the end of that cycle, so a read whose setup
+phase is cycle ``b+2`` is the first to show it. A write of any value
+clears a counter (WC) at the end of its access phase, and a pulse in that
+same cycle is counted after the clear, so the counter reads 1. ``o_max_evt``
+sets ``IRQ_STATUS.GB_MAX_RAISE`` (bit 12) at the end of cycle ``b+1``.
+
+Reset
+~~~~~
+
+A reset sets every level, count, calm count, severe flag, raised flag and
+the period counter to 0, the unit's copy of the settings to their reset
+values and the counters to 0, like the rest of the block. The DVFS sequencer
+then requests level 0, and a move outstanding at the reset is dropped with
+the rest of its state.
+
+Outcomes in one cycle
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events in one cycle
+     - Outcome
+   * - A write of a setting completes in the cycle before a boundary
+     - The boundary uses the new value
+   * - A write of a setting completes in the boundary cycle
+     - The boundary uses the old value. The new one is used from the next
+       boundary on
+   * - A crossing, or a severe trip, in the boundary cycle
+     - It counts toward the next decision, also after a raise or a period
+       end at that boundary
+   * - A period end and a raise of one cluster at one boundary
+     - The raise wins. The cluster is not calm, and its next period starts
+       clean
+   * - ``enable`` 0 at a boundary
+     - Every level is ``GB_MAX`` from ``b+1``, and nothing counts until a
+       boundary with ``enable`` 1
+   * - ``GB_MIN`` above ``GB_MAX``
+     - Every level is at most ``GB_MAX``, and the minimum is ``GB_MAX``
+   * - A raise requested at ``GB_MAX``
+     - The level holds, the counts clear, ``o_max_evt`` pulses, no raise
+       pulse
+   * - The lower rule at the lowest level
+     - The level holds, the calm count clears, no lower pulse
+   * - A counter clear and a pulse of the same counter
+     - The counter reads 1
+   * - A level change while a voltage move is outstanding, in its retry or
+       in error
+     - The move keeps its code. The level is carried by the next new move
+       (see DVFS sequencer)
+   * - A reset cycle and any of the above
+     - The reset wins
+
 Throttle distribution tree
 --------------------------
 
