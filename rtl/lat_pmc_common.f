@@ -18,6 +18,7 @@ rtl/lat_dvfs_hs.sv
 rtl/lat_dvfs_vdom.sv
 rtl/lat_estimator.sv
 rtl/lat_evt_log.sv
+rtl/lat_guardband.sv
 rtl/lat_limit_avg.sv
 rtl/lat_regmap_pkg.sv
 rtl/lat_regs.sv
