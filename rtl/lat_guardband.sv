@@ -30,7 +30,6 @@ module lat_guardband
   localparam int CLUSTER_CORES = NCORE / NCLUSTER;
   localparam int PERIOD_W = 9;
   localparam gb_count_t COUNT_MAX = '1;
-  localparam gb_calm_t CALM_MAX = '1;
 
   // Register reset values, in force until the first boundary
   localparam gb_cfg_t CFG_RESET = '{
@@ -47,42 +46,42 @@ module lat_guardband
   typedef logic [PERIOD_W-1:0] period_t;
 
   // Settings in force and boundary decision
-  logic                      cfg_enable_r;
-  thr_level_t                cfg_severe_r;
-  logic                      enable_now;
-  thr_level_t                severe_now;
-  gb_level_t                 level_lo;
-  gb_level_t                 level_hi;
-  period_t                   period_len;
-  logic                      period_end;
-  period_t                   period_left_nxt;
-  logic       [NCLUSTER-1:0] severe_hit;
-  logic       [NCLUSTER-1:0] raise;
-  logic       [NCLUSTER-1:0] raise_at_max;
-  logic       [NCLUSTER-1:0] lower_rule;
-  logic       [NCLUSTER-1:0] count_clear;
-  gb_calm_t   [NCLUSTER-1:0] calm_step;
-  gb_level_t  [NCLUSTER-1:0] level_want;
-  gb_level_t  [NCLUSTER-1:0] level_nxt;
-  gb_level_t  [      NV-1:0] dom_level_nxt;
-  gb_count_t  [NCLUSTER-1:0] count_nxt;
-  gb_calm_t   [NCLUSTER-1:0] calm_nxt;
-  logic       [NCLUSTER-1:0] severe_nxt;
-  logic       [NCLUSTER-1:0] raised_nxt;
-  logic       [NCLUSTER-1:0] raise_evt_nxt;
-  logic       [NCLUSTER-1:0] lower_evt_nxt;
+  logic                           cfg_enable_r;
+  thr_level_t                     cfg_severe_r;
+  logic                           enable_now;
+  thr_level_t                     severe_now;
+  gb_level_t                      level_lo;
+  gb_level_t                      level_hi;
+  period_t                        period_len;
+  logic                           period_end;
+  period_t                        period_left_nxt;
+  logic       [NCLUSTER-1:0]      severe_hit;
+  logic       [NCLUSTER-1:0]      raise;
+  logic       [NCLUSTER-1:0]      raise_at_max;
+  logic       [NCLUSTER-1:0]      lower_rule;
+  logic       [NCLUSTER-1:0]      count_clear;
+  logic       [NCLUSTER-1:0][4:0] calm_step;
+  gb_level_t  [NCLUSTER-1:0]      level_want;
+  gb_level_t  [NCLUSTER-1:0]      level_nxt;
+  gb_level_t  [      NV-1:0]      dom_level_nxt;
+  gb_count_t  [NCLUSTER-1:0]      count_nxt;
+  gb_calm_t   [NCLUSTER-1:0]      calm_nxt;
+  logic       [NCLUSTER-1:0]      severe_nxt;
+  logic       [NCLUSTER-1:0]      raised_nxt;
+  logic       [NCLUSTER-1:0]      raise_evt_nxt;
+  logic       [NCLUSTER-1:0]      lower_evt_nxt;
 
   // Cluster state
-  gb_level_t  [NCLUSTER-1:0] level_r;
-  gb_level_t  [      NV-1:0] dom_level_r;
-  gb_count_t  [NCLUSTER-1:0] count_r;
-  gb_calm_t   [NCLUSTER-1:0] calm_r;
-  logic       [NCLUSTER-1:0] severe_r;
-  logic       [NCLUSTER-1:0] raised_r;
-  period_t                   period_left_r;
-  logic       [NCLUSTER-1:0] raise_evt_r;
-  logic       [NCLUSTER-1:0] lower_evt_r;
-  logic                      max_evt_r;
+  gb_level_t  [NCLUSTER-1:0]      level_r;
+  gb_level_t  [      NV-1:0]      dom_level_r;
+  gb_count_t  [NCLUSTER-1:0]      count_r;
+  gb_calm_t   [NCLUSTER-1:0]      calm_r;
+  logic       [NCLUSTER-1:0]      severe_r;
+  logic       [NCLUSTER-1:0]      raised_r;
+  period_t                        period_left_r;
+  logic       [NCLUSTER-1:0]      raise_evt_r;
+  logic       [NCLUSTER-1:0]      lower_evt_r;
+  logic                           max_evt_r;
 
   // Take the written settings at a boundary and the copy elsewhere
   // Only enable and the severity rule act between boundaries, so only they are kept.
@@ -125,9 +124,10 @@ module lat_guardband
       severe_hit[k] = severe_now != '0 && i_tripped[k] && i_severity[k] >= severe_now;
       raise[k] = i_epoch_start && i_cfg.enable && (severe_r[k] || count_r[k] >= i_cfg.high);
       raise_at_max[k] = raise[k] && level_r[k] >= level_hi;
-      calm_step[k] = (calm_r[k] == CALM_MAX) ? CALM_MAX : calm_r[k] + gb_calm_t'(1);
+      // A calm count of 14 steps to 15, which meets any GB_CALM, so the count never saturates
+      calm_step[k] = {1'b0, calm_r[k]} + 5'd1;
       lower_rule[k] = period_end && !raise[k] && !raised_r[k] && count_r[k] <= i_cfg.low
-          && calm_step[k] >= i_cfg.calm;
+          && calm_step[k] >= {1'b0, i_cfg.calm};
       count_clear[k] = !enable_now || raise[k] || period_end;
     end
   end
@@ -182,7 +182,7 @@ module lat_guardband
         calm_nxt[k]   = '0;
         raised_nxt[k] = raise[k] && !period_end;
       end else if (period_end) begin
-        calm_nxt[k] = (raised_r[k] || count_r[k] > i_cfg.low || lower_rule[k]) ? '0 : calm_step[k];
+        calm_nxt[k] = (raised_r[k] || count_r[k] > i_cfg.low || lower_rule[k]) ? '0 : calm_step[k][3:0];
         raised_nxt[k] = 1'b0;
       end
     end

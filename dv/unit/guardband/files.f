@@ -1,0 +1,1 @@
+rtl/lat_guardband.sv
