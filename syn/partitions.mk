@@ -6,7 +6,7 @@
 
 # Units the same in both builds, laid out from the rail build
 SHARED_PARTS = timebase droop_fe droop_seq droop_warn evt_log cur_therm tlm_tree limit_avg \
-  cap_ctrl regs_est_weight regs_est_leak regs_limits regs_warn
+  cap_ctrl regs_est_weight regs_est_leak regs_limits regs_warn guardband
 PART_MODULE_timebase = lat_timebase
 PART_INST_timebase = u_timebase
 PART_MODULE_droop_fe = lat_droop_fe
@@ -25,6 +25,8 @@ PART_MODULE_limit_avg = lat_limit_avg
 PART_INST_limit_avg = u_limit_avg
 PART_MODULE_cap_ctrl = lat_cap_ctrl
 PART_INST_cap_ctrl = u_cap_ctrl
+PART_MODULE_guardband = lat_guardband
+PART_INST_guardband = u_guardband
 
 # Units whose ports or tables follow the build's domain counts
 BUILD_PARTS = sync_vreg sync_pll thr_tree estimator regs regs_tables regs_direct regs_evt \

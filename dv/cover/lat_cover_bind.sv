@@ -882,3 +882,59 @@ bind lat_alloc_rail lat_alloc_top_cover u_cover (
     .i_floor_limit(o_floor_limit)
 );
 `endif
+
+// Guardband adaptation
+module lat_guardband_cover
+  import lat_pkg::*;
+(
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic                     i_epoch_start,
+    input logic                     i_enable,
+    input logic                     i_enable_in_force,
+    input logic                     i_period_end,
+    input logic      [NCLUSTER-1:0] i_raise,
+    input logic      [NCLUSTER-1:0] i_raise_at_max,
+    input logic      [NCLUSTER-1:0] i_severe,
+    input logic      [NCLUSTER-1:0] i_lower_rule,
+    input gb_level_t [NCLUSTER-1:0] i_level,
+    input gb_level_t [NCLUSTER-1:0] i_level_nxt
+);
+  logic severe_raise;
+
+  // Find a severe flag that moves a level up
+  always_comb begin
+    severe_raise = 1'b0;
+    for (int k = 0; k < NCLUSTER; k++) begin
+      if (i_raise[k] && i_severe[k] && i_level_nxt[k] > i_level[k]) severe_raise = 1'b1;
+    end
+  end
+
+  c_gb_calm_reached :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_lower_rule != '0);
+  c_gb_severe_raise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) severe_raise);
+  c_gb_raise_at_max :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_raise_at_max != '0);
+  c_gb_enable_off :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_epoch_start && !i_enable && i_enable_in_force);
+  c_gb_period_end_raise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_period_end && i_raise != '0);
+  c_gb_period_end_no_raise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_period_end && i_raise == '0);
+endmodule
+
+bind lat_guardband lat_guardband_cover u_cover (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_epoch_start    (i_epoch_start),
+    .i_enable         (i_cfg.enable),
+    .i_enable_in_force(cfg_enable_r),
+    .i_period_end     (period_end),
+    .i_raise          (raise),
+    .i_raise_at_max   (raise_at_max),
+    .i_severe         (severe_r),
+    .i_lower_rule     (lower_rule),
+    .i_level          (level_r),
+    .i_level_nxt      (level_nxt)
+);

@@ -369,6 +369,12 @@ module tb_guardband;
     to_boundary();
   endtask
 
+  // Run to the next boundary whose period count stands at a value
+  task automatic to_left(int value);
+    next_boundary();
+    while (period_left != 9'(value)) next_boundary();
+  endtask
+
   // Run to the next boundary that ends a period
   task automatic to_period_end();
     next_boundary();
@@ -614,8 +620,10 @@ module tb_guardband;
     start_directed("period_raise: raise at a period end, period 1 and 256", 3);
     cfg.calm = 4'd1;
     to_period_end();
+    to_left(2);
     crossings(10, 3);
-    to_period_end();
+    next_boundary();
+    require(period_left == 9'd1, "period_raise: the raise boundary is a period end");
     next_cycle();
     expect_level(10, 1, "period_raise: raise at the period end");
     require(period_left == 9'd3 && calm[10] == '0, "period_raise: period reloaded");
@@ -625,6 +633,19 @@ module tb_guardband;
     to_period_end();
     next_cycle();
     expect_level(10, 0, "period_raise: the period after the raise is calm");
+
+    // A raise inside a period leaves its end not calm
+    to_left(3);
+    crossings(10, 3);
+    next_boundary();
+    next_cycle();
+    expect_level(10, 1, "period_raise: raise at the first boundary of a period");
+    to_period_end();
+    next_cycle();
+    expect_level(10, 1, "period_raise: the raised period is not calm");
+    to_period_end();
+    next_cycle();
+    expect_level(10, 0, "period_raise: the next period is calm");
 
     // Period 1 makes every boundary a period end
     cfg.period = 8'd1;

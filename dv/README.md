@@ -174,6 +174,7 @@ counts a level search that drops trial bit 0.
 | Event log full and drops | `lat_evt_log_cover`, `lat_regs_evt_cover` | `c_evt_full`, `c_evt_drop`, `c_evt_drop_with_pop`, `c_evt_drop_partial`, `c_evt_drop_on_clear`, `c_evt_drop_saturated`, `c_evt_multi_write`, `c_evt_pop_last`, `c_evt_read_empty` |
 | Early droop warning | `lat_droop_warn_cover` | `c_warn_trip`, `c_warn_trip_hold_zero`, `c_warn_rearm_after_hold`, `c_warn_release_rise_zero`, `c_warn_release_disable`, `c_warn_blanked_rise`, `c_warn_blank_end_trip`, `c_warn_hit`, `c_warn_unwarned`, `c_warn_credit_taken`, `c_warn_same_sample`, `c_warn_average_full`, `c_warn_shift_change` |
 | Locks | `lat_regs_evt_cover`, `lat_regs_cover` | `c_lock_drp`, `c_lock_ct`, `c_lock_lim`, `c_lock_cap`, `c_lock_est`, `c_lock_alloc`, `c_lock_dvfs`, `c_write_locked`, `c_commit_locked`, `c_vf_write_domain_error` |
+| Guardband adaptation | `lat_guardband_cover` | `c_gb_calm_reached`, `c_gb_severe_raise`, `c_gb_raise_at_max`, `c_gb_enable_off`, `c_gb_period_end_raise`, `c_gb_period_end_no_raise` |
 
 ## Known issues
 
@@ -719,6 +720,10 @@ The tests of the other unit benches are these.
 | `droop_warn:example`, `same_sample`, `window` | The statistics example of the specification (trips at samples 0 and 40, a crossing at 60, window 100), a trip and a crossing in one sample with and without an earlier trip, window 0, crossings 10 and 11 samples after a trip with window 10, and a crossing with no trip |
 | `droop_warn:blanking`, `hold`, `reset_full` | A decrease in the decision cycle, the last blanked cycle and the trip after it, a decrease while the count runs, blank 0, hold 0 and 10, release by rise code 0 and by enable off during a hold of 4095, and three resets under full-rate traffic with warnings on from cycle 0 |
 | `droop_warn:random_1`, `random_2`, `all` | 300,000 cycles of random issue rates, gating, settings writes, level steps, crossings and resets against the bench model, and `all` runs every directed test then 40,000 random cycles |
+| `guardband:raise`, `severe`, `lower` | Counts at `GB_HIGH` stepping a level from 0 to 3 and a raise at `GB_MAX`, a trip that deepens past `GB_SEVERE` after a shallow one, a severity one below and equal to `GB_SEVERE`, `GB_SEVERE` 0, calm periods at `GB_LOW`, a busy period and a raise inside the period clearing the calm count, `GB_MIN` holding the level and `GB_CALM` 0 |
+| `guardband:limits`, `boundary_flags`, `period_raise` | `GB_MIN` raising every level, `GB_MIN` above `GB_MAX`, enable cleared at a boundary with a crossing and a severe trip in that cycle, a crossing and a severe trip in the boundary cycle counted toward the next decision, a raise at a period end and inside a period, and periods of 1 and 256 (written 0) |
+| `guardband:setting_writes`, `saturate`, `reset` | Every setting written in the boundary cycle and in the cycle before it, 300 crossings in one epoch, and a reset in mid-period and in a boundary cycle |
+| `guardband:random_1`, `random_2`, `all` | 400,000 cycles of random settings, crossings, trips, epoch lengths of 1 to 24 cycles and resets against the bench model, and `all` runs every directed test then 50,000 random cycles |
 | `dvfs:rail_random`, `rail_random_s41`, `ivr_random` | 40 or 30 epochs of random targets with faults, heals and clears, disabled stretches, spurious acknowledges and a reset with acknowledges held through it |
 | `dvfs:rail_random_boot2`, `ivr_random_boot2` | Boot P-state 2 with the devices anywhere at or above it and no reset during the run |
 | `dvfs:rail_faults`, `ivr_faults` | Directed faults on regulator 0 and its first PLL: two timeouts, acknowledges after withdrawals, stuck high, a PLL lock timeout, a spurious acknowledge, one voltage change per epoch and a reset mid-handshake |
@@ -747,6 +752,20 @@ count, and it fails unless the model met trips, hits, unwarned crossings,
 re-arms, blanked rises, releases by rise code 0 and by enable off, a trip and
 a crossing in one sample, a credit taken by a later trip, a full average, a
 shift change while running and more than one reset.
+
+The `guardband` bench drives `lat_guardband` alone, with boundaries from a
+phase count of its own that restarts at reset like the timebase. Epochs are 8
+cycles in the directed tests and 1 to 24 in the random ones, because the unit
+reads only the boundary strobe. Its model follows the section
+Voltage-guardband adaptation of the interface specification, and in every
+cycle from the first reset edge it compares every output with the model, the
+domain levels taken as the highest level over the cores of each domain. Each
+directed test also checks the levels it was written for, and every test
+prints its count of checks. The random test fails unless the model met count
+and severe raises, raises at `GB_MAX`, lowerings, cleared calm counts, a raise
+at a period end, enable cleared at a boundary, levels clamped up and down,
+`GB_MIN` above `GB_MAX`, a saturated count, flags in a boundary cycle, flags
+dropped by a disabling boundary and more than one reset.
 
 The `timebase` bench checks `lat_timebase` against the window rules of the
 specification in every cycle, with window lengths drawn at random after each
@@ -844,6 +863,7 @@ sequencer are described with their proofs under `dv/formal/`.
 | Top level (`lat_pmc`) | A crossing that the sequencer sees in cycle `u` puts every port of each group in its scope at least at its severity in `u+4` (a lower bound, where the `droop_latency` and `warn_latency` proofs state the exact level and cycle, which the droop model checks in simulation), a warning flag seen in `u` puts every port of each group in its warning scope at least at `WARN_LEVEL` of `u` in `u+4`, and a port never rises in `u+4` when its group had no crossing, escalation, current trip or warning floor above its level in `u` |
 | Limit averager (`lat_limit_avg`) | Its three outputs match a model of the update rule in every cycle, and each state stays within `[0, M]`. The `o_valid` pulse has no assertion of its own, because its rule is the flop that delays `i_est_valid` |
 | Early droop warning (`lat_droop_warn`) | Each average equals, in every cycle, the average step restated in plain arithmetic from the port rates of two cycles before and the shifts in force (0 in cycles 0 and 1 after reset, `256 r(0)` in cycle 2), and each flag equals the flag table restated from the averages, the enable, the rise and re-arm codes, the group's blanking count and a hold count of the assertion's own, which together are the `warn_trip` proof's statement as concurrent assertions. The flag table holds the rules that a flag rises only when enabled, with a non-zero rise code, its group's blanking count at 0 and `D >= 256 R`, stays high for at least `hold + 1` cycles unless the enable or rise code drops it, and drops in the cycle after either is 0. Each average stays at or below 15360, each trip earns at most one hit, and the three pulses match the statistics rules, restated from the flag, the crossings and the window in force |
+| Guardband (`lat_guardband`) | Every level stays in the range of the limits in force, changes only in the cycle after a boundary, falls only to `GB_MAX` or by one at a period end after `GB_CALM` calm periods, and rises only to `GB_MAX` on a severe flag, by one on a count at `GB_HIGH`, to the effective minimum or to `GB_MAX` with the adaptation off, which is the `gb_level` proof's statement. A count moves by at most one between boundaries and holds at 255, counts, flags and calm counts stay 0 while the adaptation is off, every domain level is the highest of its clusters, and the pulses come only in the cycle after a boundary |
 | Budget allocator | A run starts no later than epoch cycle 362, every phase of the phase table begins and ends at its cycle from `t0`, `o_valid` comes exactly 320 cycles after a run starts and by epoch cycle 700, no run is in progress at an epoch boundary, `o_target` changes only in an `o_valid` cycle, every gated domain has target P0, and the final total (rail-priced in the rail build) is at most `E` whenever `R >= 0` outside manual mode |
 
 The epoch cycles 362 and 700 are limits with margin. The schedule of the
