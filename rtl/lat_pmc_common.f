@@ -32,6 +32,7 @@ rtl/lat_regs_alloc_bound.sv
 rtl/lat_regs_alloc_price.sv
 rtl/lat_regs_tables.sv
 rtl/lat_regs_warn.sv
+rtl/lat_regs_gb.sv
 rtl/lat_sync.sv
 rtl/lat_thr_tree.sv
 rtl/lat_timebase.sv

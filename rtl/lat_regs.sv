@@ -49,6 +49,10 @@ module lat_regs
     output dvfs_cfg_t           o_dvfs_cfg,
     output logic       [NV-1:0] o_vreg_err_clr,
     output logic       [NF-1:0] o_pll_err_clr,
+    output gb_cfg_t             o_gb_cfg,
+    output gb_step_t            o_gb_step,
+    output gb_scale_tab_t       o_gb_scale,
+    output gb_vsq_tab_t         o_gb_vsq,
 
     // Droop and limiter status
     input logic        [NCLUSTER-1:0] i_drp_cross,
@@ -98,6 +102,17 @@ module lat_regs
     input logic    [NV-1:0] i_vreg_err,
     input logic    [NF-1:0] i_pll_err,
     input logic             i_ack_unexpected,
+
+    // Guardband status and statistics pulses
+    input gb_level_t [NCLUSTER-1:0] i_gb_level,
+    input gb_level_t [      NV-1:0] i_gb_vlevel,
+    input gb_count_t [NCLUSTER-1:0] i_gb_count,
+    input gb_calm_t  [NCLUSTER-1:0] i_gb_calm,
+    input logic      [NCLUSTER-1:0] i_gb_severe,
+    input logic      [         8:0] i_gb_period_left,
+    input logic      [NCLUSTER-1:0] i_gb_raise_evt,
+    input logic      [NCLUSTER-1:0] i_gb_lower_evt,
+    input logic                     i_gb_max_evt,
 
     // Droop event log
     output logic                       o_evt_pop,
@@ -161,8 +176,11 @@ module lat_regs
   // Widest setting written here (the limit enables)
   localparam int SETTING_W = NLIMIT;
 
+  // Guardband page, after the warning page
+  localparam page_t PAGE_GB = 4'd5;
+
   // Interrupt sources
-  localparam int NIRQ = 12;
+  localparam int NIRQ = 13;
   typedef enum int {
     IRQ_TLM_MISSING    = 0,
     IRQ_TLM_OOS        = 1,
@@ -175,7 +193,8 @@ module lat_regs
     IRQ_CUR_TRIP       = 8,
     IRQ_DRP_CROSS      = 9,
     IRQ_EVT_OVERFLOW   = 10,
-    IRQ_WARN_TRIP      = 11
+    IRQ_WARN_TRIP      = 11,
+    IRQ_GB_MAX_RAISE   = 12
   } irq_bit_e;
 
   localparam int PEND_EPOCH = 0;
@@ -197,6 +216,7 @@ module lat_regs
   typedef struct packed {
     logic  mapped;
     logic  warn;
+    logic  gb;
     logic  vf_entry;
     data_t value;
     data_t base;
@@ -216,6 +236,7 @@ module lat_regs
   word_t paddr_word;
   logic page_main;
   logic page_warn;
+  logic page_gb;
   logic setup;
   logic access;
   decode_t decode;
@@ -240,6 +261,7 @@ module lat_regs
   logic write_nonvf;
   logic write_nonvf_main;
   logic write_warn;
+  logic write_gb;
   logic write_ok;
   logic write_main;
   logic read_ok;
@@ -268,6 +290,14 @@ module lat_regs
   logic warn_read_only;
   logic [NLOCK-1:0] warn_lock;
   data_t warn_value;
+  logic gb_hit;
+  logic gb_read_only;
+  logic gb_shadowed;
+  logic gb_vf_entry;
+  logic [NLOCK-1:0] gb_lock;
+  data_t gb_value;
+  logic [15:0] gb_table_value;
+  logic [15:0] gb_table_base;
 
   // Commit groups and held halves
   logic [2:0] pending_r;
@@ -297,6 +327,7 @@ module lat_regs
   assign paddr_word = i_paddr[11:2];
   assign page_main = i_paddr[13:12] == 2'b00;
   assign page_warn = page_t'(i_paddr[13:10]) == PAGE_WARN;
+  assign page_gb = page_t'(i_paddr[13:10]) == PAGE_GB;
   assign setup = i_psel && !i_penable;
   assign access = i_psel && i_penable;
   assign integ_wide = {{(64 - INTEG_W) {i_cap_integ[INTEG_W-1]}}, i_cap_integ};
@@ -412,6 +443,41 @@ module lat_regs
       .i_unwarned_evt(i_warn_unwarned_evt)
   );
 
+  // Guardband settings, status, statistics and table parts
+  lat_regs_gb u_gb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_addr       (paddr_word),
+      .i_setup      (setup && page_gb),
+      .o_hit        (gb_hit),
+      .o_read_only  (gb_read_only),
+      .o_shadowed   (gb_shadowed),
+      .o_vf_entry   (gb_vf_entry),
+      .o_lock       (gb_lock),
+      .o_value      (gb_value),
+      .o_table_value(gb_table_value),
+      .o_table_base (gb_table_base),
+      .i_write      (write_gb),
+      .i_write_value(write_value[15:0]),
+      .i_load       (i_epoch_start && pending_r[PEND_EPOCH]),
+      .i_dvfs_enable(o_dvfs_cfg.enable),
+      .i_dvfs_busy  (i_dvfs_busy),
+      .i_vreg_err   (i_vreg_err),
+      .i_pll_err    (i_pll_err),
+      .o_gb_cfg     (o_gb_cfg),
+      .o_gb_step    (o_gb_step),
+      .o_gb_scale   (o_gb_scale),
+      .o_gb_vsq     (o_gb_vsq),
+      .i_level      (i_gb_level),
+      .i_vlevel     (i_gb_vlevel),
+      .i_count      (i_gb_count),
+      .i_calm       (i_gb_calm),
+      .i_severe     (i_gb_severe),
+      .i_period_left(i_gb_period_left),
+      .i_raise_evt  (i_gb_raise_evt),
+      .i_lower_evt  (i_gb_lower_evt)
+  );
+
   // Decode the address and read in the setup phase
   always_comb begin
     decode = '{
@@ -425,7 +491,7 @@ module lat_regs
         base: '0
     };
 
-    // Decode the main map, then the warning page
+    // Decode the main map, then the warning and guardband pages
     if (page_main) begin
       case (paddr_word)
         ADDR_ID[11:2]: decode.value = ID_VALUE;
@@ -517,6 +583,13 @@ module lat_regs
       decode.base = warn_value;
       decode.read_only = warn_read_only;
       decode.lock = warn_lock;
+    end else if (page_gb && gb_hit) begin
+      decode.value = gb_value;
+      decode.base = gb_value;
+      decode.read_only = gb_read_only;
+      decode.vf_entry = gb_vf_entry;
+      decode.group[PEND_EPOCH] = gb_shadowed;
+      decode.lock = gb_lock;
     end else begin
       decode.mapped = 1'b0;
     end
@@ -551,6 +624,7 @@ module lat_regs
         decode_r        <= '{
             mapped: decode.mapped,
             warn: page_warn,
+            gb: page_gb,
             vf_entry: decode.vf_entry,
             value: decode.value,
             base: decode.base
@@ -560,11 +634,13 @@ module lat_regs
     end
   end
 
-  // Join the table read held by its sub-block
-  // A warning-page setup leaves the held read of the last main-map setup in
-  // place, so the join drops it for a warning-page access.
-  assign read_value = decode_r.value | (decode_r.warn ? '0 : tables_value);
-  assign read_base = decode_r.base | (decode_r.warn ? '0 : tables_base);
+  // Join the table reads held by their sub-blocks
+  // A setup on another page leaves the held read of the last setup on a
+  // table's own page in place, so the join takes each only on its own page.
+  assign read_value = decode_r.value | ((decode_r.warn || decode_r.gb) ? '0 : tables_value)
+      | (decode_r.gb ? 32'(gb_table_value) : '0);
+  assign read_base = decode_r.base | ((decode_r.warn || decode_r.gb) ? '0 : tables_base)
+      | (decode_r.gb ? 32'(gb_table_base) : '0);
 
   // Check the transfer in the access phase
   // Keep the VF-entry lock live, because the sequencer can start or fail
@@ -585,10 +661,11 @@ module lat_regs
   // the lock to its VF entries itself.
   assign write_nonvf = i_rst_n && access && i_pwrite && !read_refused && !write_blocked_r;
 
-  // Split the strobes by page, so that no main-map register takes a warning-page write
-  assign write_nonvf_main = write_nonvf && !decode_r.warn;
+  // Split the strobes by page, so that no register takes a write of another page
+  assign write_nonvf_main = write_nonvf && !decode_r.warn && !decode_r.gb;
   assign write_warn = write_nonvf && decode_r.warn;
-  assign write_main = write_ok && !decode_r.warn;
+  assign write_gb = write_nonvf && decode_r.gb;
+  assign write_main = write_ok && !decode_r.warn && !decode_r.gb;
   assign read_ok = i_rst_n && access && !i_pwrite && !read_refused;
 
   // Drive the APB response
@@ -646,6 +723,7 @@ module lat_regs
     irq_set[IRQ_DRP_CROSS] = |i_drp_cross;
     irq_set[IRQ_EVT_OVERFLOW] = i_evt_overflow;
     irq_set[IRQ_WARN_TRIP] = |i_warn_trip_evt;
+    irq_set[IRQ_GB_MAX_RAISE] = i_gb_max_evt;
   end
 
   // Clear sticky bits on a write of 1, letting a new event win
@@ -711,16 +789,22 @@ module lat_regs
   localparam int PEND_SHORT = 1;
   localparam apb_addr_t ADDR_WARN_PAGE = 14'h1000;
   localparam apb_addr_t ADDR_WARN_PAGE_END = 14'h1400;
+  localparam apb_addr_t ADDR_GB_PAGE = 14'h1400;
+  localparam apb_addr_t ADDR_GB_PAGE_END = 14'h1800;
+  localparam apb_addr_t ADDR_GB_STEP = 14'h1420;
+  localparam apb_addr_t ADDR_GB_VLEVELS = 14'h1430;
+  localparam int GB_VLEVEL_WORDS = (NV + 15) / 16;
 
   // Decode spans of the sub-blocks (tables 0, limits 1, direct 2, event log 3,
-  // warning page 4)
-  localparam int NSPAN = 37;
+  // warning page 4, guardband page 5)
+  localparam int NSPAN = 44;
   localparam int SPAN_BLOCK[NSPAN] = '{
       0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
       1, 1,
       2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2,
       3, 3,
-      4, 4, 4, 4, 4, 4, 4
+      4, 4, 4, 4, 4, 4, 4,
+      5, 5, 5, 5, 5, 5, 5
   };
   localparam int SPAN_BASE[NSPAN] = '{
       'h130, 'h134, 'h138, 'h200, 'h400, 'h600, 'h700, 'h800, 'h900, 'hA00, 'hB00, 'hB40,
@@ -728,14 +812,16 @@ module lat_regs
       'hB80, 'hBC0, 'hC00, 'hD00, 'hE00, 'hE40, 'hE50, 'hE80, 'hF00, 'hF10, 'hF40, 'hF80, 'hF90,
       'hFC0,
       'h00C, 'hEC0,
-      'h1000, 'h1040, 'h1080, 'h10C0, 'h1100, 'h1140, 'h1180
+      'h1000, 'h1040, 'h1080, 'h10C0, 'h1100, 'h1140, 'h1180,
+      'h1400, 'h1430, 'h1440, 'h1480, 'h14C0, 'h1600, 'h1700
   };
   localparam int SPAN_WORDS[NSPAN] = '{
       1, 1, 1, NPSTATE * NEVENT, 128, NA, NA, NA, NA, NA, NPSTATE, NPSTATE,
       12, NLIMIT,
       NPSTATE, 10, NV, NF, NCLUSTER, 3, 6, 2, NRAIL, 3, NCLUSTER, NRAIL, 2, NCLUSTER,
       1, 5,
-      7, NCLUSTER, 1, NCLUSTER, NCLUSTER, NCLUSTER, NCLUSTER
+      7, NCLUSTER, 1, NCLUSTER, NCLUSTER, NCLUSTER, NCLUSTER,
+      12, GB_VLEVEL_WORDS, NCLUSTER, NCLUSTER, 2 * NCLUSTER, 3 * NPSTATE, 3 * NPSTATE
   };
 
   function automatic bit spans_overlap();
@@ -767,9 +853,10 @@ module lat_regs
     group[LOCK_LIM] = a == 'h004 || (a >= 'h100 && a < 'h120);
     group[LOCK_CAP] = (a >= 'h120 && a < 'h130) || (a >= 'h180 && a < 'h180 + 4 * NLIMIT);
     group[LOCK_EST] = (a >= 'h130 && a < 'h138) || (a >= 'h200 && a < 'h200 + 4 * NPSTATE * NEVENT)
-        || (a >= 'h400 && a < 'h600);
-    group[LOCK_ALLOC] = a == 'h138 || (a >= 'h600 && a < 'hA00) || (a >= 'hB00 && a < 'hB80);
-    group[LOCK_DVFS] = a >= 'hB80 && a < 'hBD8;
+        || (a >= 'h400 && a < 'h600) || (a >= 'h1600 && a < 'h1600 + 12 * NPSTATE);
+    group[LOCK_ALLOC] = a == 'h138 || (a >= 'h600 && a < 'hA00) || (a >= 'hB00 && a < 'hB80)
+        || (a >= 'h1700 && a < 'h1700 + 12 * NPSTATE);
+    group[LOCK_DVFS] = (a >= 'hB80 && a < 'hBD8) || (a >= 'h1400 && a < 'h1424);
     return group;
   endfunction
 
@@ -796,8 +883,34 @@ module lat_regs
   // Map and page of the address, from the map table
   logic addr_main;
   logic addr_warn;
+  logic addr_gb;
+  logic addr_gb_unmapped;
+  logic step_locked;
   assign addr_main = i_paddr < ADDR_WARN_PAGE;
   assign addr_warn = i_paddr >= ADDR_WARN_PAGE && i_paddr < ADDR_WARN_PAGE_END;
+  assign addr_gb = i_paddr >= ADDR_GB_PAGE && i_paddr < ADDR_GB_PAGE_END;
+
+  // Word w of the packed acknowledged levels, domain d at bits 2(d%16)+1 to 2(d%16)
+  function automatic data_t vlevel_word(gb_level_t [NV-1:0] levels, int w);
+    data_t word;
+    word = '0;
+    for (int d = 0; d < NV; d++) begin
+      if (d / 16 == w) word[2*(d%16)+:2] = levels[d];
+    end
+    return word;
+  endfunction
+
+  // Unlisted words of the guardband page, by the page table
+  always_comb begin
+    int a;
+    a = int'(i_paddr) & ~3;
+    addr_gb_unmapped = (a >= 'h1430 + 4 * GB_VLEVEL_WORDS && a < 'h1440)
+        || (a >= 'h1540 && a < 'h1600) || (a >= 'h1600 + 12 * NPSTATE && a < 'h1700)
+        || (a >= 'h1700 + 12 * NPSTATE && a < 'h1800);
+  end
+
+  // VF table write rule, as the GB_STEP write follows it
+  assign step_locked = o_dvfs_cfg.enable || i_dvfs_busy || |i_vreg_err || |i_pll_err;
 
   assign served_write = o_pready && i_pwrite && !o_pslverr;
 
@@ -857,6 +970,7 @@ module lat_regs
     irq_event[IRQ_DRP_CROSS] = i_drp_cross != '0;
     irq_event[IRQ_EVT_OVERFLOW] = i_evt_overflow;
     irq_event[IRQ_WARN_TRIP] = i_warn_trip_evt != '0;
+    irq_event[IRQ_GB_MAX_RAISE] = i_gb_max_evt;
   end
 
   assign irq_clear = (served_write && (i_paddr[13:2] == main_word(ADDR_IRQ_STATUS[11:2]))) ?
@@ -903,6 +1017,10 @@ module lat_regs
   ) && $stable(
       o_dvfs_cfg
   ) && $stable(
+      o_gb_cfg
+  ) && $stable(
+      o_gb_step
+  ) && $stable(
       irq_enable_r
   ) && $stable(
       u_limits.cap_shadow_r
@@ -910,6 +1028,10 @@ module lat_regs
       u_limits.avg_shadow_r
   ) && $stable(
       u_limits.win_shadow_r
+  ) && $stable(
+      u_gb.u_scale.shadow_r
+  ) && $stable(
+      u_gb.u_vsq.shadow_r
   ) && $stable(
       lock
   ));
@@ -923,6 +1045,14 @@ module lat_regs
       o_ct_cfg
   ) && $stable(
       o_dvfs_cfg
+  ) && $stable(
+      o_gb_cfg
+  ) && $stable(
+      o_gb_step
+  ) && $stable(
+      u_gb.u_scale.shadow_r
+  ) && $stable(
+      u_gb.u_vsq.shadow_r
   ) && $stable(
       u_limits.cap_shadow_r
   ) && $stable(
@@ -952,7 +1082,7 @@ module lat_regs
   // table model asserts, so a table write refused here keeps them.
   a_pending_tables_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pending_r[PEND_EPOCH] |-> !(write_nonvf_main && tables_hit));
+      pending_r[PEND_EPOCH] |-> !(write_nonvf_main && tables_hit) && !(write_gb && gb_shadowed));
 
   a_pending_shadow_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r[PEND_EPOCH] |=> $stable(
@@ -991,6 +1121,10 @@ module lat_regs
       u_tables.u_alloc_price.u_pcoef.shadow_r
   ) && $stable(
       u_tables.u_alloc_price.u_vsq.shadow_r
+  ) && $stable(
+      u_gb.u_scale.shadow_r
+  ) && $stable(
+      u_gb.u_vsq.shadow_r
   ));
 
   a_pending_short_shadow_stable :
@@ -1018,6 +1152,10 @@ module lat_regs
       o_est_cfg
   ) && $stable(
       o_alloc_cfg
+  ) && $stable(
+      o_gb_scale
+  ) && $stable(
+      o_gb_vsq
   ) && $stable(
       o_cap_cfg.kp
   ) && $stable(
@@ -1102,10 +1240,25 @@ module lat_regs
       o_pready && (i_paddr[13:2] == main_word(ADDR_DRP_EVENT_LOG[11:2])) && o_prdata[31]
       |-> $past(o_evt_pop));
 
+  a_gb_step_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pready && i_pwrite && i_paddr[13:2] == ADDR_GB_STEP[13:2] && step_locked |-> o_pslverr);
+
+  a_gb_step_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$stable(o_gb_step) |-> $past(served_write && !step_locked
+      && i_paddr[13:2] == ADDR_GB_STEP[13:2]));
+
+  a_gb_vlevel_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pready && !i_pwrite && !o_pslverr && addr_gb
+      && in_table(i_paddr[11:2], ADDR_GB_VLEVELS[11:2], word_t'(GB_VLEVEL_WORDS))
+      |-> o_prdata == vlevel_word($past(i_gb_vlevel), int'(i_paddr[3:2])));
+
   // Pages
   a_unmapped_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pready && i_paddr >= ADDR_WARN_PAGE_END |-> o_pslverr);
+      o_pready && (i_paddr >= ADDR_GB_PAGE_END || addr_gb_unmapped) |-> o_pslverr);
 
   a_other_page_no_pop :
   assert property (@(posedge i_clk) o_evt_pop |-> addr_main);
@@ -1148,6 +1301,14 @@ module lat_regs
   a_main_write_warn_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(served_write && addr_warn) |=> $stable(o_warn_cfg));
+
+  a_main_write_gb_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(served_write && addr_gb) |=> $stable(o_gb_cfg) && $stable(o_gb_step));
+
+  a_other_page_no_gb_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      setup && !addr_gb |=> $stable(u_gb.o_table_value) && $stable(u_gb.o_table_base));
 `endif
 
 endmodule

@@ -12,4 +12,5 @@ rtl/lat_regs_direct.sv
 rtl/lat_regs_limits.sv
 rtl/lat_regs_evt.sv
 rtl/lat_regs_warn.sv
+rtl/lat_regs_gb.sv
 rtl/lat_regs.sv
