@@ -8,7 +8,8 @@
  *
  *   LAT_<REG>_ADDR 0x<hex>u                     scalar register byte address
  *   LAT_<REG>_ADDR(i) (0x<base>u + 0x<stride>u * (i))   array, entry i
- *   LAT_<REG>_COUNT <decimal> | LAT_NA | LAT_NV | LAT_NF   array entries
+ *   LAT_<REG>_COUNT <decimal> | LAT_NA | LAT_NV | LAT_NF | LAT_GB_VWORDS
+ *                                               array entries
  *   LAT_<REG>_RESET <value>                     value after reset
  *   LAT_<REG>_RESET(i) <expression in i>        per-entry reset of an array
  *   LAT_<REG>_ACCESS LAT_ACCESS_{RW,RO,W1C,WO,W1S,WC}
@@ -30,8 +31,11 @@
  * Register names are the <REG> parts of the _ADDR macros. Every constant
  * carries a u suffix, which a parser strips. A reset expression uses only
  * constants, i, parentheses, + * << and |. LAT_NA, LAT_NV and LAT_NF are
- * the build's domain counts, selected by LAT_VARIANT_IVR. A reset value
- * that differs between the builds (BUILD_ID) is selected the same way.
+ * the build's domain counts, selected by LAT_VARIANT_IVR, and
+ * LAT_GB_VWORDS is the number of words of packed acknowledged levels
+ * (16 voltage domains a word). A reset value (BUILD_ID) or an
+ * implemented-bits mask (GB_VLEVELS) that differs between the builds is
+ * selected the same way.
  * Reserved addresses answer as unmapped and have no macros. A register
  * without a _VOLATILE or _READ_EFFECT macro has neither property.
  */
@@ -41,10 +45,12 @@
 #define LAT_NF 64
 #define LAT_NV 64
 #define LAT_NA 64
+#define LAT_GB_VWORDS 4
 #else
 #define LAT_NF 16
 #define LAT_NV 4
 #define LAT_NA 16
+#define LAT_GB_VWORDS 1
 #endif
 
 /* Access types and commit classes */
@@ -219,7 +225,7 @@
 #define LAT_IRQ_STATUS_RESET 0x0u
 #define LAT_IRQ_STATUS_ACCESS LAT_ACCESS_W1C
 #define LAT_IRQ_STATUS_CLASS LAT_CLASS_NONE
-#define LAT_IRQ_STATUS_BITS 0x00000FFFu
+#define LAT_IRQ_STATUS_BITS 0x00001FFFu
 #define LAT_IRQ_STATUS_TLM_MISSING_SHIFT 0
 #define LAT_IRQ_STATUS_TLM_MISSING_MASK 0x1u
 #define LAT_IRQ_STATUS_TLM_OOS_SHIFT 1
@@ -244,13 +250,15 @@
 #define LAT_IRQ_STATUS_EVT_OVERFLOW_MASK 0x400u
 #define LAT_IRQ_STATUS_WARN_TRIP_SHIFT 11
 #define LAT_IRQ_STATUS_WARN_TRIP_MASK 0x800u
+#define LAT_IRQ_STATUS_GB_MAX_RAISE_SHIFT 12
+#define LAT_IRQ_STATUS_GB_MAX_RAISE_MASK 0x1000u
 
 /* IRQ_ENABLE */
 #define LAT_IRQ_ENABLE_ADDR 0x044u
 #define LAT_IRQ_ENABLE_RESET 0x0u
 #define LAT_IRQ_ENABLE_ACCESS LAT_ACCESS_RW
 #define LAT_IRQ_ENABLE_CLASS LAT_CLASS_DIRECT
-#define LAT_IRQ_ENABLE_BITS 0x00000FFFu
+#define LAT_IRQ_ENABLE_BITS 0x00001FFFu
 #define LAT_IRQ_ENABLE_TLM_MISSING_SHIFT 0
 #define LAT_IRQ_ENABLE_TLM_MISSING_MASK 0x1u
 #define LAT_IRQ_ENABLE_TLM_OOS_SHIFT 1
@@ -275,6 +283,8 @@
 #define LAT_IRQ_ENABLE_EVT_OVERFLOW_MASK 0x400u
 #define LAT_IRQ_ENABLE_WARN_TRIP_SHIFT 11
 #define LAT_IRQ_ENABLE_WARN_TRIP_MASK 0x800u
+#define LAT_IRQ_ENABLE_GB_MAX_RAISE_SHIFT 12
+#define LAT_IRQ_ENABLE_GB_MAX_RAISE_MASK 0x1000u
 
 /* TLM_MISSING_LO */
 #define LAT_TLM_MISSING_LO_ADDR 0x050u
@@ -991,5 +1001,151 @@
 #define LAT_DRP_UNWARNED_ACCESS LAT_ACCESS_WC
 #define LAT_DRP_UNWARNED_CLASS LAT_CLASS_NONE
 #define LAT_DRP_UNWARNED_BITS 0x0000FFFFu
+
+/* GB_CTRL */
+#define LAT_GB_CTRL_ADDR 0x1400u
+#define LAT_GB_CTRL_RESET 0x0u
+#define LAT_GB_CTRL_ACCESS LAT_ACCESS_RW
+#define LAT_GB_CTRL_CLASS LAT_CLASS_DIRECT
+#define LAT_GB_CTRL_BITS 0x00000001u
+#define LAT_GB_CTRL_ENABLE_SHIFT 0
+#define LAT_GB_CTRL_ENABLE_MASK 0x1u
+
+/* GB_PERIOD */
+#define LAT_GB_PERIOD_ADDR 0x1404u
+#define LAT_GB_PERIOD_RESET 0x10u
+#define LAT_GB_PERIOD_ACCESS LAT_ACCESS_RW
+#define LAT_GB_PERIOD_CLASS LAT_CLASS_DIRECT
+#define LAT_GB_PERIOD_BITS 0x000000FFu
+
+/* GB_HIGH */
+#define LAT_GB_HIGH_ADDR 0x1408u
+#define LAT_GB_HIGH_RESET 0x4u
+#define LAT_GB_HIGH_ACCESS LAT_ACCESS_RW
+#define LAT_GB_HIGH_CLASS LAT_CLASS_DIRECT
+#define LAT_GB_HIGH_BITS 0x000000FFu
+
+/* GB_LOW */
+#define LAT_GB_LOW_ADDR 0x140Cu
+#define LAT_GB_LOW_RESET 0x0u
+#define LAT_GB_LOW_ACCESS LAT_ACCESS_RW
+#define LAT_GB_LOW_CLASS LAT_CLASS_DIRECT
+#define LAT_GB_LOW_BITS 0x000000FFu
+
+/* GB_CALM */
+#define LAT_GB_CALM_ADDR 0x1410u
+#define LAT_GB_CALM_RESET 0x4u
+#define LAT_GB_CALM_ACCESS LAT_ACCESS_RW
+#define LAT_GB_CALM_CLASS LAT_CLASS_DIRECT
+#define LAT_GB_CALM_BITS 0x0000000Fu
+
+/* GB_SEVERE */
+#define LAT_GB_SEVERE_ADDR 0x1414u
+#define LAT_GB_SEVERE_RESET 0x0u
+#define LAT_GB_SEVERE_ACCESS LAT_ACCESS_RW
+#define LAT_GB_SEVERE_CLASS LAT_CLASS_DIRECT
+#define LAT_GB_SEVERE_BITS 0x00000007u
+
+/* GB_MIN */
+#define LAT_GB_MIN_ADDR 0x1418u
+#define LAT_GB_MIN_RESET 0x0u
+#define LAT_GB_MIN_ACCESS LAT_ACCESS_RW
+#define LAT_GB_MIN_CLASS LAT_CLASS_DIRECT
+#define LAT_GB_MIN_BITS 0x00000003u
+
+/* GB_MAX */
+#define LAT_GB_MAX_ADDR 0x141Cu
+#define LAT_GB_MAX_RESET 0x0u
+#define LAT_GB_MAX_ACCESS LAT_ACCESS_RW
+#define LAT_GB_MAX_CLASS LAT_CLASS_DIRECT
+#define LAT_GB_MAX_BITS 0x00000003u
+
+/* GB_STEP */
+#define LAT_GB_STEP_ADDR 0x1420u
+#define LAT_GB_STEP_RESET 0x0u
+#define LAT_GB_STEP_ACCESS LAT_ACCESS_RW
+#define LAT_GB_STEP_CLASS LAT_CLASS_DIRECT
+#define LAT_GB_STEP_BITS 0x0000001Fu
+
+/* GB_PERIOD_LEFT */
+#define LAT_GB_PERIOD_LEFT_ADDR 0x1424u
+#define LAT_GB_PERIOD_LEFT_RESET 0x0u
+#define LAT_GB_PERIOD_LEFT_ACCESS LAT_ACCESS_RO
+#define LAT_GB_PERIOD_LEFT_CLASS LAT_CLASS_NONE
+#define LAT_GB_PERIOD_LEFT_BITS 0x000001FFu
+
+/* GB_SEVERE_FLAGS */
+#define LAT_GB_SEVERE_FLAGS_ADDR 0x1428u
+#define LAT_GB_SEVERE_FLAGS_RESET 0x0u
+#define LAT_GB_SEVERE_FLAGS_ACCESS LAT_ACCESS_RO
+#define LAT_GB_SEVERE_FLAGS_CLASS LAT_CLASS_NONE
+#define LAT_GB_SEVERE_FLAGS_BITS 0x0000FFFFu
+
+/* GB_LEVELS */
+#define LAT_GB_LEVELS_ADDR 0x142Cu
+#define LAT_GB_LEVELS_RESET 0x0u
+#define LAT_GB_LEVELS_ACCESS LAT_ACCESS_RO
+#define LAT_GB_LEVELS_CLASS LAT_CLASS_NONE
+#define LAT_GB_LEVELS_BITS 0xFFFFFFFFu
+
+/* GB_VLEVELS */
+#define LAT_GB_VLEVELS_ADDR(i) (0x1430u + 0x4u * (i))
+#define LAT_GB_VLEVELS_COUNT LAT_GB_VWORDS
+#define LAT_GB_VLEVELS_RESET(i) 0x0u
+#define LAT_GB_VLEVELS_ACCESS LAT_ACCESS_RO
+#define LAT_GB_VLEVELS_CLASS LAT_CLASS_NONE
+#ifdef LAT_VARIANT_IVR
+#define LAT_GB_VLEVELS_BITS 0xFFFFFFFFu
+#else
+#define LAT_GB_VLEVELS_BITS 0x000000FFu
+#endif
+
+/* GB_COUNT */
+#define LAT_GB_COUNT_ADDR(i) (0x1440u + 0x4u * (i))
+#define LAT_GB_COUNT_COUNT 16
+#define LAT_GB_COUNT_RESET(i) 0x0u
+#define LAT_GB_COUNT_ACCESS LAT_ACCESS_RO
+#define LAT_GB_COUNT_CLASS LAT_CLASS_NONE
+#define LAT_GB_COUNT_BITS 0x000000FFu
+
+/* GB_CALM_COUNT */
+#define LAT_GB_CALM_COUNT_ADDR(i) (0x1480u + 0x4u * (i))
+#define LAT_GB_CALM_COUNT_COUNT 16
+#define LAT_GB_CALM_COUNT_RESET(i) 0x0u
+#define LAT_GB_CALM_COUNT_ACCESS LAT_ACCESS_RO
+#define LAT_GB_CALM_COUNT_CLASS LAT_CLASS_NONE
+#define LAT_GB_CALM_COUNT_BITS 0x0000000Fu
+
+/* GB_RAISES */
+#define LAT_GB_RAISES_ADDR(i) (0x14C0u + 0x4u * (i))
+#define LAT_GB_RAISES_COUNT 16
+#define LAT_GB_RAISES_RESET(i) 0x0u
+#define LAT_GB_RAISES_ACCESS LAT_ACCESS_WC
+#define LAT_GB_RAISES_CLASS LAT_CLASS_NONE
+#define LAT_GB_RAISES_BITS 0x0000FFFFu
+
+/* GB_LOWERS */
+#define LAT_GB_LOWERS_ADDR(i) (0x1500u + 0x4u * (i))
+#define LAT_GB_LOWERS_COUNT 16
+#define LAT_GB_LOWERS_RESET(i) 0x0u
+#define LAT_GB_LOWERS_ACCESS LAT_ACCESS_WC
+#define LAT_GB_LOWERS_CLASS LAT_CLASS_NONE
+#define LAT_GB_LOWERS_BITS 0x0000FFFFu
+
+/* GB_EST_SCALE */
+#define LAT_GB_EST_SCALE_ADDR(i) (0x1600u + 0x4u * (i))
+#define LAT_GB_EST_SCALE_COUNT 48
+#define LAT_GB_EST_SCALE_RESET(i) 0x400u
+#define LAT_GB_EST_SCALE_ACCESS LAT_ACCESS_RW
+#define LAT_GB_EST_SCALE_CLASS LAT_CLASS_EPOCH
+#define LAT_GB_EST_SCALE_BITS 0x00000FFFu
+
+/* ALLOC_VSQ_GB */
+#define LAT_ALLOC_VSQ_GB_ADDR(i) (0x1700u + 0x4u * (i))
+#define LAT_ALLOC_VSQ_GB_COUNT 48
+#define LAT_ALLOC_VSQ_GB_RESET(i) 0x0u
+#define LAT_ALLOC_VSQ_GB_ACCESS LAT_ACCESS_RW
+#define LAT_ALLOC_VSQ_GB_CLASS LAT_CLASS_EPOCH
+#define LAT_ALLOC_VSQ_GB_BITS 0x0000FFFFu
 
 #endif
