@@ -90,6 +90,28 @@ module tb_regs;
   localparam addr_t WARN_HIT = 14'h1140;
   localparam addr_t DRP_UNWARNED = 14'h1180;
 
+  // Voltage guardband page
+  localparam addr_t GB_CTRL = 14'h1400;
+  localparam addr_t GB_PERIOD = 14'h1404;
+  localparam addr_t GB_HIGH = 14'h1408;
+  localparam addr_t GB_LOW = 14'h140C;
+  localparam addr_t GB_CALM = 14'h1410;
+  localparam addr_t GB_SEVERE = 14'h1414;
+  localparam addr_t GB_MIN = 14'h1418;
+  localparam addr_t GB_MAX = 14'h141C;
+  localparam addr_t GB_STEP = 14'h1420;
+  localparam addr_t GB_PERIOD_LEFT = 14'h1424;
+  localparam addr_t GB_SEVERE_FLAGS = 14'h1428;
+  localparam addr_t GB_LEVELS = 14'h142C;
+  localparam addr_t GB_VLEVELS = 14'h1430;
+  localparam addr_t GB_COUNT = 14'h1440;
+  localparam addr_t GB_CALM_COUNT = 14'h1480;
+  localparam addr_t GB_RAISES = 14'h14C0;
+  localparam addr_t GB_LOWERS = 14'h1500;
+  localparam addr_t GB_EST_SCALE = 14'h1600;
+  localparam addr_t ALLOC_VSQ_GB = 14'h1700;
+  localparam addr_t ALLOC_VSQ = 14'hB40;
+
   localparam int IRQ_TLM_MISSING = 0;
   localparam int IRQ_TLM_OOS = 1;
   localparam int IRQ_FLOOR_LIMIT = 4;
@@ -97,6 +119,7 @@ module tb_regs;
   localparam int IRQ_DRP_CROSS = 9;
   localparam int IRQ_EVT_OVERFLOW = 10;
   localparam int IRQ_WARN_TRIP = 11;
+  localparam int IRQ_GB_MAX_RAISE = 12;
 
   // Clock and reset
   logic                          clk;
@@ -140,6 +163,10 @@ module tb_regs;
   dvfs_cfg_t                     dvfs_cfg;
   logic         [        NV-1:0] vreg_err_clr;
   logic         [        NF-1:0] pll_err_clr;
+  gb_cfg_t                       gb_cfg;
+  gb_step_t                      gb_step;
+  gb_scale_tab_t                 gb_scale;
+  gb_vsq_tab_t                   gb_vsq;
 
   // Unit status driven by the bench
   logic         [  NCLUSTER-1:0] drp_cross;
@@ -163,6 +190,15 @@ module tb_regs;
   logic         [  NCLUSTER-1:0] warn_trip_evt;
   logic         [  NCLUSTER-1:0] warn_hit_evt;
   logic         [  NCLUSTER-1:0] warn_unwarned_evt;
+  gb_level_t    [  NCLUSTER-1:0] gb_level;
+  gb_level_t    [        NV-1:0] gb_vlevel;
+  gb_count_t    [  NCLUSTER-1:0] gb_count;
+  gb_calm_t     [  NCLUSTER-1:0] gb_calm;
+  logic         [  NCLUSTER-1:0] gb_severe;
+  logic         [           8:0] gb_period_left;
+  logic         [  NCLUSTER-1:0] gb_raise_evt;
+  logic         [  NCLUSTER-1:0] gb_lower_evt;
+  logic                          gb_max_evt;
   logic                          alloc_valid;
   pstate_t      [        NA-1:0] alloc_target;
   mw_t                           alloc_floor_sum;
@@ -189,10 +225,17 @@ module tb_regs;
     est_cfg_t   est;
     alloc_cfg_t alloc;
     dvfs_cfg_t  dvfs;
+    gb_cfg_t    gb;
+    gb_step_t   gb_step;
+    gb_scale_tab_t gb_scale;
+    gb_vsq_tab_t gb_vsq;
   } settings_t;
 
   settings_t settings;
-  assign settings = {drp_cfg, warn_cfg, ct_cfg, avg_cfg, win_cfg, cap_cfg, est_cfg, alloc_cfg, dvfs_cfg};
+  assign settings = {
+    drp_cfg, warn_cfg, ct_cfg, avg_cfg, win_cfg, cap_cfg, est_cfg, alloc_cfg, dvfs_cfg, gb_cfg,
+    gb_step, gb_scale, gb_vsq
+  };
 
   lat_timebase u_timebase (
       .i_clk           (clk),
@@ -242,6 +285,10 @@ module tb_regs;
       .o_dvfs_cfg      (dvfs_cfg),
       .o_vreg_err_clr  (vreg_err_clr),
       .o_pll_err_clr   (pll_err_clr),
+      .o_gb_cfg        (gb_cfg),
+      .o_gb_step       (gb_step),
+      .o_gb_scale      (gb_scale),
+      .o_gb_vsq        (gb_vsq),
       .i_drp_cross     (drp_cross),
       .i_drp_tripped   (drp_tripped),
       .i_grp_level     (grp_level),
@@ -283,6 +330,15 @@ module tb_regs;
       .i_vreg_err      (vreg_err),
       .i_pll_err       (pll_err),
       .i_ack_unexpected(1'b0),
+      .i_gb_level      (gb_level),
+      .i_gb_vlevel     (gb_vlevel),
+      .i_gb_count      (gb_count),
+      .i_gb_calm       (gb_calm),
+      .i_gb_severe     (gb_severe),
+      .i_gb_period_left(gb_period_left),
+      .i_gb_raise_evt  (gb_raise_evt),
+      .i_gb_lower_evt  (gb_lower_evt),
+      .i_gb_max_evt    (gb_max_evt),
       .o_evt_pop       (evt_pop),
       .o_evt_drop_clear(evt_drop_clear),
       .i_evt_head      (evt_head),
@@ -881,7 +937,7 @@ module tb_regs;
 
   // Build the map from the register tables of the specification
   function automatic void build_map();
-    add_reg(IRQ_ENABLE, 32'hFFF, 0, CLASS_DIRECT);
+    add_reg(IRQ_ENABLE, 32'h1FFF, 0, CLASS_DIRECT);
     add_reg(LIM_FAST_MW, 32'hFFFFF, 200000, CLASS_EPOCH);
     add_reg(LIM_SHORT_MW, 32'hFFFFF, 180000, CLASS_SHORT);
     add_reg(LIM_LONG_MW, 32'hFFFFF, 160000, CLASS_LONG);
@@ -933,6 +989,17 @@ module tb_regs;
     add_reg(WARN_BLANK, 32'hFFF, 256, CLASS_DIRECT);
     add_reg(WARN_WINDOW, 32'hFFF, 128, CLASS_DIRECT);
     add_table(WARN_THRESH, 16, 32'h3F3F, 32'h0408, CLASS_DIRECT);
+    add_reg(GB_CTRL, 32'h1, 0, CLASS_DIRECT);
+    add_reg(GB_PERIOD, 32'hFF, 16, CLASS_DIRECT);
+    add_reg(GB_HIGH, 32'hFF, 4, CLASS_DIRECT);
+    add_reg(GB_LOW, 32'hFF, 0, CLASS_DIRECT);
+    add_reg(GB_CALM, 32'hF, 4, CLASS_DIRECT);
+    add_reg(GB_SEVERE, 32'h7, 0, CLASS_DIRECT);
+    add_reg(GB_MIN, 32'h3, 0, CLASS_DIRECT);
+    add_reg(GB_MAX, 32'h3, 0, CLASS_DIRECT);
+    add_reg(GB_STEP, 32'h1F, 0, CLASS_DIRECT);
+    add_table(GB_EST_SCALE, 48, 32'hFFF, 32'h400, CLASS_EPOCH);
+    add_table(ALLOC_VSQ_GB, 48, 32'hFFFF, 0, CLASS_EPOCH);
   endfunction
 
   // Random writes to every writable register, checked against the map
@@ -1196,6 +1263,9 @@ module tb_regs;
     if (addr >= DVFS_VF && addr <= DVFS_REQ_GAP) return LOCK_DVFS;
     if (addr >= DRP_THRESH && addr < DRP_EVENT_LOG) return LOCK_DRP;
     if (addr >= WARN_CTRL && addr < WARN_TRIPPED) return LOCK_DRP;
+    if (addr >= GB_CTRL && addr <= GB_STEP) return LOCK_DVFS;
+    if (addr >= GB_EST_SCALE && addr < GB_EST_SCALE + 14'(4 * 48)) return LOCK_EST;
+    if (addr >= ALLOC_VSQ_GB && addr < ALLOC_VSQ_GB + 14'(4 * 48)) return LOCK_ALLOC;
     if (addr >= CT_CUR_LIMIT && addr < WARN_CTRL) return LOCK_CT;
     return -1;
   endfunction
@@ -2406,13 +2476,16 @@ module tb_regs;
     served  = 0;
     for (int a = 'h1000; a < 'h4000; a += 4) begin
       logic expect_error;
-      expect_error = a >= 'h1400 || warn_kind(addr_t'(a)) == WARN_UNLISTED;
+      expect_error = a >= 'h1400 ? gb_kind(addr_t'(a)) == GB_UNLISTED :
+          warn_kind(addr_t'(a)) == WARN_UNLISTED;
       read_reg(addr_t'(a), data, expect_error);
       if (expect_error) refused++;
       else served++;
     end
     $display("[%0d] %0d reads refused, %0d served", cycle, refused, served);
-    if (served != 7 + 16 + 1 + 16 + 48) fail($sformatf("%0d reads served", served));
+    if (served != 7 + 16 + 1 + 16 + 48 + GB_READABLE) begin
+      fail($sformatf("%0d reads served", served));
+    end
     expect_reg("CAP_INTEG_HI after the sweep", CAP_INTEG_HI, 0);
     expect_main_untouched("after the read sweep");
 
@@ -2421,13 +2494,14 @@ module tb_regs;
     served  = 0;
     for (int a = 'h1000; a < 'h4000; a += 4) begin
       logic expect_error;
-      expect_error = a >= 'h1400 || warn_kind(addr_t'(a)) inside {WARN_UNLISTED, WARN_RO};
+      expect_error = a >= 'h1400 ? gb_kind(addr_t'(a)) inside {GB_UNLISTED, GB_RO} :
+          warn_kind(addr_t'(a)) inside {WARN_UNLISTED, WARN_RO};
       write_reg(addr_t'(a), 32'hFFFF_FFFF, expect_error);
       if (expect_error) refused++;
       else served++;
     end
     $display("[%0d] %0d writes refused, %0d served", cycle, refused, served);
-    if (served != 7 + 16 + 48) fail($sformatf("%0d writes served", served));
+    if (served != 7 + 16 + 48 + GB_WRITABLE) fail($sformatf("%0d writes served", served));
     expect_reg("WARN_SHIFT written", WARN_SHIFT, 32'h73);
     expect_reg("WARN_THRESH(0) written", WARN_THRESH, 32'h3F3F);
     expect_main_untouched("after the write sweep");
@@ -2440,10 +2514,19 @@ module tb_regs;
       expect_reg($sformatf("0x%03h after the commit", map[i].addr), map[i].addr, map[i].reset);
     end
     expect_reg("nothing pending", LIM_PENDING, 0);
+    for (int i = 0; i < GB_NENTRY; i++) begin
+      expect_reg($sformatf("GB_EST_SCALE(%0d) after the commit", i), GB_EST_SCALE + addr_t'(4 * i),
+                 32'hFFF);
+      expect_reg($sformatf("ALLOC_VSQ_GB(%0d) after the commit", i), ALLOC_VSQ_GB + addr_t'(4 * i),
+                 32'hFFFF);
+    end
+    expect_reg("GB_STEP written", GB_STEP, 32'h1F);
 
     $display("[%0d] byte offsets and the last words", cycle);
-    read_reg(14'h1401, data, 1'b1);
+    read_reg(14'h1801, data, 1'b1);
+    read_reg(14'h17FF, data, 1'b1);
     read_reg(14'h13FF, data, 1'b1);
+    expect_reg("GB_CTRL at byte offset 1", GB_CTRL + 14'd1, 1);
     read_reg(14'h2000, data, 1'b1);
     read_reg(14'h3FFC, data, 1'b1);
     write_reg(14'h3FFC, 32'hFFFF_FFFF, 1'b1);
@@ -2469,6 +2552,774 @@ module tb_regs;
     read_reg(ALLOC_WEIGHT, data);
     write_reg(WARN_BLANK, 32'h0000_0300, 1'b0, 4'b0010);
     expect_reg("WARN_BLANK merged after a table read", WARN_BLANK, 32'h340);
+  endtask
+
+  // Voltage guardband page
+  typedef enum int {
+    GB_UNLISTED,
+    GB_RW,
+    GB_RO,
+    GB_WC,
+    GB_TABLE
+  } gb_kind_e;
+
+  localparam int GB_VWORDS = (NV + 15) / 16;
+  localparam int GB_NSETTING = 9;
+  localparam int GB_NENTRY = 48;
+  localparam int GB_READABLE = GB_NSETTING + 3 + GB_VWORDS + 4 * NCLUSTER + 2 * GB_NENTRY;
+  localparam int GB_WRITABLE = GB_NSETTING + 2 * NCLUSTER + 2 * GB_NENTRY;
+
+  // Implemented bits and reset values of the settings, GB_CTRL to GB_STEP
+  localparam logic [31:0] GB_BITS[GB_NSETTING] = '{
+      32'h1, 32'hFF, 32'hFF, 32'hFF, 32'hF, 32'h7, 32'h3, 32'h3, 32'h1F
+  };
+  localparam logic [31:0] GB_RESET[GB_NSETTING] = '{0, 16, 4, 0, 4, 0, 0, 0, 0};
+
+  // Access type of a word of the guardband page, from its register table
+  function automatic gb_kind_e gb_kind(input addr_t addr);
+    addr_t word;
+    word = addr & ~addr_t'(3);
+    if (word >= GB_CTRL && word <= GB_STEP) return GB_RW;
+    if (word >= GB_PERIOD_LEFT && word <= GB_LEVELS) return GB_RO;
+    if (word >= GB_VLEVELS && word < GB_VLEVELS + addr_t'(4 * GB_VWORDS)) return GB_RO;
+    if (word >= GB_COUNT && word < GB_RAISES) return GB_RO;
+    if (word >= GB_RAISES && word < GB_LOWERS + 14'h40) return GB_WC;
+    if (word >= GB_EST_SCALE && word < GB_EST_SCALE + addr_t'(4 * GB_NENTRY)) return GB_TABLE;
+    if (word >= ALLOC_VSQ_GB && word < ALLOC_VSQ_GB + addr_t'(4 * GB_NENTRY)) return GB_TABLE;
+    return GB_UNLISTED;
+  endfunction
+
+  function automatic addr_t gb_setting_addr(input int i);
+    return GB_CTRL + addr_t'(4 * i);
+  endfunction
+
+  // Expected read of a status word, packed from the unit's outputs as the bench drives them
+  function automatic logic [31:0] gb_view(input addr_t word);
+    logic [31:0] value;
+    value = '0;
+    if (word == GB_PERIOD_LEFT) value = 32'(gb_period_left);
+    if (word == GB_SEVERE_FLAGS) value = 32'(gb_severe);
+    if (word == GB_LEVELS) begin
+      for (int k = 0; k < NCLUSTER; k++) value[2*k+:2] = gb_level[k];
+    end
+    for (int w = 0; w < GB_VWORDS; w++) begin
+      if (word == GB_VLEVELS + addr_t'(4 * w)) begin
+        for (int d = 16 * w; d < NV && d < 16 * (w + 1); d++) value[2*(d-16*w)+:2] = gb_vlevel[d];
+      end
+    end
+    for (int k = 0; k < NCLUSTER; k++) begin
+      if (word == GB_COUNT + addr_t'(4 * k)) value = 32'(gb_count[k]);
+      if (word == GB_CALM_COUNT + addr_t'(4 * k)) value = 32'(gb_calm[k]);
+    end
+    return value;
+  endfunction
+
+  // Every status word of the page
+  function automatic void gb_view_words(ref addr_t words[$]);
+    words = '{GB_PERIOD_LEFT, GB_SEVERE_FLAGS, GB_LEVELS};
+    for (int w = 0; w < GB_VWORDS; w++) words.push_back(GB_VLEVELS + addr_t'(4 * w));
+    for (int k = 0; k < NCLUSTER; k++) begin
+      words.push_back(GB_COUNT + addr_t'(4 * k));
+      words.push_back(GB_CALM_COUNT + addr_t'(4 * k));
+    end
+  endfunction
+
+  // Drive random unit outputs
+  task automatic gb_random_status();
+    for (int k = 0; k < NCLUSTER; k++) begin
+      gb_level[k] = gb_level_t'($urandom);
+      gb_count[k] = gb_count_t'($urandom);
+      gb_calm[k]  = gb_calm_t'($urandom);
+    end
+    for (int d = 0; d < NV; d++) gb_vlevel[d] = gb_level_t'($urandom);
+    gb_severe      = NCLUSTER'($urandom);
+    gb_period_left = 9'($urandom);
+  endtask
+
+  // Check the settings at the port against the register values
+  task automatic expect_gb_cfg(input string what, input logic [31:0] values[GB_NSETTING]);
+    check({what, " enable"}, 32'(gb_cfg.enable), values[0]);
+    check({what, " period"}, 32'(gb_cfg.period), values[1]);
+    check({what, " high"}, 32'(gb_cfg.high), values[2]);
+    check({what, " low"}, 32'(gb_cfg.low), values[3]);
+    check({what, " calm"}, 32'(gb_cfg.calm), values[4]);
+    check({what, " severe"}, 32'(gb_cfg.severe), values[5]);
+    check({what, " min_level"}, 32'(gb_cfg.min_level), values[6]);
+    check({what, " max_level"}, 32'(gb_cfg.max_level), values[7]);
+    check({what, " step"}, 32'(gb_step), values[8]);
+  endtask
+
+  task automatic expect_gb_settings(input string what, input logic [31:0] values[GB_NSETTING]);
+    for (int i = 0; i < GB_NSETTING; i++) begin
+      expect_reg($sformatf("0x%04h %s", gb_setting_addr(i), what), gb_setting_addr(i), values[i]);
+    end
+    expect_gb_cfg(what, values);
+  endtask
+
+  // Table parts: entry 16 (L - 1) + p is level L, row p
+  logic [31:0] scale_shadow[GB_NENTRY];
+  logic [31:0] scale_active[GB_NENTRY];
+  logic [31:0] vsq_shadow  [GB_NENTRY];
+  logic [31:0] vsq_active  [GB_NENTRY];
+
+  function automatic void gb_tables_reset();
+    for (int i = 0; i < GB_NENTRY; i++) begin
+      scale_shadow[i] = 32'h400;
+      scale_active[i] = 32'h400;
+      vsq_shadow[i]   = 0;
+      vsq_active[i]   = 0;
+    end
+  endfunction
+
+  function automatic void gb_tables_commit();
+    scale_active = scale_shadow;
+    vsq_active   = vsq_shadow;
+  endfunction
+
+  // Check both active copies at the ports and, when asked, through reads
+  task automatic expect_gb_tables(input string what, input bit read = 1'b1);
+    for (int level = 1; level < lat_pkg::GB_LEVELS; level++) begin
+      for (int p = 0; p < NPSTATE; p++) begin
+        check($sformatf("gb_scale[%0d][%0d] %s", level, p, what), 32'(gb_scale[level][p]),
+              scale_active[16*(level-1)+p]);
+        check($sformatf("gb_vsq[%0d][%0d] %s", level, p, what), 32'(gb_vsq[level][p]),
+              vsq_active[16*(level-1)+p]);
+      end
+    end
+    if (read) begin
+      for (int i = 0; i < GB_NENTRY; i++) begin
+        expect_reg($sformatf("GB_EST_SCALE(%0d) %s", i, what), GB_EST_SCALE + addr_t'(4 * i),
+                   scale_active[i]);
+        expect_reg($sformatf("ALLOC_VSQ_GB(%0d) %s", i, what), ALLOC_VSQ_GB + addr_t'(4 * i),
+                   vsq_active[i]);
+      end
+    end
+  endtask
+
+  // Reset values, implemented bits, strobes, status views and refusals of the page
+  task automatic test_gb_access();
+    logic [31:0] values[GB_NSETTING];
+    logic [31:0] data;
+    addr_t       words [$];
+    settings_t   settings_before;
+    int          refused;
+
+    $display("[%0d] guardband registers after reset", cycle);
+    values = GB_RESET;
+    expect_gb_settings("after reset", values);
+    gb_view_words(words);
+    foreach (words[n]) expect_reg($sformatf("0x%04h after reset", words[n]), words[n], 0);
+    for (int k = 0; k < NCLUSTER; k++) begin
+      expect_reg($sformatf("GB_RAISES(%0d) after reset", k), GB_RAISES + addr_t'(4 * k), 0);
+      expect_reg($sformatf("GB_LOWERS(%0d) after reset", k), GB_LOWERS + addr_t'(4 * k), 0);
+    end
+    gb_tables_reset();
+    expect_gb_tables("after reset");
+
+    $display("[%0d] implemented bits", cycle);
+    for (int i = 0; i < GB_NSETTING; i++) begin
+      write_reg(gb_setting_addr(i), 32'hFFFF_FFFF);
+      values[i] = GB_BITS[i];
+    end
+    expect_gb_settings("all ones", values);
+    for (int i = 0; i < GB_NSETTING; i++) begin
+      data = 32'h5A5A_5A00 | 32'(3 * i + 1);
+      write_reg(gb_setting_addr(i), data);
+      values[i] = data & GB_BITS[i];
+    end
+    expect_gb_settings("small values", values);
+
+    $display("[%0d] byte strobes", cycle);
+    write_reg(GB_PERIOD, 32'h0000_00C3, 1'b0, 4'b0001);
+    values[1] = 32'hC3;
+    write_reg(GB_HIGH, 32'hFFFF_FF00, 1'b0, 4'b1110);
+    write_reg(GB_STEP, 32'h0000_0011, 1'b0, 4'b0010);
+    write_reg(GB_STEP, 32'hFFFF_FF16, 1'b0, 4'b0001);
+    values[8] = 32'h16;
+    write_reg(GB_CTRL, 32'h0000_0100, 1'b0, 4'b0011);
+    values[0] = 0;
+    expect_gb_settings("after strobes", values);
+
+    // A setting reaches its port at the edge that ends the access phase
+    $display("[%0d] setting at the port from the cycle after the access phase", cycle);
+    drive_setup(1'b1, GB_MAX, 32'd2);
+    #1;
+    check("max_level in the setup phase", 32'(gb_cfg.max_level), values[7]);
+    drive_access();
+    #1;
+    check("max_level in the access phase", 32'(gb_cfg.max_level), values[7]);
+    drive_idle();
+    #1;
+    check("max_level after the access phase", 32'(gb_cfg.max_level), 2);
+    values[7] = 2;
+
+    $display("[%0d] status views", cycle);
+    for (int round = 0; round < 4; round++) begin
+      gb_random_status();
+      if (round == 3) begin
+        gb_level = '1;
+        gb_vlevel = '1;
+        gb_count = '1;
+        gb_calm = '1;
+        gb_severe = '1;
+        gb_period_left = 9'd256;
+      end
+      foreach (words[n]) begin
+        expect_reg($sformatf("0x%04h in round %0d", words[n], round), words[n], gb_view(words[n]));
+      end
+    end
+    gb_level[9] = 2'd1;
+    drive_setup(1'b0, GB_LEVELS, '0, 4'h0, 3'b000);
+    drive_access();
+    gb_level[9] = 2'd2;
+    #1;
+    if (!pready || pslverr) fail("GB_LEVELS read not served");
+    gb_level[9] = 2'd1;
+    check("GB_LEVELS of the setup phase", prdata, gb_view(GB_LEVELS));
+    gb_level[9] = 2'd2;
+    drive_idle();
+    expect_reg("GB_LEVELS after the change", GB_LEVELS, gb_view(GB_LEVELS));
+
+    $display("[%0d] refused writes", cycle);
+    settings_before = settings;
+    foreach (words[n]) write_reg(words[n], 32'hFFFF_FFFF, 1'b1);
+    write_reg(GB_CTRL, 1, 1'b1, 4'hF, 3'b000);
+    write_reg(GB_STEP, 3, 1'b1, 4'hF, 3'b110);
+    write_reg(GB_EST_SCALE, 32'h123, 1'b1, 4'hF, 3'b010);
+    write_reg(GB_RAISES, 0, 1'b1, 4'hF, 3'b000);
+    if (settings !== settings_before) fail("a setting changed by a refused write");
+    expect_gb_settings("after refused writes", values);
+
+    $display("[%0d] unlisted words of the page", cycle);
+    refused = 0;
+    for (int a = 'h1400; a < 'h1800; a += 4) begin
+      if (gb_kind(addr_t'(a)) != GB_UNLISTED) continue;
+      read_reg(addr_t'(a), data, 1'b1);
+      write_reg(addr_t'(a), 32'hFFFF_FFFF, 1'b1);
+      refused++;
+    end
+    $display("[%0d] %0d unlisted words refused", cycle, refused);
+    if (refused != 256 - GB_READABLE) fail($sformatf("%0d unlisted words", refused));
+    if (NV < 64) begin
+      for (int w = GB_VWORDS; w < 4; w++) begin
+        read_reg(GB_VLEVELS + addr_t'(4 * w), data, 1'b1);
+      end
+    end
+    if (settings !== settings_before) fail("a setting changed by an unlisted access");
+
+    $display("[%0d] reset restores the settings", cycle);
+    do_reset();
+    expect_gb_settings("after a second reset", GB_RESET);
+    gb_tables_reset();
+    expect_gb_tables("after a second reset", 1'b0);
+  endtask
+
+  // GB_STEP follows the write rule of the VF table, checked in the access phase
+  task automatic step_refused(input string what, input logic [31:0] value,
+                              input logic [31:0] kept);
+    logic [31:0] vf_entry;
+    write_reg(GB_STEP, value, 1'b1);
+    write_reg(GB_STEP, value, 1'b1, 4'b0001);
+    read_reg(DVFS_VF + 14'd8, vf_entry);
+    write_reg(DVFS_VF + 14'd8, ~vf_entry, 1'b1);
+    if (gb_step !== gb_step_t'(kept)) fail({"step changed at the port ", what});
+    expect_reg({"GB_STEP kept ", what}, GB_STEP, kept);
+    expect_reg({"DVFS_VF(2) kept ", what}, DVFS_VF + 14'd8, vf_entry);
+  endtask
+
+  task automatic test_gb_step();
+    $display("[%0d] GB_STEP with the sequencer idle", cycle);
+    write_reg(GB_STEP, 32'h13);
+    expect_reg("GB_STEP idle", GB_STEP, 32'h13);
+    check("step at the port", 32'(gb_step), 32'h13);
+
+    $display("[%0d] GB_STEP with DVFS enabled", cycle);
+    write_reg(DVFS_CTRL, 1);
+    step_refused("while enabled", 5, 32'h13);
+    write_reg(DVFS_CTRL, 0);
+    write_reg(GB_STEP, 32'h07);
+    expect_reg("GB_STEP after the disable", GB_STEP, 32'h07);
+
+    $display("[%0d] GB_STEP while busy", cycle);
+    dvfs_busy = 1'b1;
+    step_refused("while busy", 9, 32'h07);
+    dvfs_busy = 1'b0;
+
+    $display("[%0d] GB_STEP with a domain in error", cycle);
+    vreg_err[NV-1] = 1'b1;
+    step_refused("with a regulator error", 9, 32'h07);
+    vreg_err = '0;
+    pll_err[NF-1] = 1'b1;
+    step_refused("with a PLL error", 9, 32'h07);
+    pll_err = '0;
+    vreg_err[0] = 1'b1;
+    pll_err[0]  = 1'b1;
+    step_refused("with both errors", 9, 32'h07);
+    vreg_err = '0;
+    pll_err  = '0;
+    write_reg(GB_STEP, 32'h1F);
+    expect_reg("GB_STEP after the errors", GB_STEP, 32'h1F);
+
+    // The rule is read in the access phase, as for the VF table
+    $display("[%0d] busy changing between the setup and access phases", cycle);
+    drive_setup(1'b1, GB_STEP, 32'h02);
+    drive_access();
+    dvfs_busy = 1'b1;
+    #1;
+    if (!pready || !pslverr) fail("GB_STEP write not refused by busy in the access phase");
+    drive_idle();
+    expect_reg("GB_STEP kept by busy in the access phase", GB_STEP, 32'h1F);
+    drive_setup(1'b1, GB_STEP, 32'h03);
+    drive_access();
+    dvfs_busy = 1'b0;
+    #1;
+    if (!pready || pslverr) fail("GB_STEP write refused after busy fell");
+    drive_idle();
+    expect_reg("GB_STEP written after busy fell", GB_STEP, 32'h03);
+    check("step at the port after busy fell", 32'(gb_step), 32'h03);
+    drive_setup(1'b1, GB_STEP, 32'h04);
+    drive_access();
+    vreg_err[1] = 1'b1;
+    #1;
+    if (!pready || !pslverr) fail("GB_STEP write not refused by an error in the access phase");
+    drive_idle();
+    vreg_err = '0;
+    expect_reg("GB_STEP kept by an error in the access phase", GB_STEP, 32'h03);
+
+    $display("[%0d] other settings stay writable while DVFS runs", cycle);
+    write_reg(DVFS_CTRL, 1);
+    dvfs_busy = 1'b1;
+    write_reg(GB_CTRL, 1);
+    write_reg(GB_MAX, 3);
+    expect_reg("GB_CTRL while DVFS runs", GB_CTRL, 1);
+    expect_reg("GB_MAX while DVFS runs", GB_MAX, 3);
+    dvfs_busy = 1'b0;
+    write_reg(DVFS_CTRL, 0);
+  endtask
+
+  // Shadow copies, commit with the epoch group, pending refusals and held reads
+  task automatic test_gb_tables();
+    logic [31:0] data;
+    logic [31:0] weight;
+    logic [31:0] vsq;
+    int          boundary;
+    gb_tables_reset();
+
+    $display("[%0d] write every entry of both table parts", cycle);
+    for (int i = 0; i < GB_NENTRY; i++) begin
+      data = $urandom;
+      write_reg(GB_EST_SCALE + addr_t'(4 * i), data);
+      scale_shadow[i] = data & 32'hFFF;
+      data = $urandom;
+      write_reg(ALLOC_VSQ_GB + addr_t'(4 * i), data);
+      vsq_shadow[i] = data & 32'hFFFF;
+    end
+    write_reg(GB_EST_SCALE + 14'd20, 32'h0ABC);
+    scale_shadow[5] = 32'hABC;
+    write_reg(GB_EST_SCALE + 14'd20, 32'hFFFF_F5FF, 1'b0, 4'b0010);
+    scale_shadow[5] = 32'h5BC;
+    write_reg(ALLOC_VSQ_GB + 14'd188, 32'h1234_5678, 1'b0, 4'b1101);
+    vsq_shadow[47] = (vsq_shadow[47] & 32'hFF00) | 32'h78;
+    expect_gb_tables("before the commit");
+
+    $display("[%0d] no load without a commit", cycle);
+    wait_next_epoch();
+    wait_next_epoch();
+    expect_gb_tables("two boundaries without a commit");
+
+    // Commit with an estimator weight and an allocator row of level 0
+    $display("[%0d] commit with the estimator and allocator tables", cycle);
+    weight = 32'h5A5;
+    vsq = 32'hBEEF;
+    write_reg(EST_WEIGHT + 14'd12, weight);
+    write_reg(ALLOC_VSQ + 14'd8, vsq);
+    write_reg(LIM_COMMIT, 1);
+    write_reg(GB_EST_SCALE, 32'h111, 1'b1);
+    write_reg(ALLOC_VSQ_GB + 14'd4, 32'h222, 1'b1, 4'b0001);
+    write_reg(GB_HIGH, 9);
+    expect_reg("GB_HIGH while pending", GB_HIGH, 9);
+    boundary = (cycle / EPOCH_CYCLES + 1) * EPOCH_CYCLES;
+    wait_cycle(boundary);
+    expect_gb_tables("in the boundary cycle", 1'b0);
+    check("EST_WEIGHT(3) in the boundary cycle", 32'(est_cfg.weight[0][3]), 0);
+    check("ALLOC_VSQ(2) in the boundary cycle", 32'(alloc_cfg.vsq[2]), 0);
+    expect_reg("GB_EST_SCALE(5) read in the boundary cycle", GB_EST_SCALE + 14'd20, 32'h400);
+    gb_tables_commit();
+    wait_cycle(boundary + 3);
+    expect_gb_tables("after the boundary");
+    check("EST_WEIGHT(3) after the boundary", 32'(est_cfg.weight[0][3]), weight);
+    check("ALLOC_VSQ(2) after the boundary", 32'(alloc_cfg.vsq[2]), vsq);
+    read_reg(LIM_PENDING, data);
+    check("epoch group applied", data[0], 0);
+
+    $display("[%0d] commit that lands in the boundary cycle", cycle);
+    wait_cycle(cycle + 4000);
+    write_reg(GB_EST_SCALE + 14'd188, 32'h0FED);
+    scale_shadow[47] = 32'hFED;
+    boundary = (cycle / EPOCH_CYCLES + 1) * EPOCH_CYCLES;
+    wait_cycle(boundary - 1);
+    write_reg(LIM_COMMIT, 1);
+    read_reg(LIM_PENDING, data);
+    check("epoch group pending after a boundary commit", data[0], 1);
+    expect_gb_tables("after a commit in the boundary cycle", 1'b0);
+    wait_cycle(boundary + EPOCH_CYCLES + 1);
+    gb_tables_commit();
+    expect_gb_tables("at the boundary after");
+
+    // A table read held for its access phase stays on its own page
+    $display("[%0d] held reads on the other pages", cycle);
+    read_reg(GB_EST_SCALE + 14'd20, data);
+    check("GB_EST_SCALE(5)", data, scale_active[5]);
+    expect_reg("WARN_LEVEL after a table read", WARN_LEVEL, 2);
+    expect_reg("ID after a table read", ID, 32'h4C41_5401);
+    read_reg(ALLOC_VSQ_GB + 14'd188, data);
+    expect_reg("GB_CALM after a table read", GB_CALM, 4);
+    read_reg(ALLOC_VSQ_GB + 14'd188, data);
+    write_reg(GB_PERIOD, 32'h0000_0021, 1'b0, 4'b0001);
+    expect_reg("GB_PERIOD merged after a table read", GB_PERIOD, 32'h21);
+    read_reg(EST_WEIGHT + 14'd12, data);
+    check("EST_WEIGHT(3) on the main page", data, weight);
+    expect_reg("GB_SEVERE after a main table read", GB_SEVERE, 0);
+    read_reg(EST_WEIGHT + 14'd12, data);
+    write_reg(GB_LOW, 32'h0000_0000, 1'b0, 4'b0010);
+    expect_reg("GB_LOW merged after a main table read", GB_LOW, 0);
+    read_reg(GB_EST_SCALE + 14'd20, data);
+    write_reg(DRP_RELEASE_DWELL, 32'h0000_0000, 1'b0, 4'b0010);
+    expect_reg("DRP_RELEASE_DWELL merged after a guardband table read", DRP_RELEASE_DWELL, 16);
+    write_reg(EST_WEIGHT + 14'd12, 32'h0);
+    read_reg(ALLOC_VSQ_GB + 14'd4, data);
+    write_reg(ALLOC_VSQ_GB + 14'd4, 32'h0000_9900, 1'b0, 4'b0010);
+    vsq_shadow[1] = (vsq_shadow[1] & 32'h00FF) | 32'h9900;
+    read_reg(EST_WEIGHT + 14'd12, data);
+    write_reg(GB_EST_SCALE + 14'd4, 32'h0000_0300, 1'b0, 4'b0010);
+    scale_shadow[1] = (scale_shadow[1] & 32'h0FF) | 32'h300;
+    write_reg(LIM_COMMIT, 1);
+    wait_next_epoch();
+    gb_tables_commit();
+    expect_gb_tables("after strobe merges across pages");
+  endtask
+
+  // Lock groups of the page
+  task automatic gb_locked_writes(input string what, input int bit_index);
+    logic [31:0] old_value;
+    logic [31:0] data;
+    int          count;
+    count = 0;
+    foreach (map[i]) begin
+      if (map[i].addr < GB_CTRL || lock_bit(map[i].addr) != bit_index) continue;
+      read_reg(map[i].addr, old_value);
+      write_reg(map[i].addr, ~old_value & map[i].bits, 1'b1);
+      write_reg(map[i].addr, ~old_value & map[i].bits, 1'b1, 4'b0001);
+      read_reg(map[i].addr, data);
+      check($sformatf("0x%04h kept %s", map[i].addr, what), data, old_value);
+      count++;
+    end
+    $display("[%0d] %0d guardband registers refused %s", cycle, count, what);
+    if (count != (bit_index == LOCK_DVFS ? GB_NSETTING : GB_NENTRY)) begin
+      fail($sformatf("%0d registers refused %s", count, what));
+    end
+  endtask
+
+  task automatic test_gb_lock();
+    $display("[%0d] the other lock bits leave the page writable", cycle);
+    write_reg(LOCK, 32'h0F);
+    write_reg(GB_CTRL, 1);
+    write_reg(GB_STEP, 5);
+    write_reg(GB_EST_SCALE, 32'h321);
+    write_reg(ALLOC_VSQ_GB + 14'h80, 32'h4321);
+    expect_reg("GB_CTRL under the other locks", GB_CTRL, 1);
+    expect_reg("GB_STEP under the other locks", GB_STEP, 5);
+
+    $display("[%0d] commit before LOCK.EST and LOCK.ALLOC", cycle);
+    do_reset();
+    write_reg(GB_EST_SCALE + 14'd8, 32'h123);
+    write_reg(ALLOC_VSQ_GB + 14'd8, 32'h4567);
+    write_reg(LIM_COMMIT, 1);
+    write_reg(LOCK, 32'h30);
+    gb_locked_writes("under LOCK.EST while pending", LOCK_EST);
+    gb_locked_writes("under LOCK.ALLOC while pending", LOCK_ALLOC);
+    wait_next_epoch();
+    expect_reg("GB_EST_SCALE(2) applied under its lock", GB_EST_SCALE + 14'd8, 32'h123);
+    expect_reg("ALLOC_VSQ_GB(2) applied under its lock", ALLOC_VSQ_GB + 14'd8, 32'h4567);
+    check("scale at the port", 32'(gb_scale[1][2]), 32'h123);
+    check("vsq at the port", 32'(gb_vsq[1][2]), 32'h4567);
+    write_reg(GB_CTRL, 1);
+    write_reg(GB_STEP, 6);
+    expect_reg("GB_STEP under LOCK.EST and LOCK.ALLOC", GB_STEP, 6);
+
+    $display("[%0d] LOCK.DVFS", cycle);
+    do_reset();
+    write_reg(LOCK, 32'h40);
+    gb_locked_writes("under LOCK.DVFS", LOCK_DVFS);
+    write_reg(GB_EST_SCALE + 14'd12, 32'h0AA);
+    write_reg(ALLOC_VSQ_GB + 14'd12, 32'h0BB);
+    write_reg(LIM_COMMIT, 1);
+    wait_next_epoch();
+    expect_reg("GB_EST_SCALE(3) under LOCK.DVFS", GB_EST_SCALE + 14'd12, 32'h0AA);
+    expect_reg("ALLOC_VSQ_GB(3) under LOCK.DVFS", ALLOC_VSQ_GB + 14'd12, 32'h0BB);
+
+    $display("[%0d] counter clears and reads under every lock", cycle);
+    write_reg(LOCK, 32'h7F);
+    gb_raise_evt = 16'h0001;
+    gb_lower_evt = 16'h8000;
+    @(negedge clk);
+    gb_raise_evt = '0;
+    gb_lower_evt = '0;
+    expect_reg("GB_RAISES(0) under the locks", GB_RAISES, 1);
+    expect_reg("GB_LOWERS(15) under the locks", GB_LOWERS + 14'h3C, 1);
+    write_reg(GB_RAISES, 0);
+    write_reg(GB_LOWERS + 14'h3C, 32'hFFFF_FFFF);
+    expect_reg("GB_RAISES(0) cleared under the locks", GB_RAISES, 0);
+    expect_reg("GB_LOWERS(15) cleared under the locks", GB_LOWERS + 14'h3C, 0);
+    gb_level = '1;
+    expect_reg("GB_LEVELS under the locks", GB_LEVELS, 32'hFFFF_FFFF);
+    gb_level = '0;
+  endtask
+
+  // Raise and lower counters, their clears and the GB_MAX_RAISE interrupt
+  task automatic gb_pulse_cycle(input logic [NCLUSTER-1:0] raise,
+                                input logic [NCLUSTER-1:0] lower);
+    gb_raise_evt = raise;
+    gb_lower_evt = lower;
+    @(negedge clk);
+    gb_raise_evt = '0;
+    gb_lower_evt = '0;
+  endtask
+
+  task automatic expect_gb_counters(input string what, input int raises[NCLUSTER],
+                                    input int lowers[NCLUSTER]);
+    for (int k = 0; k < NCLUSTER; k++) begin
+      expect_reg($sformatf("GB_RAISES(%0d) %s", k, what), GB_RAISES + addr_t'(4 * k),
+                 32'(raises[k]));
+      expect_reg($sformatf("GB_LOWERS(%0d) %s", k, what), GB_LOWERS + addr_t'(4 * k),
+                 32'(lowers[k]));
+    end
+  endtask
+
+  task automatic test_gb_counters();
+    int unsigned seed;
+    int          raises     [NCLUSTER];
+    int          lowers     [NCLUSTER];
+    logic [NCLUSTER-1:0] raise;
+    logic [NCLUSTER-1:0] lower;
+    int          pulse_cycle;
+    seed = seed_stimulus();
+
+    $display("[%0d] random pulses for 300 cycles, seed %0d", cycle, seed);
+    foreach (raises[k]) begin
+      raises[k] = 0;
+      lowers[k] = 0;
+    end
+    for (int n = 0; n < 300; n++) begin
+      raise = NCLUSTER'($urandom & $urandom);
+      lower = NCLUSTER'($urandom & $urandom);
+      foreach (raises[k]) begin
+        raises[k] += int'(raise[k]);
+        lowers[k] += int'(lower[k]);
+      end
+      gb_pulse_cycle(raise, lower);
+    end
+    expect_gb_counters("after random pulses", raises, lowers);
+
+    $display("[%0d] read in the pulse cycle and after", cycle);
+    gb_lower_evt[4] = 1'b1;
+    fork
+      begin
+        @(negedge clk);
+        gb_lower_evt = '0;
+      end
+    join_none
+    expect_reg("GB_LOWERS(4), setup in the pulse cycle", GB_LOWERS + 14'd16, 32'(lowers[4]));
+    lowers[4]++;
+    expect_reg("GB_LOWERS(4), setup after the pulse", GB_LOWERS + 14'd16, 32'(lowers[4]));
+
+    $display("[%0d] clear with any data and strobes", cycle);
+    write_reg(GB_RAISES + 14'd4, 32'h0, 1'b0, 4'h0);
+    raises[1] = 0;
+    write_reg(GB_LOWERS + 14'd60, 32'hFFFF_FFFF);
+    lowers[15] = 0;
+    write_reg(GB_RAISES + 14'd60, 32'h0000_0001, 1'b0, 4'b1000);
+    raises[15] = 0;
+    expect_gb_counters("after clears", raises, lowers);
+
+    $display("[%0d] clear and pulse of the same counter", cycle);
+    for (int s = 0; s < 2; s++) begin
+      addr_t counter;
+      counter = (s == 0 ? GB_RAISES : GB_LOWERS) + 14'd24;
+
+      // Pulse in the access phase, counted after the clear
+      drive_setup(1'b1, counter, 32'h0);
+      drive_access();
+      if (s == 0) gb_raise_evt[6] = 1'b1;
+      else gb_lower_evt[6] = 1'b1;
+      gb_raise_evt[11] = 1'b1;
+      drive_idle();
+      gb_raise_evt = '0;
+      gb_lower_evt = '0;
+      raises[11]++;
+      expect_reg("counter 6 after a clear with a pulse", counter, 1);
+
+      // Pulse in the setup phase, counted before the clear
+      if (s == 0) gb_raise_evt[6] = 1'b1;
+      else gb_lower_evt[6] = 1'b1;
+      drive_setup(1'b1, counter, 32'h0);
+      drive_access();
+      gb_raise_evt = '0;
+      gb_lower_evt = '0;
+      drive_idle();
+      expect_reg("counter 6 after a pulse in the setup phase", counter, 0);
+    end
+    raises[6] = 0;
+    lowers[6] = 0;
+    expect_gb_counters("after clears with pulses", raises, lowers);
+
+    $display("[%0d] saturation of every counter", cycle);
+    gb_raise_evt = '1;
+    gb_lower_evt = '1;
+    repeat (65540) @(negedge clk);
+    gb_raise_evt = '0;
+    gb_lower_evt = '0;
+    foreach (raises[k]) begin
+      raises[k] = 32'hFFFF;
+      lowers[k] = 32'hFFFF;
+    end
+    expect_gb_counters("saturated", raises, lowers);
+    gb_pulse_cycle('1, '1);
+    expect_gb_counters("one pulse past saturation", raises, lowers);
+    drive_setup(1'b1, GB_RAISES + 14'd8, 32'h0);
+    drive_access();
+    gb_raise_evt[2] = 1'b1;
+    drive_idle();
+    gb_raise_evt = '0;
+    raises[2] = 1;
+    write_reg(GB_LOWERS + 14'd8, 32'h0);
+    lowers[2] = 0;
+    expect_gb_counters("cleared after saturation", raises, lowers);
+
+    $display("[%0d] GB_MAX_RAISE interrupt", cycle);
+    expect_reg("IRQ_STATUS after the counter pulses", IRQ_STATUS, 0);
+    write_reg(IRQ_ENABLE, 1 << IRQ_GB_MAX_RAISE);
+    expect_reg("IRQ_ENABLE bit 12", IRQ_ENABLE, 1 << IRQ_GB_MAX_RAISE);
+    pulse_cycle = cycle;
+    gb_max_evt = 1'b1;
+    fork
+      begin
+        @(negedge clk);
+        gb_max_evt = 1'b0;
+      end
+    join_none
+    expect_reg("IRQ_STATUS, setup in the pulse cycle", IRQ_STATUS, 0);
+    expect_reg("IRQ_STATUS after the pulse", IRQ_STATUS, 1 << IRQ_GB_MAX_RAISE);
+    if (irq_rise_cycle != pulse_cycle + 1) begin
+      fail($sformatf("o_irq rose in cycle %0d, pulse in %0d", irq_rise_cycle, pulse_cycle));
+    end
+    expect_irq("after the pulse", 1'b1);
+    drive_setup(1'b1, IRQ_STATUS, 1 << IRQ_GB_MAX_RAISE);
+    drive_access();
+    gb_max_evt = 1'b1;
+    drive_idle();
+    gb_max_evt = 1'b0;
+    expect_reg("GB_MAX_RAISE set wins over its clear", IRQ_STATUS, 1 << IRQ_GB_MAX_RAISE);
+    write_reg(IRQ_STATUS, 32'hFFFF_EFFF);
+    expect_reg("GB_MAX_RAISE kept by a clear of the other bits", IRQ_STATUS,
+               1 << IRQ_GB_MAX_RAISE);
+    write_reg(IRQ_STATUS, 1 << IRQ_GB_MAX_RAISE);
+    expect_reg("IRQ_STATUS cleared", IRQ_STATUS, 0);
+    @(negedge clk);
+    expect_irq("after the clear", 1'b0);
+    gb_max_evt = 1'b1;
+    @(negedge clk);
+    gb_max_evt = 1'b0;
+    write_reg(IRQ_ENABLE, 0);
+    @(negedge clk);
+    expect_irq("after the disable", 1'b0);
+    expect_reg("GB_MAX_RAISE set while disabled", IRQ_STATUS, 1 << IRQ_GB_MAX_RAISE);
+    write_reg(GB_RAISES, 0);
+    expect_reg("IRQ_STATUS kept by a counter clear", IRQ_STATUS, 1 << IRQ_GB_MAX_RAISE);
+
+    $display("[%0d] reset clears the counters and the interrupt", cycle);
+    gb_pulse_cycle('1, '1);
+    do_reset();
+    foreach (raises[k]) begin
+      raises[k] = 0;
+      lowers[k] = 0;
+    end
+    expect_gb_counters("after reset", raises, lowers);
+    expect_reg("IRQ_STATUS after reset", IRQ_STATUS, 0);
+  endtask
+
+  // Reset in the middle of page traffic and the first accesses after it
+  task automatic test_gb_reset();
+    logic [31:0] values[GB_NSETTING];
+    logic [31:0] data;
+    int          zeros [NCLUSTER];
+
+    $display("[%0d] first access after reset", cycle);
+    read_reg(GB_PERIOD, data);
+    if (cycle != 2) fail("first read did not start in cycle 0");
+    check("GB_PERIOD in cycle 0", data, 16);
+    do_reset();
+    write_reg(GB_STEP, 32'h0A);
+    if (cycle != 2) fail("first write did not start in cycle 0");
+    expect_reg("GB_STEP written from cycle 0", GB_STEP, 32'h0A);
+
+    // An access phase in cycle 0 whose setup phase fell in reset
+    $display("[%0d] access phase in cycle 0", cycle);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    drive_setup(1'b1, GB_LOW, 32'h33);
+    @(negedge clk);
+    rst_n = 1'b1;
+    penable = 1'b1;
+    #1;
+    if (!pready || !pslverr) fail("access phase in cycle 0 not refused");
+    drive_idle();
+    expect_reg("GB_LOW after the refused access", GB_LOW, 0);
+
+    $display("[%0d] traffic on the page", cycle);
+    for (int i = 0; i < GB_NSETTING; i++) write_reg(gb_setting_addr(i), 32'hFFFF_FFFF);
+    for (int i = 0; i < GB_NENTRY; i += 7) begin
+      write_reg(GB_EST_SCALE + addr_t'(4 * i), 32'h7);
+      write_reg(ALLOC_VSQ_GB + addr_t'(4 * i), 32'h7);
+    end
+    write_reg(LIM_COMMIT, 1);
+    wait_next_epoch();
+    write_reg(GB_EST_SCALE, 32'h9);
+    write_reg(LIM_COMMIT, 1);
+    write_reg(IRQ_ENABLE, 1 << IRQ_GB_MAX_RAISE);
+    gb_max_evt = 1'b1;
+    gb_pulse_cycle('1, 16'h00FF);
+    gb_max_evt = 1'b0;
+    expect_reg("pending before the reset", LIM_PENDING, 32'b111);
+    expect_irq("before the reset", 1'b1);
+
+    // Reset in the access phase of a write, with pulses held through it
+    $display("[%0d] reset in the access phase of a write", cycle);
+    drive_setup(1'b1, GB_HIGH, 32'h5);
+    drive_access();
+    rst_n = 1'b0;
+    gb_raise_evt = '1;
+    #1;
+    if (pready || pslverr) fail("response in a reset cycle");
+    repeat (3) @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    gb_raise_evt = '0;
+    rst_n = 1'b1;
+    #1;
+    expect_irq("in cycle 0 after the reset", 1'b0);
+    values = GB_RESET;
+    expect_gb_settings("after the reset", values);
+    foreach (zeros[k]) zeros[k] = 0;
+    expect_gb_counters("after the reset", zeros, zeros);
+    expect_reg("nothing pending after the reset", LIM_PENDING, 0);
+    expect_reg("IRQ_STATUS after the reset", IRQ_STATUS, 0);
+    gb_tables_reset();
+    expect_gb_tables("after the reset");
+    write_reg(LIM_COMMIT, 1);
+    wait_next_epoch();
+    expect_gb_tables("after a commit of the reset shadows");
   endtask
 
   // Run the selected test
@@ -2506,11 +3357,22 @@ module tb_regs;
     warn_trip_evt = '0;
     warn_hit_evt = '0;
     warn_unwarned_evt = '0;
+    gb_level     = '0;
+    gb_vlevel    = '0;
+    gb_count     = '0;
+    gb_calm      = '0;
+    gb_severe    = '0;
+    gb_period_left = '0;
+    gb_raise_evt = '0;
+    gb_lower_evt = '0;
+    gb_max_evt   = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) name = "reset";
     if (name inside {"alloc_target", "alloc_floor", "alloc_floor_cfg"}) begin
       watchdog_limit = ALLOC_MAX_CYCLES;
     end
-    if (name inside {"warn_counters", "warn_pages"}) watchdog_limit = WARN_MAX_CYCLES;
+    if (name inside {"warn_counters", "warn_pages", "gb_counters"}) begin
+      watchdog_limit = WARN_MAX_CYCLES;
+    end
     if ($value$plusargs("GRANT_CYCLE=%d", grant_epoch_cycle)) begin
       if (grant_epoch_cycle < ALLOC_GRANT_CYCLE || grant_epoch_cycle > ALLOC_GRANT_LAST) begin
         fail($sformatf("grant cycle %0d outside %0d to %0d", grant_epoch_cycle, ALLOC_GRANT_CYCLE,
@@ -2547,6 +3409,12 @@ module tb_regs;
       "warn_status": test_warn_status();
       "warn_counters": test_warn_counters();
       "warn_pages": test_warn_pages();
+      "gb_access": test_gb_access();
+      "gb_step": test_gb_step();
+      "gb_tables": test_gb_tables();
+      "gb_lock": test_gb_lock();
+      "gb_counters": test_gb_counters();
+      "gb_reset": test_gb_reset();
       default: fail($sformatf("unknown test %s", name));
     endcase
     lat_unit_pkg::finish_test(errors);
