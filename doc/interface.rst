@@ -3013,8 +3013,9 @@ Registers
 Firmware sees Latina-PMC as an APB4 slave with a 14-bit byte address and
 32-bit data. The map of 0x0000 to 0x0FFF holds the registers of the
 controller. Each later feature takes its own 1 KB page from 0x1000, the
-early droop warning the page at 0x1000 to 0x13FF. Every address outside
-these, 0x1400 to 0x3FFF included, is unmapped. Every register is one 32-bit word at a word-aligned address, and
+early droop warning the page at 0x1000 to 0x13FF and the voltage-guardband
+adaptation the page at 0x1400 to 0x17FF. Every address outside these, 0x1800
+to 0x3FFF included, is unmapped. Every register is one 32-bit word at a word-aligned address, and
 ``i_paddr[1:0]`` is ignored. The register header (``lat_pmc_regs.h``) gives
 every address, reset value, access type, commit class and field of this map in
 machine-readable form, and it is the reference when you script against the
@@ -3064,8 +3065,8 @@ clear strobe).
      - Read
      - Write
    * - Address unmapped or reserved (including per-domain entries beyond the
-       build's domain count, the unlisted words of the warning page and every
-       address from 0x1400 up)
+       build's domain count, the unlisted words of the warning and guardband
+       pages and every address from 0x1800 up)
      - ``PSLVERR``
      - ``PSLVERR``
    * - ``i_pprot[0]`` low (unprivileged)
@@ -3074,9 +3075,10 @@ clear strobe).
    * - Register is read-only (access RO)
      - served
      - ``PSLVERR``
-   * - ``DVFS_VF`` while, in the access phase, ``DVFS_CTRL.ENABLE`` is 1, the
-       DVFS sequencer's ``o_busy`` (``DVFS_STATUS`` bit 0) is high, or any
-       regulator or PLL domain error flag is set
+   * - ``DVFS_VF`` or ``GB_STEP`` while, in the access phase,
+       ``DVFS_CTRL.ENABLE`` is 1, the DVFS sequencer's ``o_busy``
+       (``DVFS_STATUS`` bit 0) is high, or any regulator or PLL domain error
+       flag is set
      - served
      - ``PSLVERR``
    * - Shadow register of a commit group whose pending flag is set in the
@@ -3137,9 +3139,9 @@ Commit classes
 ~~~~~~~~~~~~~~
 
 Every writable setting belongs to one class, shown in the register tables.
-``LIM_COMMIT``, the W1C words, ``DRP_EVENT_DROPPED`` and the warning
-counters are actions rather than settings and have no class. They act at the rising edge that ends the
-access phase.
+``LIM_COMMIT``, the W1C words, ``DRP_EVENT_DROPPED``, the warning counters
+and the guardband counters are actions rather than settings and have no
+class. They act at the rising edge that ends the access phase.
 
 .. list-table::
    :header-rows: 1
@@ -3149,11 +3151,12 @@ access phase.
      - Takes effect
    * - Direct
      - Droop, early droop warning, current and thermal limiter, DVFS control
-       and VF table, interrupt enable, ``LOCK``
+       and VF table, guardband settings and ``GB_STEP``, interrupt enable,
+       ``LOCK``
      - At the rising edge that ends the access phase
    * - Epoch
      - ``LIM_FAST_MW``, ``LIM_ENABLE``, ``CAP_*``, ``EST_*``, ``ALLOC_*``
-       settings and tables
+       settings and tables, ``GB_EST_SCALE`` and ``ALLOC_VSQ_GB``
      - Epoch boundary after a commit
    * - Short
      - ``LIM_SHORT_MW``, ``AVG_SHORT_SHIFT``, ``WIN_SHORT_LEN``
@@ -3165,6 +3168,12 @@ access phase.
 A setting of the epoch, short or long class has a shadow copy and an active
 copy, both reset to the value in the tables. A write loads the shadow copy
 only. A read returns the active copy, which is the value the units use.
+
+The guardband settings (``GB_CTRL`` to ``GB_MAX``) are direct and have no
+shadow. A write reaches the guardband unit at the rising edge that ends its
+access phase, and a read returns it from the next cycle, but the unit uses
+it from its next boundary (see Voltage-guardband adaptation). ``GB_STEP``
+reaches the DVFS sequencer at the same edge.
 
 Writing ``LIM_COMMIT`` with bit 0 set (and ``i_pstrb[0]`` high) sets the
 pending flags of all three groups (``LIM_PENDING`` bits 0 to 2) at the rising
@@ -3187,6 +3196,9 @@ These rules follow:
   ``PSLVERR`` and changes nothing, so what applies is exactly the set that was
   committed. Writes to the other groups are not affected.
 * A shadow write with no ``LIM_COMMIT`` never reaches the active copy.
+* ``GB_EST_SCALE`` and ``ALLOC_VSQ_GB`` belong to the epoch group, so they
+  load at the same boundary as the estimator and allocator tables that they
+  extend, and a write to them while the group is pending is refused.
 * The short and long lengths that apply at a boundary set the distance to the
   next boundary of that window (see the timebase section).
 
@@ -3263,6 +3275,11 @@ bit set, which is also the cycle in which ``o_irq`` can rise.
      - ``WARN_TRIP``
      - Any warning trip pulse of the statistics stage (W4) is high
      - Sample cycle ``t`` of the trip plus 5
+   * - 12
+     - ``GB_MAX_RAISE``
+     - The guardband unit's ``o_max_evt`` pulse is high (a raise requested
+       at ``GB_MAX``)
+     - Boundary cycle ``b`` of the decision plus 2
 
 ``TLM_MISSING_LO``/``_HI`` and ``TLM_OOS_LO``/``_HI`` keep a sticky W1C bit
 per core (core ``c`` in bit ``c`` of the low word for ``c < 32`` and bit
@@ -3383,21 +3400,26 @@ are served.
      - ``CAP_KP``, ``CAP_KI``, ``CAP_MIN_MW``, ``CAP_MAX_MW``, ``CAP_GAIN``
    * - 4
      - ``EST``
-     - ``EST_WEIGHT``, ``EST_LEAK``, ``EST_DYN_SCALE``, ``EST_LEAK_SCALE``
+     - ``EST_WEIGHT``, ``EST_LEAK``, ``EST_DYN_SCALE``, ``EST_LEAK_SCALE``,
+       ``GB_EST_SCALE``
    * - 5
      - ``ALLOC``
      - ``ALLOC_WEIGHT``, ``ALLOC_FLOOR_MW``, ``ALLOC_CEIL_MW``,
        ``ALLOC_PCOEF``, ``ALLOC_VSQ``, ``ALLOC_MANUAL``,
-       ``ALLOC_MANUAL_TARGET``
+       ``ALLOC_MANUAL_TARGET``, ``ALLOC_VSQ_GB``
    * - 6
      - ``DVFS``
      - ``DVFS_CTRL``, ``DVFS_BOOT_PSTATE``, ``DVFS_VREG_TIMEOUT``,
-       ``DVFS_PLL_TIMEOUT``, ``DVFS_REQ_GAP``, ``DVFS_VF``
+       ``DVFS_PLL_TIMEOUT``, ``DVFS_REQ_GAP``, ``DVFS_VF``, and the
+       guardband settings ``GB_CTRL``, ``GB_PERIOD``, ``GB_HIGH``,
+       ``GB_LOW``, ``GB_CALM``, ``GB_SEVERE``, ``GB_MIN``, ``GB_MAX``,
+       ``GB_STEP``
 
 Status and W1C registers (``IRQ_STATUS``, ``TLM_MISSING``, ``TLM_OOS``,
 ``DVFS_VREG_ERR``, ``DVFS_PLL_ERR``), ``IRQ_ENABLE``, ``LOCK`` itself, the
-event log and the warning counters (``WARN_COUNT``, ``WARN_HIT``,
-``DRP_UNWARNED``) stay writable while any bit is set.
+event log, the warning counters (``WARN_COUNT``, ``WARN_HIT``,
+``DRP_UNWARNED``) and the guardband counters (``GB_RAISES``, ``GB_LOWERS``)
+stay writable while any bit is set.
 
 A lock never stops a commit that was already made. A group that is pending
 when its lock is set still applies at its boundary, with the shadow values
@@ -3538,13 +3560,13 @@ its word.
      - W1C
      - --
      - 0
-     - [11:0] interrupt sources
+     - [12:0] interrupt sources
    * - 0x044
      - ``IRQ_ENABLE``
      - RW
      - Direct
      - 0
-     - [11:0] interrupt enables
+     - [12:0] interrupt enables
    * - 0x050, 0x054
      - ``TLM_MISSING_LO``, ``_HI``
      - W1C
@@ -3884,8 +3906,8 @@ its word.
 
 With every acknowledge low after reset, the DVFS sequencer is busy in cycles
 0 to ``G`` (see Enable, busy and errors). ``DVFS_STATUS`` reads 1 for a read
-whose setup phase is in those cycles, and a ``DVFS_VF`` write whose access
-phase is in them is refused.
+whose setup phase is in those cycles, and a ``DVFS_VF`` or ``GB_STEP``
+write whose access phase is in them is refused.
 
 The VF table resets to a table whose voltage and frequency codes both rise
 strictly with the P-state, from 0x50 and 0x40 at P-state 0 to 0xC8 and 0xF4
@@ -4134,6 +4156,143 @@ read whose setup phase is cycle ``t+2`` returns the averages through sample
 reset settings the fast average has a shift of 2 and the slow one of 5, a
 rise of 8 rate units trips a cluster, a rise below 4 re-arms it, and the
 floor is level 2. Warnings are off until ``WARN_CTRL.ENABLE`` is written.
+
+.. list-table:: Voltage guardband (page 0x1400)
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Class
+     - Reset
+     - Contents
+   * - 0x1400
+     - ``GB_CTRL``
+     - RW
+     - Direct
+     - 0
+     - [0] ``ENABLE``, adaptation on
+   * - 0x1404
+     - ``GB_PERIOD``
+     - RW
+     - Direct
+     - 16
+     - [7:0] period in epochs, 0 for 256
+   * - 0x1408
+     - ``GB_HIGH``
+     - RW
+     - Direct
+     - 4
+     - [7:0] crossing count that raises the level by one
+   * - 0x140C
+     - ``GB_LOW``
+     - RW
+     - Direct
+     - 0
+     - [7:0] highest crossing count of a calm period
+   * - 0x1410
+     - ``GB_CALM``
+     - RW
+     - Direct
+     - 4
+     - [3:0] calm periods that lower the level by one
+   * - 0x1414
+     - ``GB_SEVERE``
+     - RW
+     - Direct
+     - 0
+     - [2:0] severity that sets the severe flag, 0 turns the rule off
+   * - 0x1418
+     - ``GB_MIN``
+     - RW
+     - Direct
+     - 0
+     - [1:0] lowest level
+   * - 0x141C
+     - ``GB_MAX``
+     - RW
+     - Direct
+     - 0
+     - [1:0] highest level, and every level while ``ENABLE`` is 0
+   * - 0x1420
+     - ``GB_STEP``
+     - RW
+     - Direct
+     - 0
+     - [4:0] voltage codes per level. Refused while enabled, busy or with a
+       domain error flag set, as ``DVFS_VF``
+   * - 0x1424
+     - ``GB_PERIOD_LEFT``
+     - RO
+     - --
+     - 0
+     - [8:0] period down-counter
+   * - 0x1428
+     - ``GB_SEVERE_FLAGS``
+     - RO
+     - --
+     - 0
+     - [15:0] severe flag of each cluster
+   * - 0x142C
+     - ``GB_LEVELS``
+     - RO
+     - --
+     - 0
+     - Level of cluster k in bits [2k+1:2k]
+   * - 0x1430 + 4w
+     - ``GB_VLEVELS(w)``, w < 1 (rail) or 4 (ivr)
+     - RO
+     - --
+     - 0
+     - Acknowledged level of voltage domain 16w + j in bits [2j+1:2j]. The
+       rail build has word 0 only, with its four rails in [7:0]
+   * - 0x1440 + 4k
+     - ``GB_COUNT(k)``, k = 0 to 15
+     - RO
+     - --
+     - 0
+     - [7:0] crossing count of cluster k in the current period
+   * - 0x1480 + 4k
+     - ``GB_CALM_COUNT(k)``, k = 0 to 15
+     - RO
+     - --
+     - 0
+     - [3:0] calm count of cluster k
+   * - 0x14C0 + 4k
+     - ``GB_RAISES(k)``, k = 0 to 15
+     - WC
+     - --
+     - 0
+     - [15:0] saturating count of the raise pulses of cluster k
+   * - 0x1500 + 4k
+     - ``GB_LOWERS(k)``, k = 0 to 15
+     - WC
+     - --
+     - 0
+     - [15:0] saturating count of the lower pulses of cluster k
+   * - 0x1600 + 4i
+     - ``GB_EST_SCALE(i)``, i = 16 (L - 1) + q, 0 to 47
+     - RW
+     - Epoch
+     - 1024
+     - [11:0] estimator weight scale of level L at voltage index q, 10
+       fractional bits
+   * - 0x1700 + 4i
+     - ``ALLOC_VSQ_GB(i)``, i = 16 (L - 1) + q, 0 to 47
+     - RW
+     - Epoch
+     - 0
+     - [15:0] squared voltage of P-state q at level L
+
+The status words read the guardband unit's outputs live, and ``GB_VLEVELS``
+reads the DVFS sequencer's acknowledged levels live. When they first show a
+decision, and how a counter clear meets a pulse, is given in
+Voltage-guardband adaptation. Level 0 has no entries in the two tables,
+because its estimator scale is exactly 1.0 and its squared voltages are
+``ALLOC_VSQ``. After reset the scales are 1.0 and the squared voltages of
+levels 1 to 3 are 0, so calibrate both tables for the codes actually
+requested, saturation at 255 included, before you raise ``GB_MAX`` or
+``GB_STEP``.
 
 Results and status words read the units' outputs live, so their reset value
 is the units' own reset value and they can change without a write. The

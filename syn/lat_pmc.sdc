@@ -133,15 +133,18 @@ set settle_table {
         lat_cut_u_ptab__o_done lat_cut_u_level__o_done o_busy i_dvfs_busy
         lat_cut_u_publish__i_handover}
   0.40 {lat_cut_u_publish__i_start}
-  0.35 {lat_cut_u_tables__o_value* lat_cut_u_tables__o_base*}
+  0.35 {lat_cut_u_tables__o_value* lat_cut_u_tables__o_base*
+        lat_cut_u_gb__o_table_value* lat_cut_u_gb__o_table_base*}
   0.36 {lat_cut_u_tables__i_addr* lat_cut_u_limits__i_addr* lat_cut_u_direct__i_addr*
-        lat_cut_u_evt__i_addr* lat_cut_u_warn__i_addr*}
+        lat_cut_u_evt__i_addr* lat_cut_u_warn__i_addr* lat_cut_u_gb__i_addr*}
   0.42 {lat_cut_u_evt__i_read_setup}
   0.45 {lat_cut_u_direct__i_clear_mask* lat_cut_u_evt__i_set_mask*}
   0.45 {lat_cut_u_tables__i_setup lat_cut_u_tables__i_write lat_cut_u_limits__i_write
-        lat_cut_u_direct__i_write lat_cut_u_evt__i_write lat_cut_u_warn__i_write}
+        lat_cut_u_direct__i_write lat_cut_u_evt__i_write lat_cut_u_warn__i_write
+        lat_cut_u_gb__i_setup lat_cut_u_gb__i_write}
   0.50 {lat_cut_u_tables__i_write_value* lat_cut_u_limits__i_write_value*
-        lat_cut_u_direct__i_write_value* lat_cut_u_warn__i_write_value*}
+        lat_cut_u_direct__i_write_value* lat_cut_u_warn__i_write_value*
+        lat_cut_u_gb__i_write_value* lat_cut_u_gb__i_load}
   0.50 {o_cur_trip* i_cur_trip* o_therm_over* i_therm_over* o_ps_gnt* i_ps_gnt*
         o_short_boundary i_short_boundary o_long_boundary i_long_boundary
         o_head* i_evt_head* o_overflow i_evt_overflow
@@ -156,9 +159,11 @@ set settle_table {
         lat_cut_u_direct__o_hit lat_cut_u_direct__o_read_only lat_cut_u_direct__o_vf_entry
         lat_cut_u_direct__o_lock* lat_cut_u_direct__o_value*
         lat_cut_u_evt__o_hit lat_cut_u_evt__o_read_only lat_cut_u_evt__o_value*
-        lat_cut_u_warn__o_hit lat_cut_u_warn__o_read_only lat_cut_u_warn__o_lock*}
+        lat_cut_u_warn__o_hit lat_cut_u_warn__o_read_only lat_cut_u_warn__o_lock*
+        lat_cut_u_gb__o_hit lat_cut_u_gb__o_read_only lat_cut_u_gb__o_shadowed
+        lat_cut_u_gb__o_vf_entry lat_cut_u_gb__o_lock*}
   0.75 {o_evt_pop i_pop}
-  0.78 {lat_cut_u_warn__o_value*}
+  0.78 {lat_cut_u_warn__o_value* lat_cut_u_gb__o_value*}
 }
 # Ports of the register sub-blocks as partitions, named from their own side.
 # The decode of each sub-block is read from the address in the setup phase
@@ -175,11 +180,14 @@ set settle_table {
 # read value settles at 78%. Its read selects one of 91 words (48 of them
 # counters) and needed 766 ps from the address in its first routed layout,
 # 16 ps more than the 70% budget leaves, while lat_regs only passes the value
-# through its decode to the read flops.
-if {$design in {lat_regs_tables lat_regs_limits lat_regs_direct lat_regs_evt lat_regs_warn}} {
+# through its decode to the read flops. The guardband sub-block reads like
+# the warning one and holds its two table reads in flops like the table
+# block.
+if {$design in {lat_regs_tables lat_regs_limits lat_regs_direct lat_regs_evt lat_regs_warn
+    lat_regs_gb}} {
   lappend settle_table 0.36 {i_addr*} 0.42 {i_read_setup} \
     0.45 {i_clear_mask* i_set_mask* i_write} 0.50 {i_write_value*} \
-    0.70 {o_hit o_read_only o_group* o_length o_vf_entry}
+    0.70 {o_hit o_read_only o_group* o_length o_vf_entry o_shadowed}
   if {$design ne "lat_regs_evt"} {
     lappend settle_table 0.70 {o_lock*}
   }
@@ -194,6 +202,8 @@ if {$design eq "lat_regs_tables"} {
   lappend settle_table 0.70 {o_value* o_base*}
 } elseif {$design eq "lat_regs_warn"} {
   lappend settle_table 0.78 {o_value*}
+} elseif {$design eq "lat_regs_gb"} {
+  lappend settle_table 0.35 {o_table_value* o_table_base*} 0.45 {i_setup} 0.78 {o_value*}
 }
 # The limit loads are the window boundaries (50%) gated by the pending
 # commit groups

@@ -28,7 +28,7 @@ PART_INST_cap_ctrl = u_cap_ctrl
 
 # Units whose ports or tables follow the build's domain counts
 BUILD_PARTS = sync_vreg sync_pll thr_tree estimator regs regs_tables regs_direct regs_evt \
-  regs_alloc_domain regs_alloc_bound regs_alloc_price
+  regs_alloc_domain regs_alloc_bound regs_alloc_price regs_gb
 PART_MODULE_sync_vreg = lat_sync
 PART_INST_sync_vreg = u_sync_vreg
 PART_MODULE_sync_pll = lat_sync
@@ -40,8 +40,8 @@ PART_INST_estimator = u_estimator
 PART_MODULE_regs = lat_regs
 PART_INST_regs = u_regs
 # The register block's settings outputs need more edge than its cells give,
-# so its five sub-blocks are laid out apart from its APB decode and status
-PART_CUT_regs = u_tables u_limits u_direct u_evt u_warn
+# so its six sub-blocks are laid out apart from its APB decode and status
+PART_CUT_regs = u_tables u_limits u_direct u_evt u_warn u_gb
 # The table block keeps only the join of its five table sub-blocks
 PART_MODULE_regs_tables = lat_regs_tables
 PART_INST_regs_tables = u_regs.u_tables
@@ -64,6 +64,9 @@ PART_MODULE_regs_evt = lat_regs_evt
 PART_INST_regs_evt = u_regs.u_evt
 PART_MODULE_regs_warn = lat_regs_warn
 PART_INST_regs_warn = u_regs.u_warn
+# The guardband page follows NV in its level words and error flags
+PART_MODULE_regs_gb = lat_regs_gb
+PART_INST_regs_gb = u_regs.u_gb
 
 # Allocator and DVFS sequencer of each build
 # The quantizer lanes are small and stay in the allocator partition
