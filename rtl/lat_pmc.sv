@@ -78,6 +78,10 @@ module lat_pmc
   dvfs_cfg_t                     dvfs_cfg;
   logic         [        NV-1:0] vreg_err_clr;
   logic         [        NF-1:0] pll_err_clr;
+  gb_cfg_t                       gb_cfg;
+  gb_step_t                      gb_step;
+  gb_scale_tab_t                 gb_scale;
+  gb_vsq_tab_t                   gb_vsq;
 
   // Droop path
   logic         [  NCLUSTER-1:0] drp_cross;
@@ -95,6 +99,17 @@ module lat_pmc
   logic         [  NCLUSTER-1:0] warn_trip_evt;
   logic         [  NCLUSTER-1:0] warn_hit_evt;
   logic         [  NCLUSTER-1:0] warn_unwarned_evt;
+
+  // Voltage guardband
+  gb_level_t    [  NCLUSTER-1:0] gb_level;
+  gb_level_t    [        NV-1:0] gb_dom_level;
+  gb_count_t    [  NCLUSTER-1:0] gb_count;
+  gb_calm_t     [  NCLUSTER-1:0] gb_calm;
+  logic         [  NCLUSTER-1:0] gb_severe;
+  logic         [           8:0] gb_period_left;
+  logic         [  NCLUSTER-1:0] gb_raise_evt;
+  logic         [  NCLUSTER-1:0] gb_lower_evt;
+  logic                          gb_max_evt;
 
   // Droop event log
   logic                          evt_pop;
@@ -152,12 +167,16 @@ module lat_pmc
   logic         [        NV-1:0] vreg_ack_sync;
   logic         [        NF-1:0] pll_ack_sync;
   vrep_t        [        NV-1:0] vrep;
+  gb_level_t    [        NV-1:0] dvfs_vlevel;
   pstate_t      [        NV-1:0] dvfs_vidx;
   pstate_t      [        NF-1:0] dvfs_fidx;
   logic         [        NV-1:0] vreg_err;
   logic         [        NF-1:0] pll_err;
   logic                          dvfs_busy;
   logic                          ack_unexpected;
+
+  // Acknowledged levels, until the sequencer carries them
+  assign dvfs_vlevel = '0;
 
   // Elaboration check of the build
   if (VARIANT != BUILD_VARIANT) begin : g_variant_check
@@ -233,6 +252,19 @@ module lat_pmc
       .o_dvfs_cfg      (dvfs_cfg),
       .o_vreg_err_clr  (vreg_err_clr),
       .o_pll_err_clr   (pll_err_clr),
+      .o_gb_cfg        (gb_cfg),
+      .o_gb_step       (gb_step),
+      .o_gb_scale      (gb_scale),
+      .o_gb_vsq        (gb_vsq),
+      .i_gb_level      (gb_level),
+      .i_gb_vlevel     (dvfs_vlevel),
+      .i_gb_count      (gb_count),
+      .i_gb_calm       (gb_calm),
+      .i_gb_severe     (gb_severe),
+      .i_gb_period_left(gb_period_left),
+      .i_gb_raise_evt  (gb_raise_evt),
+      .i_gb_lower_evt  (gb_lower_evt),
+      .i_gb_max_evt    (gb_max_evt),
       .i_drp_cross     (drp_cross),
       .i_drp_tripped   (drp_tripped),
       .i_grp_level     (grp_level),
@@ -342,6 +374,26 @@ module lat_pmc
       .i_cur_hold (cur_hold),
       .i_warn     (warn_flag),
       .o_level    (grp_level)
+  );
+
+  // Voltage guardband from the droop statistics
+  lat_guardband u_guardband (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (gb_cfg),
+      .i_epoch_start(epoch_start),
+      .i_cross      (drp_cross),
+      .i_tripped    (drp_tripped),
+      .i_severity   (drp_severity),
+      .o_level      (gb_level),
+      .o_dom_level  (gb_dom_level),
+      .o_count      (gb_count),
+      .o_calm       (gb_calm),
+      .o_severe     (gb_severe),
+      .o_period_left(gb_period_left),
+      .o_raise_evt  (gb_raise_evt),
+      .o_lower_evt  (gb_lower_evt),
+      .o_max_evt    (gb_max_evt)
   );
 
   // Current and thermal limiter
