@@ -594,7 +594,7 @@ re-arm the flag as soon as its hold count has run out.
 | `warn_settings_writes` | `WARN_SHIFT` written during a step, with every `WARN_AVG` read compared with the averages of the specification's update. `WARN_LEVEL` raised and lowered, `WARN_SCOPE` set and cleared, `WARN_HOLD`, `WARN_BLANK` and `WARN_WINDOW` written while their counts run, `WARN_CTRL.ENABLE` cleared while a flag holds and set during a rise, and a re-arm code raised while the flag waits on it, each at the cycle the specification gives |
 | `warn_reset_access` | A reset in mid-warning with reads set up from cycle 0 (flags, group level, averages of sample 0, counters, settings), a write and a read whose access phase is cycle 0 (`PSLVERR`, nothing changed), and an enable set up in cycle 0 with a step on sample 1, which reaches the ports in cycle 8 |
 | `warn_counter_saturation` | 1,000 trips each followed by a hitting crossing, then up to 65,534, 65,535 and beyond for `WARN_COUNT` and `WARN_HIT`, and for `DRP_UNWARNED` with a window of 0. A clear in the cycle of a pulse reads 1, a clear one cycle later reads 0 |
-| `warn_page_map` | Every word from 0x1000 to 0x13FC read after reset, written with all ones and read again, against the register table of the specification and the header. Every 16th word from 0x1400 to 0x3FFC (0x40 apart), the last word and 64 random words answer `PSLVERR` to reads and writes. `IRQ_STATUS.WARN_TRIP` reads 0 in t + 4 and 1 in t + 5, `o_irq` follows it and falls after the clear, and another enable leaves it low. `LOCK.CT` leaves the page writable, `LOCK.DRP` refuses every warning setting and not the counters |
+| `warn_page_map` | Every word from 0x1000 to 0x13FC read after reset, written with all ones and read again, against the register table of the specification and the header. Every 16th word from 0x1800 to 0x3FFC (0x40 apart), the last word and 64 random words answer `PSLVERR` to reads and writes. `IRQ_STATUS.WARN_TRIP` reads 0 in t + 4 and 1 in t + 5, `o_irq` follows it and falls after the clear, and another enable leaves it low. `LOCK.CT` leaves the page writable, `LOCK.DRP` refuses every warning setting and not the counters |
 | `warn_shift_blank_hold` | `WARN_SHIFT` written while a flag is high, once in its hold and once after the hold has run out: the averages read two and four cycles after the write follow the new shift from the cycle after it, and the re-arm falls on its computed cycle, seen as the start of the ramp at the ports. `WARN_BLANK` written while a flag is high: a droop ramp loads the new count, a second decrease while it runs loads it again, and a rise is blanked up to the last blanked cycle and trips one cycle later |
 | `warn_reset_cycles` | `WARN_AVG` read with setup in cycles 0, 1, 2 and 3 after reset: 0, 0, then the averages of sample 0. A one-cycle reset in the pulse cycle of a trip and a crossing leaves every counter, `WARN_TRIPPED` and `IRQ_STATUS.WARN_TRIP` at 0, and a one-cycle reset in a blanking-load cycle leaves a rise of sample 1 at the ports in cycle 8 |
 | `warn_irq_set_clear` | A W1C clear of `IRQ_STATUS.WARN_TRIP` with its access phase one cycle before, in and one cycle after the trip's set cycle, with the bit set or clear before it. The set wins in its own cycle, and `o_irq` is checked in every cycle around it |
@@ -730,6 +730,7 @@ The tests of the other unit benches are these.
 | `promote:pointers_n16_l2`, `pointers_n16_l8` | 48 walks at every pointer at N 16 on 2 and 8 lanes, with stops in the first and the last beat of that lane count |
 | `regs:reset` to `regs:telemetry`, `alloc_target`, `alloc_floor`, `read_hold`, `lock_pending`, `alloc_target_late`, `alloc_floor_late`, `alloc_floor_cfg`, `alloc_floor_cfg_late` | Reset values, `BUILD_ID`, byte strobes, every refused transfer, the commit rules, interrupts and clears, random writes against the map, the lock groups, the event log, `ALLOC_MANUAL` and the telemetry bitmaps, the allocator's targets, floor sum and floor-limit flag with the grant at epoch cycle 325 and 362, the held read of every estimator and allocator table entry, refused `LIM` writes against a commit pending under `LOCK.LIM`, and floor sums summed from the `ALLOC_FLOOR_MW` settings, described below |
 | `regs:warn_access`, `warn_lock`, `warn_status`, `warn_counters`, `warn_pages` | The early droop warning page: reset values, implemented bits, byte strobes and refused writes of the settings, `LOCK.DRP`, the live `WARN_TRIPPED` and `WARN_AVG` reads, the statistics counters and `IRQ_STATUS.WARN_TRIP`, and the refused and aliased addresses of the other pages, described below |
+| `regs:gb_access`, `gb_step`, `gb_tables`, `gb_lock`, `gb_counters`, `gb_reset` | The voltage guardband page: reset values, implemented bits, byte strobes and refused writes of the settings, the live status views, `GB_STEP` under the VF table's write rule, the shadow and commit of `GB_EST_SCALE` and `ALLOC_VSQ_GB`, their lock groups, the unlisted words of the page, the raise and lower counters, `IRQ_STATUS.GB_MAX_RAISE` and a reset in mid-traffic, described below |
 | `thr_tree:modes_*`, `random_*`, `fair_*`, `reset_*` | Every addressing mode for NREQ 16 and 64, 20,000 random cycles, all requesters requesting, and random resets |
 | `timebase:carry`, `carry_long_windows` | The carry into the upper half with window lengths up to 6 and up to 40 epochs |
 
@@ -808,7 +809,28 @@ page may be served, and no main-map register with the same low 12 bits may
 change, pop the log, load a holding register, strobe a clear or, after a
 commit, show a written shadow. It also checks that the table block's held read
 is neither loaded by a warning-page setup nor joined into its read or write
-merge.
+merge. The page sweep covers the guardband page as well, which must serve
+exactly its listed words and, after the commit, show the written table parts.
+
+The `gb_` tests drive the guardband unit's outputs and pulses at the block's
+ports and keep their own copy of every setting, table entry and counter,
+written from the register map. `gb_access` reads every status word against
+the unit's outputs packed by the map, with all ones and three random sets,
+and checks that a change in the access phase is not seen. `gb_step` refuses
+`GB_STEP` while `DVFS_CTRL.ENABLE` is 1, while busy and with a regulator or a
+PLL error flag, each with a `DVFS_VF` write beside it, and changes busy and an
+error flag between the setup and the access phase. `gb_tables` writes every
+entry of both table parts, checks that nothing loads at two boundaries
+without a commit, and commits them with an estimator weight and an
+`ALLOC_VSQ` row, which must reach the ports together in the cycle after the
+boundary, with a read in the boundary cycle still returning the old copy. It
+also commits in a boundary cycle and checks that no page's held table read
+reaches a read or a strobe merge of another page. `gb_counters` works like
+`warn_counters` on the 32 counters and checks that only `o_max_evt` sets
+`GB_MAX_RAISE`. `gb_reset` accesses the page in cycle 0, refuses an access
+phase in cycle 0 whose setup phase fell in reset, and resets in the access
+phase of a write with a commit pending, the interrupt raised and pulses held
+through the reset.
 
 The `alloc_floor_cfg` test sums the floor of every domain from
 `o_alloc_cfg` at the grant, with every domain present, and compares
