@@ -56,6 +56,7 @@ UNITS = {
     "lat_regs_limits": "regs",
     "lat_regs_evt": "regs",
     "lat_regs_warn": "regs",
+    "lat_regs_gb": "regs",
     "lat_evt_log": "evt_log",
     "lat_timebase": "regs",
     "lat_sync": "top",
@@ -125,6 +126,16 @@ def test_of(stem, unit, variant, text):
     if unit == "regs":
         if stem == "lat_timebase":
             return "regs:commit"
+        if stem == "lat_regs_gb":
+            if re.search(r"count_|stat_|clear|pulse", lower):
+                return "regs:gb_counters"
+            if re.search(r"step|dvfs|busy|err", lower):
+                return "regs:gb_step"
+            if "lock" in lower:
+                return "regs:gb_lock"
+            if re.search(r"scale|vsq|table|load|shadow", lower):
+                return "regs:gb_tables"
+            return "regs:gb_access"
         if "lock" in lower:
             return "regs:lock"
         if stem == "lat_regs_evt":
