@@ -127,7 +127,7 @@ def test_of(stem, unit, variant, text):
         if stem == "lat_timebase":
             return "regs:commit"
         if stem == "lat_regs_gb":
-            if re.search(r"count_|stat_|clear|pulse", lower):
+            if re.search(r"count_|stat_|clear|pulse|start|zero", lower):
                 return "regs:gb_counters"
             if re.search(r"step|dvfs|busy|err", lower):
                 return "regs:gb_step"
