@@ -6,13 +6,14 @@ module lat_estimator
     input logic i_clk,
     input logic i_rst_n,
 
-    input est_cfg_t                    i_cfg,
-    input logic                        i_epoch_start,
-    input epoch_cycle_t                i_epoch_cycle,
-    input tlm_beat_t                   i_beat,
-    input vrep_t        [      NV-1:0] i_vrep,
-    input therm_code_t  [NCLUSTER-1:0] i_therm_code,
-    input logic         [   NCORE-1:0] i_core_pg,
+    input est_cfg_t                     i_cfg,
+    input logic                         i_epoch_start,
+    input epoch_cycle_t                 i_epoch_cycle,
+    input tlm_beat_t                    i_beat,
+    input vrep_t         [      NV-1:0] i_vrep,
+    input gb_scale_tab_t                i_gb_scale,
+    input therm_code_t   [NCLUSTER-1:0] i_therm_code,
+    input logic          [   NCORE-1:0] i_core_pg,
 
     output logic o_valid,
     output mw_t  o_total_mw,
@@ -43,9 +44,12 @@ module lat_estimator
   localparam int COUNT_W = $bits(evt_count_t);
   localparam int WEIGHT_W = $bits(est_weight_t);
   localparam int SPAN_W = $bits(epoch_span_t);
-  localparam int BLEND_W = WEIGHT_W + SPAN_W + 2;
-  localparam int TERM_W = COUNT_W + WEIGHT_W;
-  localparam int DYN_ACC_W = 38;
+  localparam int GB_SCALE_W = $bits(gb_scale_t);
+  localparam int GB_SCALE_FRAC = 10;
+  localparam int SCALED_W = WEIGHT_W + GB_SCALE_W - GB_SCALE_FRAC;
+  localparam int BLEND_W = SCALED_W + SPAN_W + 2;
+  localparam int TERM_W = COUNT_W + SCALED_W;
+  localparam int DYN_ACC_W = 40;
   localparam int SCALE_W = 16;
   localparam int LEAK_W = $bits(leak_entry_t);
   localparam int LEAK_ROW_W = LEAK_W + 4;
@@ -54,12 +58,15 @@ module lat_estimator
   localparam int MW_W = $bits(mw_t);
   localparam mw_t MW_MAX = '1;
   localparam epoch_span_t SPAN_FULL = epoch_span_t'(EPOCH_CYCLES);
+  localparam gb_scale_t SCALE_ONE = gb_scale_t'(1 << GB_SCALE_FRAC);
 
   typedef logic [CORE_W-1:0] core_t;
   typedef logic [BEAT_W-1:0] beat_idx_t;
   typedef logic [CORE_W-VSHIFT-1:0] domain_t;
   typedef logic [WEIGHT_W-1:0] weight_t;
-  typedef logic signed [WEIGHT_W:0] weight_diff_t;
+  typedef logic [SCALED_W-1:0] scaled_t;
+  typedef logic signed [SCALED_W:0] weight_diff_t;
+  typedef logic [2*GB_SCALE_W-1:0] scale_product_t;
   typedef logic signed [BLEND_W-1:0] blend_t;
   typedef logic [TERM_W-1:0] term_t;
   typedef logic [DYN_ACC_W-1:0] dyn_acc_t;
@@ -78,34 +85,41 @@ module lat_estimator
   evt_count_t [1:0] s2_count_r;
   pstate_t s2_old_idx_r;
   pstate_t s2_new_idx_r;
+  gb_level_t s2_old_level_r;
+  gb_level_t s2_new_level_r;
   epoch_span_t s2_span_r;
 
   logic s3_valid_r;
   evt_count_t [1:0] s3_count_r;
   weight_t [1:0] s3_w_old_r;
   weight_t [1:0] s3_w_new_r;
+  gb_scale_t s3_scale_old_r;
+  gb_scale_t s3_scale_new_r;
   epoch_span_t s3_span_r;
 
   logic s4_valid_r;
   evt_count_t [1:0] s4_count_r;
-  weight_diff_t [1:0] s4_diff_r;
-  weight_t [1:0] s4_w_new_r;
+  scaled_t [1:0] s4_w_old_r;
+  scaled_t [1:0] s4_w_new_r;
   epoch_span_t s4_span_r;
 
   logic s5_valid_r;
   evt_count_t [1:0] s5_count_r;
-  blend_t [1:0] s5_blend_r;
-  weight_t [1:0] s5_w_new_r;
+  weight_diff_t [1:0] s5_diff_r;
+  scaled_t [1:0] s5_w_new_r;
+  epoch_span_t s5_span_r;
 
   logic s6_valid_r;
   evt_count_t [1:0] s6_count_r;
-  weight_t [1:0] s6_weight_r;
+  blend_t [1:0] s6_blend_r;
+  scaled_t [1:0] s6_w_new_r;
 
   logic s7_valid_r;
-  term_t [1:0] s7_term_r;
+  evt_count_t [1:0] s7_count_r;
+  scaled_t [1:0] s7_weight_r;
 
   logic s8_valid_r;
-  logic [TERM_W:0] s8_pair_r;
+  term_t [1:0] s8_term_r;
 
   dyn_acc_t dyn_acc_r;
 
@@ -186,9 +200,13 @@ module lat_estimator
   // Read the voltage report of the core's domain
   pstate_t s1_old_idx;
   pstate_t s1_new_idx;
+  gb_level_t s1_old_level;
+  gb_level_t s1_new_level;
   epoch_span_t s1_span;
   assign s1_old_idx = i_vrep[s1_domain_r].old_idx;
   assign s1_new_idx = i_vrep[s1_domain_r].new_idx;
+  assign s1_old_level = i_vrep[s1_domain_r].old_level;
+  assign s1_new_level = i_vrep[s1_domain_r].new_level;
   assign s1_span = i_vrep[s1_domain_r].n_old;
 
   always_ff @(posedge i_clk) begin
@@ -205,10 +223,23 @@ module lat_estimator
     s2_count_r <= s1_count_r;
     s2_old_idx_r <= s1_old_idx;
     s2_new_idx_r <= s1_new_idx;
+    s2_old_level_r <= s1_old_level;
+    s2_new_level_r <= s1_new_level;
     s2_span_r <= (s1_span > SPAN_FULL) ? SPAN_FULL : s1_span;
   end
 
-  // Look up the old and new weights
+  // Guardband scales with level 0 fixed at 1.0
+  gb_scale_t [GB_LEVELS-1:0][NPSTATE-1:0] scale_table;
+  always_comb begin
+    for (int p = 0; p < NPSTATE; p++) begin
+      scale_table[0][p] = SCALE_ONE;
+    end
+    for (int l = 1; l < GB_LEVELS; l++) begin
+      scale_table[l] = i_gb_scale[l];
+    end
+  end
+
+  // Look up the old and new weights and their scales
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s3_valid_r <= 1'b0;
@@ -220,14 +251,25 @@ module lat_estimator
   // Stage data, no reset
   always_ff @(posedge i_clk) begin
     s3_count_r <= s2_count_r;
-    s3_span_r  <= s2_span_r;
+    s3_span_r <= s2_span_r;
+    s3_scale_old_r <= scale_table[s2_old_level_r][s2_old_idx_r];
+    s3_scale_new_r <= scale_table[s2_new_level_r][s2_new_idx_r];
     for (int k = 0; k < 2; k++) begin
       s3_w_old_r[k] <= i_cfg.weight[s2_old_idx_r][{s2_beat_r, k[0]}];
       s3_w_new_r[k] <= i_cfg.weight[s2_new_idx_r][{s2_beat_r, k[0]}];
     end
   end
 
-  // Subtract the new weight from the old
+  // Scale both weights, dropping the 10 fraction bits
+  scale_product_t [1:0] s3_product_old;
+  scale_product_t [1:0] s3_product_new;
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      s3_product_old[k] = scale_product_t'(s3_w_old_r[k]) * scale_product_t'(s3_scale_old_r);
+      s3_product_new[k] = scale_product_t'(s3_w_new_r[k]) * scale_product_t'(s3_scale_new_r);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s4_valid_r <= 1'b0;
@@ -240,13 +282,13 @@ module lat_estimator
   always_ff @(posedge i_clk) begin
     s4_count_r <= s3_count_r;
     s4_span_r  <= s3_span_r;
-    s4_w_new_r <= s3_w_new_r;
     for (int k = 0; k < 2; k++) begin
-      s4_diff_r[k] <= $signed({1'b0, s3_w_old_r[k]}) - $signed({1'b0, s3_w_new_r[k]});
+      s4_w_old_r[k] <= s3_product_old[k][2*GB_SCALE_W-1:GB_SCALE_FRAC];
+      s4_w_new_r[k] <= s3_product_new[k][2*GB_SCALE_W-1:GB_SCALE_FRAC];
     end
   end
 
-  // Scale the difference by the cycles at the old index
+  // Subtract the new weight from the old
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s5_valid_r <= 1'b0;
@@ -258,21 +300,14 @@ module lat_estimator
   // Stage data, no reset
   always_ff @(posedge i_clk) begin
     s5_count_r <= s4_count_r;
+    s5_span_r  <= s4_span_r;
     s5_w_new_r <= s4_w_new_r;
     for (int k = 0; k < 2; k++) begin
-      s5_blend_r[k] <= blend_t'(s4_diff_r[k]) * blend_t'($signed({1'b0, s4_span_r}));
+      s5_diff_r[k] <= $signed({1'b0, s4_w_old_r[k]}) - $signed({1'b0, s4_w_new_r[k]});
     end
   end
 
-  // Blend, which always lands within 0 to 4095
-  blend_t [1:0] s5_weight;
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      s5_weight[k] = $signed({{(BLEND_W - WEIGHT_W) {1'b0}}, s5_w_new_r[k]}) +
-          (s5_blend_r[k] >>> 10);
-    end
-  end
-
+  // Scale the difference by the cycles at the old pair
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s6_valid_r <= 1'b0;
@@ -284,12 +319,21 @@ module lat_estimator
   // Stage data, no reset
   always_ff @(posedge i_clk) begin
     s6_count_r <= s5_count_r;
+    s6_w_new_r <= s5_w_new_r;
     for (int k = 0; k < 2; k++) begin
-      s6_weight_r[k] <= $unsigned(s5_weight[k][WEIGHT_W-1:0]);
+      s6_blend_r[k] <= blend_t'(s5_diff_r[k]) * blend_t'($signed({1'b0, s5_span_r}));
     end
   end
 
-  // Multiply counts by weights
+  // Blend, which always lands between the two scaled weights
+  blend_t [1:0] s6_weight;
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      s6_weight[k] = $signed({{(BLEND_W - SCALED_W) {1'b0}}, s6_w_new_r[k]}) +
+          (s6_blend_r[k] >>> 10);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s7_valid_r <= 1'b0;
@@ -300,12 +344,13 @@ module lat_estimator
 
   // Stage data, no reset
   always_ff @(posedge i_clk) begin
+    s7_count_r <= s6_count_r;
     for (int k = 0; k < 2; k++) begin
-      s7_term_r[k] <= term_t'(s6_count_r[k]) * term_t'(s6_weight_r[k]);
+      s7_weight_r[k] <= $unsigned(s6_weight[k][SCALED_W-1:0]);
     end
   end
 
-  // Add the two events
+  // Multiply counts by weights
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s8_valid_r <= 1'b0;
@@ -316,17 +361,21 @@ module lat_estimator
 
   // Stage data, no reset
   always_ff @(posedge i_clk) begin
-    s8_pair_r <= {1'b0, s7_term_r[0]} + {1'b0, s7_term_r[1]};
+    for (int k = 0; k < 2; k++) begin
+      s8_term_r[k] <= term_t'(s7_count_r[k]) * term_t'(s7_weight_r[k]);
+    end
   end
 
-  // Accumulate the epoch
+  // Accumulate both events of the beat
+  // Both terms go into one three-input add, without a pair stage, so that the
+  // scaling stage fits and the result keeps its cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dyn_acc_r <= '0;
     end else if (i_epoch_start) begin
       dyn_acc_r <= '0;
     end else if (s8_valid_r) begin
-      dyn_acc_r <= dyn_acc_r + dyn_acc_t'(s8_pair_r);
+      dyn_acc_r <= dyn_acc_r + dyn_acc_t'(s8_term_r[0]) + dyn_acc_t'(s8_term_r[1]);
     end
   end
 
@@ -573,16 +622,29 @@ module lat_estimator
 
   // Accumulator never wraps
   logic [DYN_ACC_W:0] acc_check;
-  assign acc_check = {1'b0, dyn_acc_r} + (DYN_ACC_W + 1)'(s8_pair_r);
+  assign acc_check = {1'b0, dyn_acc_r} + (DYN_ACC_W + 1)'(s8_term_r[0])
+      + (DYN_ACC_W + 1)'(s8_term_r[1]);
   a_acc_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s8_valid_r && !i_epoch_start) |-> !acc_check[DYN_ACC_W]);
 
-  // Blended weight stays inside the table range
+  // Blended weight stays inside the scaled table range
+  localparam blend_t SCALED_MAX =
+      blend_t'(((2 ** WEIGHT_W - 1) * (2 ** GB_SCALE_W - 1)) >> GB_SCALE_FRAC);
   a_weight_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s5_valid_r |-> (s5_weight[0] >= 0) && (s5_weight[0] < 4096)
-      && (s5_weight[1] >= 0) && (s5_weight[1] < 4096));
+      s6_valid_r |-> (s6_weight[0] >= 0) && (s6_weight[0] <= SCALED_MAX)
+      && (s6_weight[1] >= 0) && (s6_weight[1] <= SCALED_MAX));
+
+  // Guardband scales held while the beats are weighed
+  gb_scale_tab_t scale_last_r;
+  always_ff @(posedge i_clk) begin
+    scale_last_r <= i_gb_scale;
+  end
+  a_scale_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_epoch_cycle >= epoch_cycle_t'(2)) && (i_epoch_cycle <= epoch_cycle_t'(RESULT_CYCLE - 1))
+      |-> (i_gb_scale == scale_last_r));
 
   // Results only at the fixed cycle
   a_valid_cycle :
