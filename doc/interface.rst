@@ -1730,7 +1730,8 @@ Power estimator
 The power estimator (``lat_estimator``) turns the event counts of one epoch
 into milliwatts. During epoch ``n+1`` it reads the 256 telemetry beats that
 carry the counts of epoch ``n`` (the counted epoch), weighs them by the
-voltage that each core ran at, adds the leakage of every present core and
+P-state and guardband level that each core ran at, adds the leakage of every
+present core and
 reports the three results once, at epoch cycle 292. Every step is integer
 arithmetic, so you can reproduce each result bit for bit from the rules
 below.
@@ -1761,6 +1762,10 @@ Ports
      - in
      - ``NV`` x ``vrep_t``
      - Voltage report per voltage domain for the counted epoch
+   * - ``i_gb_scale``
+     - in
+     - ``gb_scale_tab_t``
+     - Guardband scale of levels 1 to 3 by P-state row, 3 x 16 x 12
    * - ``i_therm_code``
      - in
      - 16 x 10
@@ -1801,10 +1806,10 @@ computed.
      - ``o_valid`` is high for one cycle and the three results change in
        that cycle. They hold until the next update
 
-``i_vrep`` must be stable from epoch cycle 1 to 280, and ``i_cfg`` from
-epoch cycle 1 to 291. Both hold in the full design, because the voltage
-report is registered at the boundary and the estimator tables commit at the
-boundary.
+``i_vrep`` must be stable from epoch cycle 1 to 280, and ``i_cfg`` and
+``i_gb_scale`` from epoch cycle 1 to 291. All three hold in the full design,
+because the voltage report is registered at the boundary and the estimator
+tables and the guardband scales commit together at the boundary.
 
 No result is produced in the epoch that begins at the first ``i_epoch_start``
 after reset (epoch 0 of the timebase), because that epoch has no counted
@@ -1822,21 +1827,34 @@ A beat with ``absent`` set counts as zero whatever its data. The estimator
 does not check slot order or duplicates. Every accepted beat is added.
 
 Core ``c`` belongs to voltage domain ``d = c / CORES_PER_V`` (``c >> 4`` in
-the rail build, ``c`` in the ivr build). From ``i_vrep[d]`` it takes
-``old_idx``, ``new_idx`` and ``n = min(n_old, 1024)``. The weight of event
-``e`` is blended from the two rows of the weight table ``W[p][e] =
-i_cfg.weight[p][e]`` (12-bit unsigned):
+the rail build, ``c`` in the ivr build). From ``i_vrep[d]`` it takes the
+pair before the epoch's change (``old_idx``, ``old_level``), the pair after
+it (``new_idx``, ``new_level``) and ``n = min(n_old, 1024)``. The weight
+table ``W[p][e] = i_cfg.weight[p][e]`` (12-bit unsigned) is calibrated at
+the table voltage of each row, so the row's weight is first scaled for the
+guardband level of the pair. The scale ``S(L, p)`` has 10 fraction bits and
+is exactly 1.0 at level 0, which has no table entry:
 
 .. code-block:: text
 
-   w(e) = floor((W[old_idx][e] * n + W[new_idx][e] * (1024 - n)) / 1024)
+   S(L, p) = 1024                  if L = 0
+             i_gb_scale[L][p]      if L = 1 to 3
 
-The result always lies in 0 to 4095. The RTL computes it as ``W[new_idx][e]
-+ (((W[old_idx][e] - W[new_idx][e]) * n) >>> 10)``, which is the same
+   Wo(e) = (W[old_idx][e] * S(old_level, old_idx)) >> 10
+   Wn(e) = (W[new_idx][e] * S(new_level, new_idx)) >> 10
+
+   w(e)  = floor((Wo(e) * n + Wn(e) * (1024 - n)) / 1024)
+
+The scale is indexed by the acknowledged P-state index, not by the voltage
+code, so you calibrate ``GB_EST_SCALE[L][p]`` for the code that row ``p``
+actually requests at level ``L``, saturation at 255 included. A scaled
+weight lies in 0 to 16376 (14 bits), and so does ``w(e)``. The RTL computes
+``w(e)`` as ``Wn(e) + (((Wo(e) - Wn(e)) * n) >>> 10)``, which is the same
 number. The beat adds ``k0 * w(2b) + k1 * w(2b+1)`` to the dynamic
-accumulator ``dyn_acc``, an unsigned 38-bit register. The largest possible
-sum, 512 counts of 65535 at weight 4095, is below ``2^38``, so it never
-wraps. After the last beat:
+accumulator ``dyn_acc``, an unsigned 40-bit register. Because a beat can be
+accepted in every cycle of the window, the largest possible sum is 558
+counts of 65535 at weight 16376, which is below ``2^40``, so it never wraps.
+After the last beat:
 
 .. code-block:: text
 
@@ -1886,6 +1904,11 @@ from ``old_idx`` 2 to ``new_idx`` 5 with ``n_old`` 256, and ``W[2][0]`` is
 100 and ``W[5][0]`` is 300. Then ``w(0) = floor((100 * 256 + 300 * 768) /
 1024) = 250`` and ``dyn_acc = 250000``. With ``dyn_scale`` 0x8000,
 ``dyn_mw = (250000 * 32768) >> 24 = 488``.
+
+If the same move also took the domain from level 0 to level 2 and
+``i_gb_scale[2][5]`` is 1300, then ``Wo(0) = 100``, ``Wn(0) = (300 * 1300)
+>> 10 = 380``, ``w(0) = floor((100 * 256 + 380 * 768) / 1024) = 310`` and
+``dyn_mw = (310000 * 32768) >> 24 = 605``.
 
 A present core with ``v`` 0x38 and ``t`` 0x0C0 uses ``i`` 3, ``fv`` 8,
 ``j`` 1, ``ft`` 64. If every entry of the table is 1000, ``leak_core =

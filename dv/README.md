@@ -724,6 +724,7 @@ The tests of the other unit benches are these.
 | `dvfs:rail_faults`, `ivr_faults` | Directed faults on regulator 0 and its first PLL: two timeouts, acknowledges after withdrawals, stuck high, a PLL lock timeout, a spurious acknowledge, one voltage change per epoch and a reset mid-handshake |
 | `dvfs_fdom:command_and_retry`, `boot_low`, `boot_fits` | A P-state command with its retry, and boot P-state 8 with the ceiling at the P0 and at the P8 frequency |
 | `estimator:random`, `random_seed2`, `vchange`, `max`, `reset` | Random tables, counts and voltage reports, a voltage change in every domain, every input at its maximum, and a reset in epoch 2 |
+| `estimator:gb_random`, `gb_random_seed2`, `gb_change`, `gb_max`, `gb_level0` | Random guardband levels and scale tables with duplicate beats at the window edges, a change of level inside the epoch in every domain (half of them at the same index), scales and weights at 4095 at level 3 with a full-count beat in every cycle of the epoch outside the slots (a sum above `2^39`), and level-0 pairs under scale tables that never hold 1.0. The other modes keep every level at 0 under random scale tables. Every epoch's `dyn_acc` is also compared by hierarchical name in epoch cycle 290, and in the guardband modes `dyn_scale` is drawn from the expected sum so that the result stays below saturation |
 | `promote:random_n16`, `random_n64` | 3,000 random walks at the rail (N 16, 4 lanes) and ivr (N 64, 16 lanes) size |
 | `promote:pointers_n16`, `pointers_n64` | 48 walks at every pointer, with stops in the first and the last beat |
 | `promote:random_n16_l2`, `random_n16_l8` | The walks of `random_n16` on 2 and 8 lanes, where a walk row is not a rail of four clusters |
