@@ -1731,10 +1731,9 @@ The power estimator (``lat_estimator``) turns the event counts of one epoch
 into milliwatts. During epoch ``n+1`` it reads the 256 telemetry beats that
 carry the counts of epoch ``n`` (the counted epoch), weighs them by the
 P-state and guardband level that each core ran at, adds the leakage of every
-present core and
-reports the three results once, at epoch cycle 292. Every step is integer
-arithmetic, so you can reproduce each result bit for bit from the rules
-below.
+present core and reports the three results once, at epoch cycle 292. Every
+step is integer arithmetic, so you can reproduce each result bit for bit
+from the rules below.
 
 Ports
 ~~~~~
@@ -1845,9 +1844,11 @@ is exactly 1.0 at level 0, which has no table entry:
 
    w(e)  = floor((Wo(e) * n + Wn(e) * (1024 - n)) / 1024)
 
-The scale is indexed by the acknowledged P-state index, not by the voltage
-code, so you calibrate ``GB_EST_SCALE[L][p]`` for the code that row ``p``
-actually requests at level ``L``, saturation at 255 included. A scaled
+A scale is the energy of an event at the code that the pair requests
+divided by its energy at the row's table voltage, about the square of the
+voltage ratio. It is indexed by the acknowledged P-state index, not by the
+voltage code, so you calibrate ``GB_EST_SCALE[L][p]`` for the code that row
+``p`` actually requests at level ``L``, saturation at 255 included. A scaled
 weight lies in 0 to 16376 (14 bits), and so does ``w(e)``. The RTL computes
 ``w(e)`` as ``Wn(e) + (((Wo(e) - Wn(e)) * n) >>> 10)``, which is the same
 number. The beat adds ``k0 * w(2b) + k1 * w(2b+1)`` to the dynamic
