@@ -16,6 +16,7 @@ rtl/lat_dvfs_core.sv
 rtl/lat_dvfs_fdom.sv
 rtl/lat_dvfs_hs.sv
 rtl/lat_dvfs_vdom.sv
+rtl/lat_est_leak.sv
 rtl/lat_estimator.sv
 rtl/lat_evt_log.sv
 rtl/lat_limit_avg.sv

@@ -42,6 +42,7 @@ UNITS = {
     "lat_thr_tree": "thr_tree",
     "lat_tlm_tree": "tlm_tree",
     "lat_estimator": "estimator",
+    "lat_est_leak": "estimator",
     "lat_limit_avg": "limit_avg",
     "lat_cap_ctrl": "cap_ctrl",
     "lat_regs": "regs",

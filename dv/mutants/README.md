@@ -73,8 +73,10 @@ M85), the `alloc` unit 19 (M60 to M75 and M91 to M93) and the `tlm_tree`
 unit 5 (M86 to M90).
 
 M17, M20 and M27 moved to new lines of `lat_estimator.sv`, with their text
-unchanged, when comments were added above the estimator's data flops and
-again when the guardband scaling stage was added, and
+unchanged, when comments were added above the estimator's data flops. They
+then moved with the leakage path to `lat_est_leak.sv`, where the leakage
+table and scale are the ports `i_leak` and `i_leak_scale` instead of fields
+of `i_cfg`, and
 M36 moved one line down in `lat_regs_direct.sv` with the VF lock.
 
 M34 follows its statement through the rewrite of the event log's entry
