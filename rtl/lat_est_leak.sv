@@ -217,6 +217,8 @@ module lat_est_leak
   end
 
   // Scale the leakage sum with two partial products
+  // The scaling stages have no reset. They follow the reset sum within two
+  // cycles, long before the estimator loads its first result.
   logic [SCALE_W-1:0] leak_pp_low;
   assign leak_pp_low = SCALE_W'(((2 * SCALE_W)'(leak_sum_r[SCALE_W-1:0])
       * (2 * SCALE_W)'(i_leak_scale)) >> SCALE_W);
