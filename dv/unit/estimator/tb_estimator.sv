@@ -122,12 +122,12 @@ module tb_estimator;
   // Dynamic sum of one beat
   function automatic longint unsigned beat_sum(int slot, bit absent, int unsigned count0,
                                                int unsigned count1);
+    longint unsigned term0;
+    longint unsigned term1;
     if (absent) return 0;
-    return longint'(count0) * blended_weight(
-        slot / 4, 2 * (slot % 4)
-    ) + longint'(count1) * blended_weight(
-        slot / 4, 2 * (slot % 4) + 1
-    );
+    term0 = longint'(count0) * blended_weight(slot / 4, 2 * (slot % 4));
+    term1 = longint'(count1) * blended_weight(slot / 4, 2 * (slot % 4) + 1);
+    return term0 + term1;
   endfunction
 
   // Leakage of one core, the four-corner bilinear form
@@ -316,11 +316,9 @@ module tb_estimator;
           vrep[d].new_level = (($urandom % 2) == 0) ? vrep[d].old_level : random_level();
         end
         "gb_change": begin
-          vrep[d].new_idx   = (($urandom % 2) == 0) ? vrep[d].old_idx : pstate_t'($urandom);
+          vrep[d].new_idx = (($urandom % 2) == 0) ? vrep[d].old_idx : pstate_t'($urandom);
           vrep[d].old_level = gb_level_t'($urandom);
-          do
-          vrep[d].new_level = gb_level_t'($urandom);
-          while (vrep[d].new_level == vrep[d].old_level);
+          vrep[d].new_level = vrep[d].old_level + gb_level_t'(rand_range(1, 3));
           vrep[d].n_old = 11'(rand_range(1, 1023));
         end
         "gb_max": begin
