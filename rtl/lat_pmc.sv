@@ -452,6 +452,7 @@ module lat_pmc
       .i_epoch_cycle(epoch_cycle),
       .i_beat       (tlm_beat),
       .i_vrep       (vrep),
+      .i_gb_scale   (gb_scale),
       .i_therm_code (therm_latest),
       .i_core_pg    (i_core_pg),
       .o_valid      (est_valid),

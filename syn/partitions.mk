@@ -29,7 +29,7 @@ PART_MODULE_guardband = lat_guardband
 PART_INST_guardband = u_guardband
 
 # Units whose ports or tables follow the build's domain counts
-BUILD_PARTS = sync_vreg sync_pll thr_tree estimator regs regs_tables regs_direct regs_evt \
+BUILD_PARTS = sync_vreg sync_pll thr_tree estimator est_leak regs regs_tables regs_direct regs_evt \
   regs_alloc_domain regs_alloc_bound regs_alloc_price regs_gb
 PART_MODULE_sync_vreg = lat_sync
 PART_INST_sync_vreg = u_sync_vreg
@@ -39,6 +39,9 @@ PART_MODULE_thr_tree = lat_thr_tree
 PART_INST_thr_tree = u_thr_tree
 PART_MODULE_estimator = lat_estimator
 PART_INST_estimator = u_estimator
+PART_CUT_estimator = u_leak
+PART_MODULE_est_leak = lat_est_leak
+PART_INST_est_leak = u_estimator.u_leak
 PART_MODULE_regs = lat_regs
 PART_INST_regs = u_regs
 # The register block's settings outputs need more edge than its cells give,
