@@ -22,6 +22,10 @@ module lat_dvfs_core
     input logic                  i_target_valid,
     input pstate_t [NVD*FPV-1:0] i_target,
 
+    // Guardband levels decided at the boundary and GB_STEP
+    input gb_level_t [NVD-1:0] i_gb_level,
+    input gb_step_t            i_gb_step,
+
     // Regulators
     output logic   [NVD-1:0] o_vreg_req,
     output vcode_t [NVD-1:0] o_vreg_code,
@@ -38,16 +42,30 @@ module lat_dvfs_core
     input  logic    [NVD*FPV-1:0] i_ps_gnt,
 
     // Status
-    output vrep_t   [    NVD-1:0] o_vrep,
-    output pstate_t [    NVD-1:0] o_vidx,
-    output pstate_t [NVD*FPV-1:0] o_fidx,
-    output logic    [    NVD-1:0] o_vreg_err,
-    output logic    [NVD*FPV-1:0] o_pll_err,
-    output logic                  o_busy,
-    output logic                  o_ack_unexpected
+    output vrep_t     [    NVD-1:0] o_vrep,
+    output pstate_t   [    NVD-1:0] o_vidx,
+    output gb_level_t [    NVD-1:0] o_vlevel,
+    output pstate_t   [NVD*FPV-1:0] o_fidx,
+    output logic      [    NVD-1:0] o_vreg_err,
+    output logic      [NVD*FPV-1:0] o_pll_err,
+    output logic                    o_busy,
+    output logic                    o_ack_unexpected
 );
 
   localparam int NFD = NVD * FPV;
+  localparam int OFFSET_W = $bits(gb_step_t) + 2;
+
+  // Guardband offset of every level
+  logic [GB_LEVELS-1:0][OFFSET_W-1:0] gb_offset_r;
+
+  // Multiply GB_STEP by every level ahead of the starts
+  // The products come from flops, so a start adds only a select and one add. GB_STEP is written
+  // only while the sequencer is disabled and idle, so the cycle of delay never reaches a move.
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < GB_LEVELS; l++) begin
+      gb_offset_r[l] <= OFFSET_W'($unsigned(l)) * OFFSET_W'(i_gb_step);
+    end
+  end
 
   // Regulator to PLL links
   fcode_t  [NVD-1:0] ceiling;
@@ -69,32 +87,38 @@ module lat_dvfs_core
 
   for (genvar d = 0; d < NVD; d++) begin : g_vdom
     lat_dvfs_vdom #(
-        .FPV(FPV)
+        .FPV     (FPV),
+        .OFFSET_W(OFFSET_W)
     ) u_vdom (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_enable     (i_cfg.enable),
-        .i_vf         (i_cfg.vf),
-        .i_boot_pstate(i_cfg.boot_pstate),
-        .i_timeout    (i_cfg.vreg_timeout),
-        .i_gap        (i_cfg.req_gap),
-        .i_epoch_start(i_epoch_start),
-        .i_epoch_cycle(i_epoch_cycle),
-        .i_target     (ftarget[d*FPV+:FPV]),
-        .i_fhb        (fhb[d*FPV+:FPV]),
-        .i_fboot      (fboot[d*FPV+:FPV]),
-        .o_ceiling    (ceiling[d]),
-        .o_normal     (vnormal[d]),
-        .o_start      (vstart[d]),
-        .i_err_clr    (i_vreg_err_clr[d]),
-        .o_err        (o_vreg_err[d]),
-        .o_busy       (vbusy[d]),
-        .o_unexpected (vunexpected[d]),
-        .o_req        (o_vreg_req[d]),
-        .o_code       (o_vreg_code[d]),
-        .i_ack        (i_vreg_ack[d]),
-        .o_vidx       (o_vidx[d]),
-        .o_vrep       (o_vrep[d])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_enable      (i_cfg.enable),
+        .i_vf          (i_cfg.vf),
+        .i_boot_pstate (i_cfg.boot_pstate),
+        .i_timeout     (i_cfg.vreg_timeout),
+        .i_gap         (i_cfg.req_gap),
+        .i_gb_step     (i_gb_step),
+        .i_gb_offset   (gb_offset_r),
+        .i_epoch_start (i_epoch_start),
+        .i_epoch_cycle (i_epoch_cycle),
+        .i_target_valid(i_target_valid),
+        .i_gb_level    (i_gb_level[d]),
+        .i_target      (ftarget[d*FPV+:FPV]),
+        .i_fhb         (fhb[d*FPV+:FPV]),
+        .i_fboot       (fboot[d*FPV+:FPV]),
+        .o_ceiling     (ceiling[d]),
+        .o_normal      (vnormal[d]),
+        .o_start       (vstart[d]),
+        .i_err_clr     (i_vreg_err_clr[d]),
+        .o_err         (o_vreg_err[d]),
+        .o_busy        (vbusy[d]),
+        .o_unexpected  (vunexpected[d]),
+        .o_req         (o_vreg_req[d]),
+        .o_code        (o_vreg_code[d]),
+        .i_ack         (i_vreg_ack[d]),
+        .o_vidx        (o_vidx[d]),
+        .o_vlevel      (o_vlevel[d]),
+        .o_vrep        (o_vrep[d])
     );
   end
 

@@ -19,6 +19,10 @@ module lat_dvfs_rail
     input logic             i_target_valid,
     input pstate_t [NA-1:0] i_target,
 
+    // Guardband levels decided at the boundary and GB_STEP
+    input gb_level_t [NV-1:0] i_gb_level,
+    input gb_step_t           i_gb_step,
+
     // Regulators
     output logic   [NV-1:0] o_vreg_req,
     output vcode_t [NV-1:0] o_vreg_code,
@@ -35,13 +39,14 @@ module lat_dvfs_rail
     input  logic    [NF-1:0] i_ps_gnt,
 
     // Status
-    output vrep_t   [NV-1:0] o_vrep,
-    output pstate_t [NV-1:0] o_vidx,
-    output pstate_t [NF-1:0] o_fidx,
-    output logic    [NV-1:0] o_vreg_err,
-    output logic    [NF-1:0] o_pll_err,
-    output logic             o_busy,
-    output logic             o_ack_unexpected
+    output vrep_t     [NV-1:0] o_vrep,
+    output pstate_t   [NV-1:0] o_vidx,
+    output gb_level_t [NV-1:0] o_vlevel,
+    output pstate_t   [NF-1:0] o_fidx,
+    output logic      [NV-1:0] o_vreg_err,
+    output logic      [NF-1:0] o_pll_err,
+    output logic               o_busy,
+    output logic               o_ack_unexpected
 );
 
   lat_dvfs_core #(
@@ -58,6 +63,8 @@ module lat_dvfs_rail
       .i_pll_err_clr   (i_pll_err_clr),
       .i_target_valid  (i_target_valid),
       .i_target        (i_target),
+      .i_gb_level      (i_gb_level),
+      .i_gb_step       (i_gb_step),
       .o_vreg_req      (o_vreg_req),
       .o_vreg_code     (o_vreg_code),
       .i_vreg_ack      (i_vreg_ack),
@@ -69,6 +76,7 @@ module lat_dvfs_rail
       .i_ps_gnt        (i_ps_gnt),
       .o_vrep          (o_vrep),
       .o_vidx          (o_vidx),
+      .o_vlevel        (o_vlevel),
       .o_fidx          (o_fidx),
       .o_vreg_err      (o_vreg_err),
       .o_pll_err       (o_pll_err),

@@ -2,7 +2,8 @@
 module lat_dvfs_vdom
   import lat_pkg::*;
 #(
-    parameter int FPV = 4
+    parameter int FPV      = 4,
+    parameter int OFFSET_W = $bits(gb_step_t) + 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -13,10 +14,18 @@ module lat_dvfs_vdom
     input pstate_t                 i_boot_pstate,
     input logic      [       15:0] i_timeout,
     input logic      [       15:0] i_gap,
+    input gb_step_t                i_gb_step,
+
+    // Guardband offset of every level, level times GB_STEP
+    input logic [GB_LEVELS-1:0][OFFSET_W-1:0] i_gb_offset,
 
     // Epoch position
     input logic         i_epoch_start,
     input epoch_cycle_t i_epoch_cycle,
+
+    // Level target, loaded with the allocator targets
+    input logic      i_target_valid,
+    input gb_level_t i_gb_level,
 
     // Frequency domains on this regulator
     input  pstate_t [FPV-1:0] i_target,
@@ -37,9 +46,10 @@ module lat_dvfs_vdom
     output vcode_t o_code,
     input  logic   i_ack,
 
-    // Acknowledged index and epoch report
-    output pstate_t o_vidx,
-    output vrep_t   o_vrep
+    // Acknowledged index, level and epoch report
+    output pstate_t   o_vidx,
+    output gb_level_t o_vlevel,
+    output vrep_t     o_vrep
 );
 
   localparam epoch_span_t NO_CHANGE = epoch_span_t'(EPOCH_CYCLES);
@@ -54,6 +64,9 @@ module lat_dvfs_vdom
   pstate_t     vlb_r;
   pstate_t     vidx_r;
   pstate_t     req_idx_r;
+  gb_level_t   level_target_r;
+  gb_level_t   req_level_r;
+  gb_level_t   vlevel_r;
   vcode_t      vcode_acked_r;
   logic        ack_seen_r;
   logic        hold_r;
@@ -62,8 +75,11 @@ module lat_dvfs_vdom
   // Epoch report
   pstate_t     start_idx_r;
   pstate_t     vidx_prev_r;
+  gb_level_t   start_level_r;
+  gb_level_t   vlevel_prev_r;
   vcode_t      vcode_prev_r;
   vcode_t      vcode_now;
+  logic        pair_moved;
   logic        changed_r;
   epoch_span_t change_at_r;
   vrep_t       vrep_r;
@@ -71,6 +87,7 @@ module lat_dvfs_vdom
   // Request choice
   pstate_t     vtarget;
   pstate_t     want_idx;
+  gb_level_t   want_level;
   fcode_t      want_fcode;
   logic        boot_fits;
   logic        zero_fits;
@@ -128,6 +145,16 @@ module lat_dvfs_vdom
 
   assign want_fcode = i_vf[want_idx].fcode;
 
+  // Repeat the level of the failed move in a recovery, otherwise take the level target
+  assign want_level = fresh ? req_level_r : level_target_r;
+
+  // Add the guardband to the table code and saturate
+  logic   [8:0] code_sum;
+  vcode_t       want_code;
+
+  assign code_sum  = {1'b0, i_vf[want_idx].vcode} + 9'(i_gb_offset[want_level]);
+  assign want_code = code_sum[8] ? '1 : code_sum[7:0];
+
   // Boot after every PLL, refresh after a clear, otherwise follow the target
   always_comb begin
     if (boot_r) begin
@@ -135,7 +162,7 @@ module lat_dvfs_vdom
     end else if (fresh) begin
       want = 1'b1;
     end else begin
-      want = vtarget != vidx_r;
+      want = (vtarget != vidx_r) || (level_target_r != vlevel_r);
     end
   end
 
@@ -143,19 +170,28 @@ module lat_dvfs_vdom
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      boot_r        <= 1'b1;
-      known_r       <= 1'b0;
-      vlb_r         <= '0;
-      vidx_r        <= '0;
-      req_idx_r     <= '0;
-      vcode_acked_r <= '0;
-      ack_seen_r    <= 1'b0;
-      hold_r        <= 1'b0;
-      pend_fcode_r  <= '1;
+      boot_r         <= 1'b1;
+      known_r        <= 1'b0;
+      vlb_r          <= '0;
+      vidx_r         <= '0;
+      req_idx_r      <= '0;
+      level_target_r <= '0;
+      req_level_r    <= '0;
+      vlevel_r       <= '0;
+      vcode_acked_r  <= '0;
+      ack_seen_r     <= 1'b0;
+      hold_r         <= 1'b0;
+      pend_fcode_r   <= '1;
     end else begin
+      // Load the level target with the index targets
+      if (i_target_valid) begin
+        level_target_r <= i_gb_level;
+      end
+
       // Widen the low bound and fold the new frequency into the ceiling at a start
       if (start) begin
         req_idx_r    <= want_idx;
+        req_level_r  <= want_level;
         pend_fcode_r <= (want_fcode < o_ceiling) ? want_fcode : o_ceiling;
         if (want_idx < vlb_r) begin
           vlb_r <= want_idx;
@@ -168,6 +204,7 @@ module lat_dvfs_vdom
       if (hs_acked) begin
         vlb_r         <= req_idx_r;
         vidx_r        <= req_idx_r;
+        vlevel_r      <= req_level_r;
         vcode_acked_r <= o_code;
         ack_seen_r    <= 1'b1;
         boot_r        <= 1'b0;
@@ -188,17 +225,20 @@ module lat_dvfs_vdom
     end
   end
 
-  // Track the first change of the acknowledged index in each epoch
-  assign vcode_now = ack_seen_r ? vcode_acked_r : i_vf[0].vcode;
+  // Track the first change of the acknowledged pair in each epoch
+  assign vcode_now  = ack_seen_r ? vcode_acked_r : i_vf[0].vcode;
+  assign pair_moved = (vidx_r != vidx_prev_r) || (vlevel_r != vlevel_prev_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      start_idx_r  <= '0;
-      vidx_prev_r  <= '0;
-      vcode_prev_r <= '0;
-      changed_r    <= 1'b0;
-      change_at_r  <= NO_CHANGE;
-      vrep_r       <= '{
+      start_idx_r   <= '0;
+      vidx_prev_r   <= '0;
+      start_level_r <= '0;
+      vlevel_prev_r <= '0;
+      vcode_prev_r  <= '0;
+      changed_r     <= 1'b0;
+      change_at_r   <= NO_CHANGE;
+      vrep_r        <= '{
           old_idx: '0,
           new_idx: '0,
           old_level: '0,
@@ -207,18 +247,20 @@ module lat_dvfs_vdom
           vcode: '0
       };
     end else begin
-      vidx_prev_r  <= vidx_r;
-      vcode_prev_r <= vcode_now;
+      vidx_prev_r   <= vidx_r;
+      vlevel_prev_r <= vlevel_r;
+      vcode_prev_r  <= vcode_now;
       if (i_epoch_start) begin
-        vrep_r.old_idx <= start_idx_r;
-        vrep_r.new_idx <= vidx_prev_r;
-        vrep_r.n_old   <= changed_r ? change_at_r : NO_CHANGE;
-        vrep_r.vcode   <= vcode_prev_r;
-        vrep_r.old_level <= '0;
-        vrep_r.new_level <= '0;
-        start_idx_r    <= vidx_r;
-        changed_r      <= 1'b0;
-      end else if (!changed_r && (vidx_r != vidx_prev_r)) begin
+        vrep_r.old_idx   <= start_idx_r;
+        vrep_r.new_idx   <= vidx_prev_r;
+        vrep_r.n_old     <= changed_r ? change_at_r : NO_CHANGE;
+        vrep_r.vcode     <= vcode_prev_r;
+        vrep_r.old_level <= start_level_r;
+        vrep_r.new_level <= vlevel_prev_r;
+        start_idx_r      <= vidx_r;
+        start_level_r    <= vlevel_r;
+        changed_r        <= 1'b0;
+      end else if (!changed_r && pair_moved) begin
         changed_r   <= 1'b1;
         change_at_r <= epoch_span_t'(i_epoch_cycle);
       end
@@ -235,7 +277,7 @@ module lat_dvfs_vdom
       .i_timeout   (i_timeout),
       .i_gap       (i_gap),
       .i_start     (start),
-      .i_code      (i_vf[want_idx].vcode),
+      .i_code      (want_code),
       .i_err_clr   (i_err_clr),
       .o_idle      (hs_idle),
       .o_busy      (hs_busy),
@@ -254,6 +296,7 @@ module lat_dvfs_vdom
   assign o_err     = hs_err;
   assign o_busy    = hs_busy;
   assign o_vidx    = vidx_r;
+  assign o_vlevel  = vlevel_r;
   assign o_vrep    = vrep_r;
 
   // Assertions
@@ -266,14 +309,13 @@ module lat_dvfs_vdom
   a_vlb_below_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vlb_r <= req_idx_r);
 
-  // At most one change of the acknowledged index per epoch
+  // At most one change of the acknowledged pair per epoch
   a_one_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      changed_r && !i_epoch_start |-> vidx_r == vidx_prev_r);
+      changed_r && !i_epoch_start |-> !pair_moved);
 
   a_no_change_after_boundary_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_epoch_start && (vidx_r != vidx_prev_r) |-> hold_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_epoch_start && pair_moved |-> hold_r);
 
   // Ceiling never falls at an acknowledge, whatever the table
   a_ceiling_kept_at_ack :
@@ -294,6 +336,18 @@ module lat_dvfs_vdom
   a_boot_starts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       boot_r && i_enable && hs_idle && !(|i_fboot) && zero_fits |-> start);
+
+  // Compute a guardband code straight from GB_STEP
+  function automatic vcode_t guard_code(vcode_t vcode, gb_level_t level, gb_step_t step);
+    int sum;
+    sum = int'(vcode) + int'(level) * int'(step);
+    guard_code = (sum > 255) ? 8'hFF : vcode_t'(sum);
+  endfunction
+
+  // Regulator code is the table code of its move plus the move's guardband, saturated
+  a_move_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req |-> o_code == guard_code(i_vf[req_idx_r].vcode, req_level_r, i_gb_step));
 
   // Boot request above P-state 0 only when every PLL fits it
   a_boot_choice :
