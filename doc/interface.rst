@@ -2565,6 +2565,12 @@ Every machine uses the same timed four-phase handshake engine for its port,
 so the handshake rules below apply to regulators and PLLs alike, with
 ``vreg_timeout`` for regulators and ``pll_timeout`` for PLLs.
 
+Each regulator also carries the guardband level of its voltage domain. A
+voltage move takes an index and a level, and its code is the guardband code
+of the two (see Voltage-guardband adaptation). The safe bounds stay in
+P-state index space, because the guardband only raises a code above the
+table voltage of its index.
+
 Ports
 ~~~~~
 
@@ -2594,6 +2600,15 @@ constants.
      - in
      - 1, NF x 4
      - P-state target per frequency domain, loaded when valid is high
+   * - ``i_gb_level``
+     - in
+     - NV x 2
+     - Guardband level per voltage domain (``o_dom_level`` of the guardband
+       unit), loaded with the targets
+   * - ``i_gb_step``
+     - in
+     - 5
+     - ``GB_STEP``, voltage codes per level
    * - ``o_vreg_req``, ``o_vreg_code``
      - out
      - NV, NV x 8
@@ -2622,6 +2637,10 @@ constants.
      - out
      - NV x 4, NF x 4
      - Acknowledged voltage index per regulator, locked P-state per PLL
+   * - ``o_vlevel``
+     - out
+     - NV x 2
+     - Acknowledged guardband level per regulator
    * - ``o_vreg_err``, ``o_pll_err``
      - out
      - NV, NF
@@ -2795,9 +2814,10 @@ frequency high bound ``fhb[f]``, a frequency code. The ceiling of regulator
      - unchanged
      - unchanged
 
-The code of a request is latched when it starts (``vf[q].vcode`` or
-``vf[q].fcode`` read in that cycle), and the pending code takes the ceiling
-and ``vf[q].fcode`` of that cycle. The pending code therefore holds the
+The code of a request is latched when it starts (the guardband code of the
+move for a regulator, see Guardband level, and ``vf[q].fcode`` for a PLL,
+read in that cycle), and the pending code takes the ceiling and
+``vf[q].fcode`` of that cycle. The pending code therefore holds the
 lowest frequency of the acknowledged voltage and of every voltage requested
 since. A bound that was widened by a request is tightened only when a code is
 acknowledged, so a withdrawn or abandoned request keeps counting until a
@@ -2823,6 +2843,9 @@ In the full design ``i_target_valid`` is the allocator's ``o_valid``, so new
 targets are used from epoch cycle 646, and a request that one of them starts
 raises ``o_vreg_req`` or ``o_pll_req`` in epoch cycle 647 at the earliest.
 The voltage target of regulator ``d`` is the highest ``T[f]`` of its PLLs.
+The level target ``LT[d]`` of regulator ``d`` is ``i_gb_level[d]`` as loaded
+in the same cycles as the targets, and is used from the next cycle in the
+same way. It is 0 until the first load after reset.
 
 Starting a request
 ~~~~~~~~~~~~~~~~~~
@@ -2846,7 +2869,8 @@ the registers of that cycle.
      - None more
    * - Normal
      - voltage target
-     - ``q`` differs from ``o_vidx[d]``
+     - ``q`` differs from ``o_vidx[d]``, or ``LT[d]`` differs from
+       ``o_vlevel[d]``
 
 and in every mode also when every PLL of ``d`` has ``fhb[f] <= vf[q].fcode``
 (the request fits) and the regulator is not holding after a change. A
@@ -2855,9 +2879,9 @@ voltage report), and it blocks every start of ``d`` up to and including
 epoch cycle 1023 of the epoch that contains ``t+1``. A start is possible
 again from epoch cycle 0 of the next epoch. An acknowledge seen in epoch
 cycle 1023 therefore blocks the whole of the following epoch. Counted by the
-cycle in which they take effect, each epoch has at most one change of
-``o_vidx[d]``. The retry of a handshake in flight is not a start and is not
-blocked.
+cycle in which they take effect, each epoch has at most one change of the
+pair (``o_vidx[d]``, ``o_vlevel[d]``). The retry of a handshake in flight is
+not a start and is not blocked.
 
 .. list-table:: PLL ``f`` on regulator ``d`` starts a request to index ``q`` when
    :header-rows: 1
@@ -2914,6 +2938,69 @@ table rewrite that breaks the rule given under Enable, busy and errors can
 lower the ceiling below a locked PLL, which then runs above it until its
 next lock.
 
+Guardband level
+~~~~~~~~~~~~~~~
+
+Every regulator start is a move with an index ``q``, given under Starting a
+request, and a level ``L``. The code of the move is the guardband code of
+``q`` and ``L``, with ``vf`` read in the start cycle and ``i_gb_step`` read
+in the cycle before it, because the sequencer multiplies the step by every
+level in a register. The write rule of ``GB_STEP`` keeps that cycle out of
+every move. The code is loaded into the engine at the start and stays there
+through the handshake, its timeout and its retry, and ``o_vreg_code`` keeps
+it while the domain is in error and until the next start.
+
+.. list-table:: Level of a move of regulator ``d``
+   :header-rows: 1
+
+   * - Mode
+     - ``L``
+   * - Boot
+     - ``LT[d]``
+   * - Fresh
+     - The level of the last move started, which is the move that ended in
+       the error, or 0 if no move has started since reset
+   * - Normal
+     - ``LT[d]``
+
+In normal mode a move is wanted when the voltage target or the level target
+differs from the acknowledged pair. A level change alone therefore starts a
+move to the same index, which only raises or lowers the code. Such a move
+always fits, because its index and the ceiling do not change. A level
+change and a P-state change that load together make one move with the new
+index and level. With ``i_gb_step`` at 0 a level-only move requests the
+table code again and is still made, so ``o_vlevel`` follows the level. A
+change of ``GB_STEP`` alone starts no move, and the new step enters the code
+of the next move.
+
+When the regulator acknowledges a move, ``o_vlevel[d]`` takes its level in
+the next cycle, together with ``o_vidx[d]``. ``o_vlevel`` resets to 0. The
+hold after an acknowledge until the end of its epoch applies to every move,
+a level-only move included.
+
+In the full design the levels decided at an epoch boundary load with the
+allocator's targets in epoch cycle 645. A regulator that is idle, not
+holding after a change and not in error then starts its move in epoch cycle
+646, and its request rises in epoch cycle 647. A new level never changes a
+move that has already started.
+
+.. list-table:: Level target changed while regulator ``d`` is busy
+   :header-rows: 1
+
+   * - State of ``d``
+     - Outcome
+   * - Move in flight (Rise, Fall or the Low phase after its start)
+     - The move keeps its code and, when acknowledged, sets its own level.
+       The new level starts a move after the hold, from epoch cycle 0 of the
+       next epoch at the earliest
+   * - Retry after a first timeout (Gap, Low or Rise)
+     - The retry raises the same code. An acknowledge sets the level of the
+       move, and a second timeout puts the domain in error
+   * - Error
+     - Nothing starts. After the clear, the fresh move goes to ``vlb[d]`` at
+       the level of the failed move. Once it is acknowledged the domain is in
+       normal mode and moves to the voltage target at ``LT[d]`` after the hold
+
 Cycle timing
 ~~~~~~~~~~~~
 
@@ -2926,11 +3013,13 @@ ports in ``t+1``. The common paths are these.
    * - Event in cycle ``t``
      - Result
    * - ``i_target_valid`` high
-     - New target used from ``t+1``, so a request can rise in ``t+2``
+     - New target and level target used from ``t+1``, so a request can rise
+       in ``t+2``
    * - A request starts with the acknowledge low
      - Request high and code valid from ``t+1``
    * - Regulator acknowledge seen
-     - ``o_vidx`` and the ceiling change in ``t+1``, request low in ``t+1``, a
+     - ``o_vidx``, ``o_vlevel`` and the ceiling change in ``t+1``, request low
+       in ``t+1``, a
        PLL raise that this allows starts in ``t+1`` and rises in ``t+2``
    * - PLL acknowledge seen
      - ``o_fidx`` changes and ``o_ps_req`` rises in ``t+1``, request low in
@@ -2973,20 +3062,27 @@ holds until the next one. It describes the epoch that has just ended.
      - ``o_vidx[d]`` in epoch cycle 0 of the ended epoch
    * - ``new_idx``
      - ``o_vidx[d]`` in epoch cycle 1023 of the ended epoch
+   * - ``old_level``
+     - ``o_vlevel[d]`` in epoch cycle 0 of the ended epoch
+   * - ``new_level``
+     - ``o_vlevel[d]`` in epoch cycle 1023 of the ended epoch
    * - ``n_old``
      - The first epoch cycle ``k`` from 1 to 1023 of the ended epoch in which
-       ``o_vidx[d]`` differs from its value in cycle ``k-1``, or 1024 if
-       there is none. It is the number of cycles at ``old_idx``
+       the pair (``o_vidx[d]``, ``o_vlevel[d]``) differs from its value in
+       cycle ``k-1``, or 1024 if there is none. It is the number of cycles
+       at the old pair
    * - ``vcode``
      - The last acknowledged voltage code of ``d`` in epoch cycle 1023 of
-       the ended epoch, or ``vf[0].vcode`` of that cycle if none was
-       acknowledged since reset
+       the ended epoch, guardband included, or ``vf[0].vcode`` of that cycle
+       if none was acknowledged since reset
 
 An acknowledge seen in cycle ``t`` takes effect in ``t+1``, three cycles
 after the acknowledge was first high at the device port. A change that takes
-effect in epoch cycle 0 belongs to the epoch that it starts. The report
-loaded in the first cycle after reset is ``{0, 0, 1024, 0}`` (the ended
-"epoch" is the reset), and it is also the reset value.
+effect in epoch cycle 0 belongs to the epoch that it starts. An
+acknowledge of a move to the pair already acknowledged (a recovery, for
+example) changes no field. The report loaded in the first cycle after reset
+is ``{0, 0, 0, 0, 1024, 0}`` (the ended "epoch" is the reset), and it is
+also the reset value.
 
 Enable, busy and errors
 ~~~~~~~~~~~~~~~~~~~~~~~
