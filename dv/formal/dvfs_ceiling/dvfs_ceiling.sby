@@ -3,9 +3,14 @@
 # vlb and pend kept by the table of safe bounds. A table write is taken only
 # under the DVFS_VF rule (enable low, core not busy, no domain error flag) and
 # may carry any codes, falling ones included. Targets, acknowledges, clears,
-# grants, enable, reset, the epoch position and the boot P-state are free. The
-# timeouts are 3 (regulator) and 2 (PLL) cycles with a gap of 2. The shapes
-# are those of the frequency proof.
+# grants, enable, reset, the epoch position, the boot P-state and the
+# guardband levels are free, and GB_STEP is any value that changes only while
+# the enable is low and the core is not busy. Every regulator request also
+# carries min(255, vf[q].vcode + L * GB_STEP) of its move's index q and level
+# L, which the wrapper follows from the level target, the mode at the ports
+# and the start, and keeps it while the request is high. The timeouts are 3
+# (regulator) and 2 (PLL) cycles with a gap of 2. The shapes are those of the
+# frequency proof.
 # variants: rail ivr
 # rail tasks: rail rail_nvd2
 # ivr tasks: ivr ivr_fpv2

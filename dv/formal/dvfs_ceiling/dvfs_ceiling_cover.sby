@@ -1,7 +1,9 @@
 # Reachability of the ceiling proof: each PLL locks under a falling table and
 # after a taken table that puts its regulator's ceiling below the PLL's high
-# bound, each PLL requests while the pending code sets the ceiling, and each
-# regulator acknowledges under a falling table with a PLL locked.
+# bound, each PLL requests while the pending code sets the ceiling, each
+# regulator acknowledges under a falling table with a PLL locked, requests a
+# saturated guardband code and is acknowledged in a recovery whose level
+# differs from its level target.
 # variants: rail ivr
 # rail tasks: rail rail_nvd2
 # ivr tasks: ivr ivr_fpv2

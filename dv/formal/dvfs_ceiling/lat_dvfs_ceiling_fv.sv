@@ -23,6 +23,10 @@ module lat_dvfs_ceiling_fv
     input logic                             i_target_valid,
     input pstate_t      [NVD_FV*FPV_FV-1:0] i_target,
 
+    // Free guardband levels, and GB_STEP held while enabled or busy
+    input gb_level_t [NVD_FV-1:0] i_gb_level,
+    input gb_step_t               i_gb_step,
+
     // Free devices, clears and grants
     input logic [       NVD_FV-1:0] i_vreg_ack,
     input logic [NVD_FV*FPV_FV-1:0] i_pll_ack,
@@ -41,6 +45,7 @@ module lat_dvfs_ceiling_fv
   logic rst_n;
   vf_entry_t [NPSTATE-1:0] vf_r;
   pstate_t boot_pstate_r;
+  gb_step_t gb_step_r;
   dvfs_cfg_t cfg;
 
   // Table writes as the register block answers them
@@ -67,6 +72,15 @@ module lat_dvfs_ceiling_fv
   fcode_t  [NVD_FV-1:0] pend_r;
   pstate_t [NVD_FV-1:0] req_idx_r;
   fcode_t  [NVD_FV-1:0] ceiling;
+
+  // Guardband of each regulator's move as the specification gives it
+  gb_level_t [NVD_FV-1:0] level_target_r;
+  gb_level_t [NVD_FV-1:0] move_level_r;
+  logic      [NVD_FV-1:0] boot_r;
+  logic      [NVD_FV-1:0] normal_r;
+  vcode_t    [NVD_FV-1:0] move_code;
+  logic      [NVD_FV-1:0] vreg_req_q;
+  vcode_t    [NVD_FV-1:0] vreg_code_q;
 
   // Engine states and held requests
   logic [2:0] vstate [NVD_FV];
@@ -106,6 +120,11 @@ module lat_dvfs_ceiling_fv
     end
   end
 
+  // Keep the last GB_STEP, which may change only while disabled and idle
+  always_ff @(posedge i_clk) begin
+    gb_step_r <= i_gb_step;
+  end
+
   always_comb begin
     cfg              = '0;
     cfg.enable       = i_enable;
@@ -130,6 +149,8 @@ module lat_dvfs_ceiling_fv
       .i_pll_err_clr   (i_pll_err_clr),
       .i_target_valid  (i_target_valid),
       .i_target        (i_target),
+      .i_gb_level      (i_gb_level),
+      .i_gb_step       (i_gb_step),
       .o_vreg_req      (vreg_req),
       .o_vreg_code     (vreg_code),
       .i_vreg_ack      (i_vreg_ack),
@@ -141,6 +162,7 @@ module lat_dvfs_ceiling_fv
       .i_ps_gnt        (i_ps_gnt),
       .o_vrep          (vrep),
       .o_vidx          (vidx),
+      .o_vlevel        (),
       .o_fidx          (fidx),
       .o_vreg_err      (vreg_err),
       .o_pll_err       (pll_err),
@@ -181,6 +203,57 @@ module lat_dvfs_ceiling_fv
         vlb_r[d]  <= req_idx_r[d];
         pend_r[d] <= '1;
       end
+    end
+  end
+
+  // Environment: GB_STEP written only while the sequencer is disabled and idle
+  always_comb begin
+    if (init_r && (i_enable || busy)) begin
+      assume (i_gb_step == gb_step_r);
+    end
+  end
+
+  // Follow each regulator's level target, mode and the level of its move
+  // The level target loads with the index targets. A start in fresh mode, after an error, repeats
+  // the level of the move before it, and any other start takes the level target. The mode follows
+  // the acknowledges and error flags at the ports.
+  for (genvar d = 0; d < NVD_FV; d++) begin : g_level
+    logic fresh;
+
+    assign fresh = !boot_r[d] && !normal_r[d];
+
+    always_ff @(posedge i_clk) begin
+      if (!rst_n) begin
+        level_target_r[d] <= '0;
+        move_level_r[d]   <= '0;
+        boot_r[d]         <= 1'b1;
+        normal_r[d]       <= 1'b0;
+        vreg_req_q[d]     <= 1'b0;
+        vreg_code_q[d]    <= '0;
+      end else begin
+        if (i_target_valid) begin
+          level_target_r[d] <= i_gb_level[d];
+        end
+        if (u_core.vstart[d] && !fresh) begin
+          move_level_r[d] <= level_target_r[d];
+        end
+        if (vreg_req[d] && i_vreg_ack[d]) begin
+          boot_r[d]   <= 1'b0;
+          normal_r[d] <= 1'b1;
+        end else if (vreg_err[d]) begin
+          boot_r[d]   <= 1'b0;
+          normal_r[d] <= 1'b0;
+        end
+        vreg_req_q[d]  <= vreg_req[d];
+        vreg_code_q[d] <= vreg_code[d];
+      end
+    end
+
+    // Add the move's guardband to the table code of its index, saturated at 255
+    always_comb begin
+      logic [8:0] sum;
+      sum = 9'(cfg.vf[req_idx_r[d]].vcode) + 9'(move_level_r[d]) * 9'(i_gb_step);
+      move_code[d] = (sum > 9'd255) ? 8'hFF : sum[7:0];
     end
   end
 
@@ -226,6 +299,20 @@ module lat_dvfs_ceiling_fv
         a_vlb_kept : assert (vlb_r[d] == u_core.g_vdom[d].u_vdom.vlb_r);
         a_pend_kept : assert (pend_r[d] == u_core.g_vdom[d].u_vdom.pend_fcode_r);
         a_req_idx_kept : assert (req_idx_r[d] == u_core.g_vdom[d].u_vdom.req_idx_r);
+
+        // Tie the level and mode records to the regulator's registers, for k-induction
+        a_level_target_kept :
+        assert (level_target_r[d] == u_core.g_vdom[d].u_vdom.level_target_r);
+        a_move_level_kept : assert (move_level_r[d] == u_core.g_vdom[d].u_vdom.req_level_r);
+        a_mode_kept :
+        assert ((boot_r[d] == u_core.g_vdom[d].u_vdom.boot_r)
+            && (normal_r[d] == u_core.g_vdom[d].u_vdom.known_r));
+        a_held_move_code : assert (!vheld[d] || (vreg_code[d] == move_code[d]));
+
+        // A requested code is its move's table code plus the move's guardband, and holds
+        a_move_code : assert (!vreg_req[d] || (vreg_code[d] == move_code[d]));
+        a_code_held :
+        assert (!(vreg_req[d] && vreg_req_q[d]) || (vreg_code[d] == vreg_code_q[d]));
         a_ceiling_port : assert (u_core.ceiling[d] == ceiling[d]);
 
         // Keep the engine in a state it can reach, for k-induction
@@ -285,6 +372,27 @@ module lat_dvfs_ceiling_fv
     c_request_pending :
     cover property (@(posedge i_clk) disable iff (!rst_n)
         pll_req[f] && (pend_r[f/FPV_FV] < cfg.vf[vlb_r[f/FPV_FV]].fcode));
+  end
+
+  // Keep the guardband offsets to the last GB_STEP, which k-induction needs as a fact
+  always_comb begin
+    if (init_r) begin
+      for (int l = 0; l < GB_LEVELS; l++) begin
+        assert (u_core.gb_offset_r[l] == 7'(l * gb_step_r));
+      end
+    end
+  end
+
+  // Reach a saturated request, and an acknowledged recovery whose level differs from the target
+  for (genvar d = 0; d < NVD_FV; d++) begin : g_level_cover
+    c_saturated :
+    cover property (@(posedge i_clk) disable iff (!rst_n)
+        vreg_req[d] && (vreg_code[d] == 8'hFF) && (cfg.vf[req_idx_r[d]].vcode != 8'hFF));
+
+    c_recovery_level :
+    cover property (@(posedge i_clk) disable iff (!rst_n)
+        vreg_req[d] && i_vreg_ack[d] && !boot_r[d] && !normal_r[d]
+        && (move_level_r[d] != level_target_r[d]));
   end
 
   // Reach a regulator acknowledge after a falling table taken with a PLL locked

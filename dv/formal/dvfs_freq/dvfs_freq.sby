@@ -14,7 +14,10 @@
 # value written after reset. The wrapper also follows each regulator's lowest
 # possible voltage from the ports, starting from vf[0].vcode at reset release,
 # and checks every PLL request and lock against the table frequency of that
-# voltage. The timeouts are 3 (regulator) and 2 (PLL) cycles with a gap of 2.
+# voltage, a guardband code counting as the highest row at or below it. The
+# guardband levels are free in every cycle, and GB_STEP is any value that
+# changes only while the enable is low and the core is not busy. The
+# timeouts are 3 (regulator) and 2 (PLL) cycles with a gap of 2.
 # variants: rail ivr
 # rail tasks: rail rail_nvd2
 # ivr tasks: ivr ivr_fpv2

@@ -23,6 +23,10 @@ module lat_dvfs_freq_fv
     input logic                                i_target_valid,
     input pstate_t      [NVD_FV*FPV_FV-1:0]    i_target,
 
+    // Free guardband levels, and GB_STEP held while enabled or busy
+    input gb_level_t [NVD_FV-1:0] i_gb_level,
+    input gb_step_t               i_gb_step,
+
     // Free devices, clears and grants
     input logic [       NVD_FV-1:0] i_vreg_ack,
     input logic [NVD_FV*FPV_FV-1:0] i_pll_ack,
@@ -32,11 +36,14 @@ module lat_dvfs_freq_fv
 );
 
   localparam int NFD = NVD_FV * FPV_FV;
+  localparam logic [2:0] HS_IDLE = 3'd2;
+  localparam logic [2:0] HS_ERR = 3'd5;
 
   logic init_r = 1'b0;
   logic rst_n;
   fcode_t [NPSTATE-1:0] fcode_r;
   pstate_t boot_pstate_r;
+  gb_step_t gb_step_r;
   dvfs_cfg_t cfg;
 
   // Table writes as the register block answers them
@@ -67,6 +74,7 @@ module lat_dvfs_freq_fv
   logic    [NVD_FV-1:0] normal_r;
   pstate_t [NVD_FV-1:0] vlow_r;
   pstate_t [NVD_FV-1:0] vlow;
+  pstate_t [NVD_FV-1:0] code_idx;
   logic   [   NFD-1:0] locked_r;
   fcode_t [   NFD-1:0] locked_code_r;
 
@@ -113,6 +121,11 @@ module lat_dvfs_freq_fv
     end
   end
 
+  // Keep the last GB_STEP, which may change only while disabled and idle
+  always_ff @(posedge i_clk) begin
+    gb_step_r <= i_gb_step;
+  end
+
   lat_dvfs_core #(
       .NVD    (NVD_FV),
       .FPV    (FPV_FV),
@@ -127,6 +140,8 @@ module lat_dvfs_freq_fv
       .i_pll_err_clr   (i_pll_err_clr),
       .i_target_valid  (i_target_valid),
       .i_target        (i_target),
+      .i_gb_level      (i_gb_level),
+      .i_gb_step       (i_gb_step),
       .o_vreg_req      (vreg_req),
       .o_vreg_code     (vreg_code),
       .i_vreg_ack      (i_vreg_ack),
@@ -138,6 +153,7 @@ module lat_dvfs_freq_fv
       .i_ps_gnt        (i_ps_gnt),
       .o_vrep          (vrep),
       .o_vidx          (vidx),
+      .o_vlevel        (),
       .o_fidx          (fidx),
       .o_vreg_err      (vreg_err),
       .o_pll_err       (pll_err),
@@ -184,16 +200,18 @@ module lat_dvfs_freq_fv
   // Track the lowest voltage each regulator may be at, as a table index
   // At reset release every regulator holds at least vf[0].vcode. A raised request counts only once
   // acknowledged, and a lower one counts from its rise, because the device may move before it
-  // acknowledges or be left part way when the request is withdrawn.
+  // acknowledges or be left part way when the request is withdrawn. A code between two rows counts
+  // as the lower row, and a code above the last row as the last row.
   for (genvar d = 0; d < NVD_FV; d++) begin : g_vlow
-    assign vlow[d] = (vreg_req[d] && (pstate_t'(vreg_code[d] / 8) < vlow_r[d]))
-        ? pstate_t'(vreg_code[d] / 8) : vlow_r[d];
+    assign code_idx[d] = (vreg_code[d] >= vcode_t'(8 * (NPSTATE - 1)))
+        ? pstate_t'(NPSTATE - 1) : pstate_t'(vreg_code[d] / 8);
+    assign vlow[d] = (vreg_req[d] && (code_idx[d] < vlow_r[d])) ? code_idx[d] : vlow_r[d];
 
     always_ff @(posedge i_clk) begin
       if (!rst_n) begin
         vlow_r[d] <= '0;
       end else if (vreg_req[d] && i_vreg_ack[d]) begin
-        vlow_r[d] <= pstate_t'(vreg_code[d] / 8);
+        vlow_r[d] <= code_idx[d];
       end else begin
         vlow_r[d] <= vlow[d];
       end
@@ -215,6 +233,13 @@ module lat_dvfs_freq_fv
     end
   end
 
+  // Environment: GB_STEP written only while the sequencer is disabled and idle
+  always_comb begin
+    if (init_r && (i_enable || busy)) begin
+      assume (i_gb_step == gb_step_r);
+    end
+  end
+
   // Environment: frequency codes that do not decrease
   always_comb begin
     for (int q = 0; q < NPSTATE; q++) begin
@@ -232,6 +257,15 @@ module lat_dvfs_freq_fv
       if (init_r && vf_accept) begin
         assume (i_fcode[0] == fcode_r[0]);
         assume (u_core.fhb[f] <= i_fcode[u_core.g_vdom[f/FPV_FV].u_vdom.vlb_r]);
+      end
+    end
+  end
+
+  // Keep the guardband offsets to the last GB_STEP, which k-induction needs as a fact
+  always_comb begin
+    if (init_r) begin
+      for (int l = 0; l < GB_LEVELS; l++) begin
+        assert (u_core.gb_offset_r[l] == 7'(l * gb_step_r));
       end
     end
   end
@@ -258,10 +292,20 @@ module lat_dvfs_freq_fv
         a_vreq_rise : assert (vreg_req[d] == (u_core.g_vdom[d].u_vdom.u_hs.state_r == 3'd3));
         a_mode_record : assert (normal_r[d] == u_core.g_vdom[d].u_vdom.known_r);
 
-        // Tie the port voltage record to the low bound and the code to the requested index
+        // Keep the engine in a state it can reach, for k-induction
+        a_vhs_state : assert (u_core.g_vdom[d].u_vdom.u_hs.state_r <= HS_ERR);
+        a_vhs_idle :
+        assert (!((u_core.g_vdom[d].u_vdom.u_hs.state_r == HS_IDLE)
+            || (u_core.g_vdom[d].u_vdom.u_hs.state_r == HS_ERR))
+            || !u_core.g_vdom[d].u_vdom.u_hs.held_r);
+
+        // Tie the port voltage record to the low bound, and a requested or held code to the
+        // requested index and level, with no saturation below code 213
         a_vlow_record : assert (u_core.g_vdom[d].u_vdom.vlb_r <= vlow_r[d]);
         a_vcode_record :
-        assert (vreg_code[d] == vcode_t'(u_core.g_vdom[d].u_vdom.req_idx_r * 8));
+        assert (!(vreg_req[d] || u_core.g_vdom[d].u_vdom.u_hs.held_r)
+            || (vreg_code[d] == vcode_t'(u_core.g_vdom[d].u_vdom.req_idx_r * 8
+            + u_core.g_vdom[d].u_vdom.req_level_r * i_gb_step)));
       end
     end
   end

@@ -16,6 +16,7 @@ module tb_dvfs;
   localparam int FAULT_MISSING = 2;
   localparam int FAULT_STUCK = 3;
   localparam int FAULT_AFTER_WD = 4;
+  localparam int FAULT_SKIP = 5;
 
   // Clock, reset and timebase
   logic clk;
@@ -31,6 +32,8 @@ module tb_dvfs;
   logic [NF-1:0] pll_err_clr;
   logic target_valid;
   pstate_t [NA-1:0] target;
+  gb_level_t [NV-1:0] gb_level;
+  gb_step_t gb_step;
   logic [NV-1:0] vreg_req;
   vcode_t [NV-1:0] vreg_code;
   logic [NV-1:0] vreg_ack_sync;
@@ -42,6 +45,7 @@ module tb_dvfs;
   logic [NF-1:0] ps_gnt;
   vrep_t [NV-1:0] vrep;
   pstate_t [NV-1:0] vidx;
+  gb_level_t [NV-1:0] vlevel;
   pstate_t [NF-1:0] fidx;
   logic [NV-1:0] vreg_err;
   logic [NF-1:0] pll_err;
@@ -94,6 +98,7 @@ module tb_dvfs;
   int evidence[NP];
   int exp_idx[NP];
   longint last_rise[NP];
+  longint last_rise_tb[NP];
   longint last_fall[NP];
   longint last_ack[NP];
   longint err_rise_at[NP];
@@ -121,6 +126,20 @@ module tb_dvfs;
   longint reset_end;
   int unexpected_expect[$];
   int target_b[NA];
+  int level_b[NV];
+
+  // Guardband model: level targets, loaded targets and the move of each regulator
+  int lt_b[NV];
+  int tgt_ld[NA];
+  bit tgt_ld_valid;
+  bit boot_b[NV];
+  int vlevel_b[NV];
+  int move_q[NV];
+  int move_l[NV];
+  int move_code[NV];
+  int rep_start_level[NV];
+  int rep_prev_level[NV];
+  int level_starts;
   int ps_ptr;
   logic [NF-1:0] gnt_nxt;
   int clear_delay[NP];
@@ -133,6 +152,7 @@ module tb_dvfs;
   int total_unexpected;
   int total_ps;
   bit checks_on;
+  bit levels_on;
 
   // Generate the clock
   // The clock is kept in the bench, because wait_cycles counts the edge that clearing the
@@ -160,6 +180,8 @@ module tb_dvfs;
       .i_pll_err_clr   (pll_err_clr),
       .i_target_valid  (target_valid),
       .i_target        (target),
+      .i_gb_level      (gb_level),
+      .i_gb_step       (gb_step),
       .o_vreg_req      (vreg_req),
       .o_vreg_code     (vreg_code),
       .i_vreg_ack      (vreg_ack_sync),
@@ -171,6 +193,7 @@ module tb_dvfs;
       .i_ps_gnt        (ps_gnt),
       .o_vrep          (vrep),
       .o_vidx          (vidx),
+      .o_vlevel        (vlevel),
       .o_fidx          (fidx),
       .o_vreg_err      (vreg_err),
       .o_pll_err       (pll_err),
@@ -234,6 +257,23 @@ module tb_dvfs;
       if (int'(cfg.vf[q].vcode) <= volt && int'(cfg.vf[q].fcode) > best) begin
         best = int'(cfg.vf[q].fcode);
       end
+    end
+    return best;
+  endfunction
+
+  // Guardband code of a move, from the table and GB_STEP
+  function automatic int guard_code(int q, int level);
+    int sum;
+    sum = int'(cfg.vf[q].vcode) + level * int'(gb_step);
+    return (sum > 255) ? 255 : sum;
+  endfunction
+
+  // Voltage target of a regulator from the loaded targets
+  function automatic int vtarget_of(int d);
+    int best;
+    best = 0;
+    for (int j = 0; j < F_PER_V; j++) begin
+      best = max_val(best, tgt_ld_valid ? tgt_ld[d*F_PER_V+j] : int'(cfg.boot_pstate));
     end
     return best;
   endfunction
@@ -359,6 +399,10 @@ module tb_dvfs;
         dev_active[p] = 1'b0;
       end else begin
         dev_deadline[p] = cyc + ABORT_MAX - 10;
+        // A skipping device lets its first request time out and answers the retry
+        if (dev_fault[p] == FAULT_SKIP) begin
+          dev_fault[p] = FAULT_NONE;
+        end
         if (dev_fault[p] == FAULT_AFTER_WD) begin
           dev_late_at[p]  = cyc + rand_range(1, 3);
           dev_late_end[p] = dev_late_at[p] + rand_range(20, 150);
@@ -452,7 +496,17 @@ module tb_dvfs;
       last_ack[p] = -1;
       fresh_b[p] = 1'b0;
     end
+    tgt_ld_valid = 1'b0;
+    for (int k = 0; k < NA; k++) tgt_ld[k] = 0;
     for (int d = 0; d < NV; d++) begin
+      lt_b[d] = 0;
+      boot_b[d] = 1'b1;
+      vlevel_b[d] = 0;
+      move_q[d] = 0;
+      move_l[d] = 0;
+      move_code[d] = 0;
+      rep_start_level[d] = 0;
+      rep_prev_level[d] = 0;
       vlb_b[d] = 0;
       v_known[d] = 1'b0;
       any_ack_v[d] = 1'b0;
@@ -499,10 +553,11 @@ module tb_dvfs;
       fail($sformatf("port %0d started a handshake while disabled", p));
     end
     if (p < NV) begin
-      q = vidx_of(code_all[p]);
-      if (q < 0) begin
-        fail($sformatf("regulator %0d code %0h not in the table", p, code_all[p]));
-        return;
+      // Every rise, a retry included, carries the code of the move started last
+      q = move_q[p];
+      if (code_all[p] != move_code[p]) begin
+        fail($sformatf("regulator %0d code %0h, expected %0h of P%0d level %0d", p, code_all[p],
+                       move_code[p], move_q[p], move_l[p]));
       end
       for (int j = 0; j < F_PER_V; j++) begin
         int f;
@@ -521,11 +576,6 @@ module tb_dvfs;
                "regulator %0d new request at %0d, last acknowledge %0d", p, tb, last_ack[p]));
         end
       end
-      if (fresh_b[p] && !in_flight[p] && q > vlb_b[p]) begin
-        fail($sformatf("regulator %0d fresh request P%0d above its low bound P%0d", p, q, vlb_b[p]
-             ));
-      end
-      if (q < vlb_b[p]) vlb_b[p] = q;
     end else begin
       int f;
       int d;
@@ -559,6 +609,39 @@ module tb_dvfs;
     withdrawn[p]  = 1'b0;
     ack_in_req[p] = 1'b0;
     last_rise[p]  = cyc;
+    last_rise_tb[p] = tb;
+  endtask
+
+  // Work out the index, level and code of a regulator start from the model
+  // The start is internal to the sequencer, so only its strobe is read from the core. It is taken
+  // before the ports of the same cycle update the model, as the design decides on its registers.
+  task automatic check_vstart(int d);
+    int q;
+    int level;
+    bit boot_fit;
+    if (boot_b[d]) begin
+      boot_fit = 1'b1;
+      for (int j = 0; j < F_PER_V; j++) begin
+        if (fhb_b[d*F_PER_V+j] > int'(cfg.vf[cfg.boot_pstate].fcode)) boot_fit = 1'b0;
+      end
+      q = boot_fit ? int'(cfg.boot_pstate) : 0;
+      level = lt_b[d];
+    end else if (fresh_b[d]) begin
+      q = vlb_b[d];
+      level = move_l[d];
+    end else begin
+      q = vtarget_of(d);
+      level = lt_b[d];
+      if (q == exp_idx[d] && level == vlevel_b[d]) begin
+        fail($sformatf("regulator %0d started with P%0d level %0d already acknowledged", d, q,
+                       level));
+      end
+      if (q == exp_idx[d]) level_starts++;
+    end
+    move_q[d] = q;
+    move_l[d] = level;
+    move_code[d] = guard_code(q, level);
+    if (q < vlb_b[d]) vlb_b[d] = q;
   endtask
 
   // Check one port in one cycle
@@ -603,7 +686,9 @@ module tb_dvfs;
       last_ack[p] = tb;
       fresh_b[p]  = 1'b0;
       if (p < NV) begin
-        exp_idx[p] = vidx_of(code_all[p]);
+        exp_idx[p] = move_q[p];
+        vlevel_b[p] = move_l[p];
+        boot_b[p] = 1'b0;
         vlb_b[p] = exp_idx[p];
         v_known[p] = 1'b1;
         any_ack_v[p] = 1'b1;
@@ -649,7 +734,10 @@ module tb_dvfs;
       completing[p] = 1'b0;
       evidence[p] = 0;
       fresh_b[p] = 1'b1;
-      if (p < NV) v_known[p] = 1'b0;
+      if (p < NV) begin
+        v_known[p] = 1'b0;
+        boot_b[p]  = 1'b0;
+      end
       else f_booted[p-NV] = 1'b1;
     end
     if (!err && err_q[p]) begin
@@ -670,16 +758,23 @@ module tb_dvfs;
       if (int'(vidx[d]) != exp_idx[d]) begin
         fail($sformatf("o_vidx[%0d] %0d, expected %0d", d, vidx[d], exp_idx[d]));
       end
+      if (int'(vlevel[d]) != vlevel_b[d]) begin
+        fail($sformatf("o_vlevel[%0d] %0d, expected %0d", d, vlevel[d], vlevel_b[d]));
+      end
       if (vrep[d] != exp_rep[d]) begin
         fail($sformatf(
-             "o_vrep[%0d] {%0d %0d %0d %0h}, expected {%0d %0d %0d %0h}",
+             "o_vrep[%0d] {%0d %0d %0d %0d %0d %0h}, expected {%0d %0d %0d %0d %0d %0h}",
              d,
              vrep[d].old_idx,
              vrep[d].new_idx,
+             vrep[d].old_level,
+             vrep[d].new_level,
              vrep[d].n_old,
              vrep[d].vcode,
              exp_rep[d].old_idx,
              exp_rep[d].new_idx,
+             exp_rep[d].old_level,
+             exp_rep[d].new_level,
              exp_rep[d].n_old,
              exp_rep[d].vcode
              ));
@@ -726,16 +821,21 @@ module tb_dvfs;
   task automatic expect_next();
     for (int d = 0; d < NV; d++) begin
       int vcode_now;
+      bit moved;
       vcode_now = any_ack_v[d] ? acked_vcode[d] : int'(cfg.vf[0].vcode);
+      moved = (int'(vidx[d]) != rep_prev[d]) || (int'(vlevel[d]) != rep_prev_level[d]);
       if (epoch_start) begin
         exp_rep[d].old_idx = pstate_t'(rep_start[d]);
         exp_rep[d].new_idx = pstate_t'(rep_prev[d]);
+        exp_rep[d].old_level = gb_level_t'(rep_start_level[d]);
+        exp_rep[d].new_level = gb_level_t'(rep_prev_level[d]);
         exp_rep[d].n_old = rep_changed[d] ? epoch_span_t'(rep_at[d]) : epoch_span_t'(1024);
         exp_rep[d].vcode = vcode_t'(rep_prev_vcode[d]);
         rep_start[d] = int'(vidx[d]);
+        rep_start_level[d] = int'(vlevel[d]);
         rep_changed[d] = 1'b0;
-        changes_in_epoch[d] = (int'(vidx[d]) != rep_prev[d]) ? 1 : 0;
-      end else if (int'(vidx[d]) != rep_prev[d]) begin
+        changes_in_epoch[d] = moved ? 1 : 0;
+      end else if (moved) begin
         changes_in_epoch[d]++;
         if (changes_in_epoch[d] > 1) begin
           fail($sformatf("regulator %0d changed twice in one epoch", d));
@@ -746,6 +846,7 @@ module tb_dvfs;
         end
       end
       rep_prev[d] = int'(vidx[d]);
+      rep_prev_level[d] = int'(vlevel[d]);
       rep_prev_vcode[d] = vcode_now;
     end
     for (int f = 0; f < NF; f++) begin
@@ -798,8 +899,18 @@ module tb_dvfs;
       check_unexpected();
       check_plant();
       expect_next();
+      for (int d = 0; d < NV; d++) begin
+        if (u_dut.u_core.vstart[d]) check_vstart(d);
+      end
       for (int p = 0; p < NP; p++) begin
         check_port(p);
+      end
+
+      // Take the targets and levels loaded in this cycle, used from the next
+      if (target_valid) begin
+        tgt_ld_valid = 1'b1;
+        for (int k = 0; k < NA; k++) tgt_ld[k] = int'(target[k]);
+        for (int d = 0; d < NV; d++) lt_b[d] = int'(gb_level[d]);
       end
     end
   end
@@ -808,9 +919,13 @@ module tb_dvfs;
   task automatic load_targets();
     @(negedge clk);
     for (int k = 0; k < NA; k++) target[k] = pstate_t'(target_b[k]);
+    for (int d = 0; d < NV; d++) gb_level[d] = gb_level_t'(level_b[d]);
     target_valid = 1'b1;
     @(negedge clk);
     target_valid = 1'b0;
+
+    // Move the level inputs away from the loaded levels, which only a load may take
+    for (int d = 0; d < NV; d++) gb_level[d] = ~gb_level_t'(level_b[d]);
   endtask
 
   task automatic wait_cycles(int n);
@@ -868,6 +983,10 @@ module tb_dvfs;
       if (int'(vidx[d]) != want) begin
         fail($sformatf("%s: regulator %0d at P%0d, target P%0d", where, d, vidx[d], want));
       end
+      if (int'(vlevel[d]) != level_b[d]) begin
+        fail($sformatf("%s: regulator %0d at level %0d, target %0d", where, d, vlevel[d],
+                       level_b[d]));
+      end
       if (vreg_err[d]) fail($sformatf("%s: regulator %0d in error", where, d));
     end
   endtask
@@ -889,6 +1008,13 @@ module tb_dvfs;
       if (v < 0) v = 0;
       if (v > NPSTATE - 1) v = NPSTATE - 1;
       target_b[k] = v;
+    end
+  endtask
+
+  // Random guardband levels, most of them kept
+  task automatic random_levels();
+    for (int d = 0; d < NV; d++) begin
+      if ($urandom % 3 == 0) level_b[d] = rand_range(0, GB_LEVELS - 1);
     end
   endtask
 
@@ -956,6 +1082,7 @@ module tb_dvfs;
 
       wait_epoch_cycle(700);
       random_targets(4);
+      if (levels_on) random_levels();
       load_targets();
       if (e % 8 == 0) begin
         $display("[%0d] epoch %0d: %0d rises, %0d acknowledges, %0d errors, %0d unexpected", cyc,
@@ -971,6 +1098,7 @@ module tb_dvfs;
     clear_errors(1'b1);
     wait_epoch_cycle(700);
     random_targets(6);
+    if (levels_on) random_levels();
     load_targets();
     settle(10, "random run");
   endtask
@@ -1161,6 +1289,222 @@ module tb_dvfs;
     if (first_rise < 0) fail("no handshake before the reset");
   endtask
 
+  // Change GB_STEP while the sequencer is disabled and idle, as its write rule requires
+  task automatic set_step(int step);
+    @(negedge clk);
+    cfg.enable = 1'b0;
+    while (busy) @(negedge clk);
+    gb_step = gb_step_t'(step);
+    wait_cycles(3);
+    cfg.enable = 1'b1;
+    $display("[%0d] GB_STEP %0d", cyc, step);
+  endtask
+
+  // Set the targets of every PLL of one regulator
+  task automatic set_domain(int d, int q, int level);
+    for (int j = 0; j < F_PER_V; j++) target_b[d*F_PER_V+j] = q;
+    level_b[d] = level;
+  endtask
+
+  // Load targets and levels in epoch cycle 645, so that they are used from epoch cycle 646
+  task automatic load_at_646();
+    wait_epoch_cycle(644);
+    load_targets();
+  endtask
+
+  // Check the epoch cycle and code of the last regulator rise
+  task automatic expect_rise(string what, int d, int count, int rise_cycle, int code);
+    if (rises[d] != count) begin
+      fail($sformatf("%s: regulator %0d rose %0d times, expected %0d", what, d, rises[d], count));
+    end else if (rise_cycle >= 0 && int'(last_rise_tb[d] % EPOCH_CYCLES) != rise_cycle) begin
+      fail($sformatf("%s: regulator %0d rose in epoch cycle %0d, expected %0d", what, d,
+                     last_rise_tb[d] % EPOCH_CYCLES, rise_cycle));
+    end
+    if (code_q[d] != code) begin
+      fail($sformatf("%s: regulator %0d code %0h, expected %0h", what, d, code_q[d], code));
+    end
+  endtask
+
+  // Check the acknowledged pair and the report of the epoch that held the change
+  task automatic expect_report(string what, int d, int old_q, int old_level, int new_q,
+                               int new_level);
+    int n_old;
+    wait_epoch_cycle(1023);
+    if (int'(vidx[d]) != new_q || int'(vlevel[d]) != new_level) begin
+      fail($sformatf("%s: regulator %0d at P%0d level %0d, expected P%0d level %0d", what, d,
+                     vidx[d], vlevel[d], new_q, new_level));
+    end
+    n_old = int'((last_ack[d] + 1) % EPOCH_CYCLES);
+    wait_epoch_cycle(1);
+    if (int'(vrep[d].old_idx) != old_q || int'(vrep[d].old_level) != old_level
+        || int'(vrep[d].new_idx) != new_q || int'(vrep[d].new_level) != new_level
+        || int'(vrep[d].n_old) != n_old || int'(vrep[d].vcode) != guard_code(new_q, new_level))
+    begin
+      fail($sformatf(
+           "%s: report {%0d %0d %0d %0d %0d %0h}, expected {%0d %0d %0d %0d %0d %0h}", what,
+           vrep[d].old_idx, vrep[d].new_idx, vrep[d].old_level, vrep[d].new_level,
+           vrep[d].n_old, vrep[d].vcode, old_q, new_q, old_level, new_level, n_old,
+           guard_code(new_q, new_level)));
+    end
+    $display("[%0d] %s: report P%0d level %0d to P%0d level %0d after %0d cycles", cyc, what,
+             old_q, old_level, new_q, new_level, n_old);
+  endtask
+
+  // Directed guardband level cases on regulator 0, with regulator 1 moving its own way
+  task automatic run_levels();
+    int count;
+    int code;
+    int step;
+    step = int'(gb_step);
+
+    // Start from P4 at level 0 everywhere
+    for (int k = 0; k < NA; k++) target_b[k] = 4;
+    for (int d = 0; d < NV; d++) level_b[d] = 0;
+    load_targets();
+    settle(3, "start at P4 level 0");
+
+    // Level-only raise at the same index, started in epoch cycle 646
+    $display("[%0d] step: level-only raise", cyc);
+    count = rises[0];
+    set_domain(0, 4, 2);
+    set_domain(1, 4, 1);
+    load_at_646();
+    wait_epoch_cycle(700);
+    expect_rise("level-only raise", 0, count + 1, 647, guard_code(4, 2));
+    expect_report("level-only raise", 0, 4, 0, 4, 2);
+
+    // Level-only lowering at the same index
+    $display("[%0d] step: level-only lowering", cyc);
+    count = rises[0];
+    set_domain(0, 4, 1);
+    load_at_646();
+    wait_epoch_cycle(700);
+    expect_rise("level-only lowering", 0, count + 1, 647, guard_code(4, 1));
+    expect_report("level-only lowering", 0, 4, 2, 4, 1);
+
+    // Level and P-state change of one epoch make one move
+    $display("[%0d] step: level and P-state in one move", cyc);
+    count = rises[0];
+    set_domain(0, 7, 3);
+    load_at_646();
+    wait_epoch_cycle(1000);
+    expect_rise("level and P-state", 0, count + 1, 647, guard_code(7, 3));
+    expect_report("level and P-state", 0, 4, 1, 7, 3);
+    settle(2, "level and P-state");
+
+    // Level change while a move is outstanding
+    $display("[%0d] step: level change during a move", cyc);
+    dev_slew[0] = 5;
+    count = rises[0];
+    wait_epoch_cycle(98);
+    set_domain(0, 12, 3);
+    load_targets();
+    while (!vreg_req[0]) @(negedge clk);
+    wait_cycles(20);
+    if (!vreg_req[0]) fail("move ended before the level change");
+    set_domain(0, 12, 1);
+    load_targets();
+    wait_epoch_cycle(1000);
+    expect_rise("move outstanding", 0, count + 1, -1, guard_code(12, 3));
+    if (int'(vlevel[0]) != 3) fail("move outstanding: acknowledged level not that of the move");
+    dev_slew[0] = 1;
+    wait_epoch_cycle(100);
+    expect_rise("level after the outstanding move", 0, count + 2, 1, guard_code(12, 1));
+    settle(2, "level after the outstanding move");
+
+    // Level change in the retry after one timeout
+    $display("[%0d] step: level change in a retry", cyc);
+    count = rises[0];
+    dev_fault[0] = FAULT_SKIP;
+    wait_epoch_cycle(20);
+    set_domain(0, 9, 1);
+    load_targets();
+    while (!vreg_req[0]) @(negedge clk);
+    while (vreg_req[0]) @(negedge clk);
+    set_domain(0, 9, 2);
+    load_targets();
+    while (rises[0] < count + 2) @(negedge clk);
+    expect_rise("retry", 0, count + 2, -1, guard_code(9, 1));
+    wait_epoch_cycle(1000);
+    if (int'(vidx[0]) != 9 || int'(vlevel[0]) != 1) begin
+      fail($sformatf("retry: acknowledged P%0d level %0d, expected P9 level 1", vidx[0],
+                     vlevel[0]));
+    end
+    wait_epoch_cycle(100);
+    expect_rise("level after the retry", 0, count + 3, 1, guard_code(9, 2));
+    settle(2, "level after the retry");
+
+    // Level change while in error, and the recovery after the clear
+    $display("[%0d] step: level change in error", cyc);
+    count = rises[0];
+    dev_fault[0] = FAULT_MISSING;
+    wait_epoch_cycle(98);
+    set_domain(0, 11, 3);
+    load_targets();
+    wait_for(0, 1'b1, 4 * timeout_of(0) + 2 * gap_len() + 1500, "regulator error");
+    expect_rise("failed move", 0, count + 2, -1, guard_code(11, 3));
+    set_domain(0, 11, 0);
+    load_targets();
+    wait_cycles(50);
+    if (vreg_req[0] || int'(vreg_code[0]) != guard_code(11, 3)) begin
+      fail("regulator in error did not keep the failed move's code");
+    end
+    heal(0);
+    clear_errors(1'b1);
+    while (rises[0] < count + 3) @(negedge clk);
+    expect_rise("recovery", 0, count + 3, -1, guard_code(9, 3));
+    while (vreg_req[0]) @(negedge clk);
+    wait_cycles(2);
+    if (int'(vidx[0]) != 9 || int'(vlevel[0]) != 3) begin
+      fail($sformatf("recovery: acknowledged P%0d level %0d, expected P9 level 3", vidx[0],
+                     vlevel[0]));
+    end
+    while (rises[0] < count + 4) @(negedge clk);
+    expect_rise("move after the recovery", 0, count + 4, -1, guard_code(11, 0));
+    settle(3, "move after the recovery");
+
+    // Saturation at code 255 with GB_STEP 31, and a lowering between two saturated codes
+    set_step(31);
+    $display("[%0d] step: saturation", cyc);
+    count = rises[0];
+    set_domain(0, 15, 3);
+    set_domain(1, 12, 2);
+    load_at_646();
+    settle(3, "saturated raise");
+    expect_rise("saturated raise", 0, count + 1, -1, 255);
+    if (guard_code(12, 2) >= 255) fail("regulator 1 case saturates");
+    count = rises[0];
+    set_domain(0, 13, 3);
+    load_at_646();
+    settle(3, "saturated lowering");
+    expect_rise("saturated lowering", 0, count + 1, -1, 255);
+
+    // GB_STEP 0: a level-only move keeps the table code
+    set_step(0);
+    $display("[%0d] step: GB_STEP 0", cyc);
+    count = rises[0];
+    set_domain(0, 13, 1);
+    load_at_646();
+    wait_epoch_cycle(700);
+    expect_rise("GB_STEP 0 lowering", 0, count + 1, 647, int'(cfg.vf[13].vcode));
+    expect_report("GB_STEP 0 lowering", 0, 13, 3, 13, 1);
+    count = rises[0];
+    set_domain(0, 13, 2);
+    load_at_646();
+    wait_epoch_cycle(700);
+    expect_rise("GB_STEP 0 raise", 0, count + 1, 647, int'(cfg.vf[13].vcode));
+    expect_report("GB_STEP 0 raise", 0, 13, 1, 13, 2);
+
+    // Back to the bench's GB_STEP with every level moving
+    set_step(step);
+    for (int d = 0; d < NV; d++) level_b[d] = d % GB_LEVELS;
+    wait_epoch_cycle(700);
+    random_targets(6);
+    load_targets();
+    settle(4, "levels by domain");
+    if (level_starts == 0) fail("no level-only move");
+  endtask
+
   task automatic settle_wait(int epochs);
     repeat (epochs) wait_epoch_cycle(1023);
   endtask
@@ -1171,9 +1515,12 @@ module tb_dvfs;
     int seed;
     int epochs;
     int boot;
+    int step;
     if (!$value$plusargs("TEST=%s", test)) test = "random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("EPOCHS=%d", epochs)) epochs = 40;
+    if (!$value$plusargs("GB_STEP=%d", step)) step = 0;
+    levels_on = $test$plusargs("LEVELS");
     void'($urandom(seed));
     $display("tb_dvfs: test %s, seed %0d, %0d regulators, %0d PLLs", test, seed, NV, NF);
 
@@ -1186,6 +1533,10 @@ module tb_dvfs;
     pll_err_clr = '0;
     target_valid = 1'b0;
     target = '0;
+    gb_level = '0;
+    gb_step = gb_step_t'(step);
+    level_starts = 0;
+    for (int d = 0; d < NV; d++) level_b[d] = 0;
     ps_ptr = 0;
     last_enable = 0;
     reset_end = 0;
@@ -1240,14 +1591,17 @@ module tb_dvfs;
       run_random(epochs);
     end else if (test == "faults") begin
       run_faults();
+    end else if (test == "levels") begin
+      run_levels();
     end else begin
       fail({"unknown test ", test});
     end
 
     if (total_acks == 0) fail("no handshake completed");
     lat_unit_pkg::finish_test(failures, $sformatf(
-                              "%0d rises, %0d acknowledges, %0d errors, %0d unexpected, %0d P-state commands",
-                              total_rises, total_acks, total_errors, total_unexpected, total_ps));
+                              "%0d rises, %0d acknowledges, %0d errors, %0d unexpected, %0d P-state commands, %0d level-only moves",
+                              total_rises, total_acks, total_errors, total_unexpected, total_ps,
+                              level_starts));
   end
 
   lat_unit_coverage u_coverage (

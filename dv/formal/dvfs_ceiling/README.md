@@ -43,16 +43,34 @@ over the table held in the same cycle.
 | `a_code_fhb` | The code of a PLL engine is at most the PLL's high bound `fhb` |
 | `a_held_ceiling`, and the check after it | While a regulator holds a request to index `q`, its ceiling and the `fhb` of every PLL on it are at most `vf[q].fcode` |
 | `a_vhs_state`, `a_vhs_idle`, `a_vhs_held`, `a_vreq_rise` and the `a_fhs_` and `a_pll_req_rise` checks | Each engine's state is a used code, it holds a request in Rise and Fall and none in Idle and Error, and its request is high exactly in Rise |
+| `a_move_code` | While `o_vreg_req[d]` is high, `o_vreg_code[d]` is `min(255, vf[q].vcode + L * GB_STEP)` of its move, with `q` the index and `L` the level of the last start |
+| `a_code_held` | While `o_vreg_req[d]` stays high, `o_vreg_code[d]` equals its value of the cycle before |
+| `a_held_move_code` | A regulator engine that holds a request holds the code of its move |
+| `a_level_target_kept`, `a_move_level_kept`, `a_mode_kept` | The regulator's level target, move level, boot and normal flags equal the records kept by the wrapper |
+| guardband offsets | The core's registered offsets are the last `GB_STEP` times each level |
 
-Only `a_request_ceiling` and `a_ceiling_port` state the rule. The other
+Only `a_request_ceiling` and `a_ceiling_port` state the ceiling rule, and
+`a_move_code` and `a_code_held` the guardband code.
+
+The wrapper keeps the guardband of each move from its own history
+registers. The level target loads `i_gb_level` in every cycle in which
+`i_target_valid` is high and resets to 0. The mode of each regulator follows
+its ports (boot from reset until an acknowledge or an error flag, normal
+from an acknowledge, fresh from an error flag). A start in fresh mode keeps
+the level of the move before it, and any other start takes the level
+target. The code is computed from the table and `GB_STEP` of the cycle in
+which it is checked, which both stay constant while the core is busy. The
+same rule runs in simulation as `a_move_code` of `lat_dvfs_vdom`, and the
+code's stability while requested as `a_code_stable` of `lat_dvfs_hs`. The other
 checks are invariants that make it inductive in one step, and the wrapper
 gives the reason for each. A held request (the engine's `held_r`) is the one
 that a retry can raise again without the checks of a start, and a held
 request keeps the core busy, so the table cannot change under it.
 
 The wrapper names registers and nets inside the core (`vstart`, `fhb`,
-`ceiling`, `want_idx`, `vlb_r`, `pend_fcode_r`, `req_idx_r`, `known_r` and the
-engines' `state_r` and `held_r`), so renaming one of them breaks the proof.
+`ceiling`, `want_idx`, `vlb_r`, `pend_fcode_r`, `req_idx_r`, `known_r`,
+`boot_r`, `level_target_r`, `req_level_r`, `gb_offset_r` and the engines'
+`state_r` and `held_r`), so renaming one of them breaks the proof.
 
 The rule holds for a code while it is requested. The code that an idle engine
 still holds, and the frequency that a locked PLL runs at, can exceed the
@@ -71,13 +89,19 @@ timeouts are 3 cycles (regulator) and 2 cycles (PLL), and the request gap is
 2 cycles. The table of the first cycle is free, and a table write carries any
 voltage and frequency codes in all 16 entries. A write is taken only under
 the `DVFS_VF` rule of the register block: the enable is low, the core is not
-busy and no regulator or PLL error flag is set. The wrapper has no assumption.
+busy and no regulator or PLL error flag is set. The guardband levels are
+free in every cycle. `GB_STEP` takes any value from 0 to 31 and changes only
+in a cycle in which the enable is low and the core is not busy, its write
+rule, which is the wrapper's one assumption.
 
 The cover file shows that falling tables are reached and used. Each PLL locks
 after a falling table was taken while it was locked, and after a taken table
 that put the ceiling below its high bound. Each PLL requests while the pending
 code sets the ceiling, and each regulator acknowledges after a falling table
-was taken with one of its PLLs locked.
+was taken with one of its PLLs locked. Each regulator requests a code
+saturated at 255 from a table code below 255 (`c_saturated`), and is
+acknowledged in a recovery whose level differs from the level target
+(`c_recovery_level`).
 
 ## Depth and run times
 

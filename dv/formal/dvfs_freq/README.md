@@ -41,14 +41,18 @@ may be at. That voltage is kept as a table index. It is 0 at reset release,
 because a regulator holds at least `vf[0].vcode` then whatever boot P-state
 is written later. A request to a lower voltage counts from its rise, because
 the regulator may move before it acknowledges or stop part way, and any
-acknowledged request sets the index to its own.
+acknowledged request sets the index to its own. A regulator code carries the
+guardband of its move, so the index of a code is the highest table row at or
+below it (`min(15, code / 8)` with the fixed voltage codes below).
 
 | Assertion | Checks |
 |---|---|
 | `a_locked_fits` | While its regulator is in normal mode, the last locked code of a PLL is at most `vf[o_vidx].fcode` of that regulator |
 | `a_request_ceiling` | A PLL request carries a code at most the ceiling `vf[vlb].fcode` of its regulator |
 | `a_request_voltage`, `a_locked_voltage` | A PLL request and the last lock of a PLL are at most the table frequency of the lowest voltage its regulator may be at, boot requests included |
-| `a_vlow_record`, `a_vcode_record` | The low bound is at most the port record of the lowest voltage, and the regulator code is that of its requested index |
+| `a_vlow_record`, `a_vcode_record` | The low bound is at most the port record of the lowest voltage, and a requested or held regulator code is `8*q + L*GB_STEP` of its requested index `q` and level `L` |
+| `a_vhs_state`, `a_vhs_idle` | Each regulator engine's state is a used code, and it holds no request in Idle or Error |
+| guardband offsets | The core's registered offsets are the last `GB_STEP` times each level |
 | `a_mode_record`, `a_lock_record` | The port records match the domains' own registers |
 | `a_vreq_rise`, `a_pll_req_rise` | Each request port is high exactly while its handshake engine waits for the acknowledge |
 | table order | Every pair of held table entries is in order |
@@ -72,8 +76,9 @@ ceiling.
 
 The wrapper's `a_locked_fits` reads only the core's ports and the table. The
 other checks and the table rule below name registers inside the core (`fhb`,
-`ceiling`, `vlb_r`, `known_r`, `locked_once_r` and the engines' `state_r`), so
-renaming one of them breaks the proof.
+`ceiling`, `vlb_r`, `known_r`, `req_idx_r`, `req_level_r`, `gb_offset_r`,
+`locked_once_r` and the engines' `state_r` and `held_r`), so renaming one of
+them breaks the proof.
 
 ## Environment
 
@@ -82,7 +87,11 @@ position and table writes are free. The boot P-state is held in a register
 that resets to 0 and takes any value in any cycle after reset, as
 `DVFS_BOOT_PSTATE` does. The timeouts are 3 cycles (regulator) and 2 cycles
 (PLL), and the request gap is 2 cycles. The voltage codes are fixed at
-`8*q`.
+`8*q`. The guardband levels are free in every cycle, and `GB_STEP` takes any
+value from 0 to 31 but changes only in a cycle in which the enable is low
+and the core is not busy, which is its write rule. With the voltage codes at
+most 120 and a guardband of at most 93 codes, no code of this proof
+saturates. The ceiling proof covers saturation.
 
 A table write is taken only under the `DVFS_VF` rule: the enable is low, the
 core is not busy and no regulator or PLL error flag is set. A taken table

@@ -4,6 +4,8 @@ The proof runs one handshake engine (`lat_dvfs_hs`, as one regulator port)
 on its own. The acknowledge, start, error clear and reset are free in every
 cycle. The timeout and the gap are each any constant from 0 to 5, so
 `T = max(timeout, 1)` and `G = max(req_gap, 1)` do not change during a run.
+The code is a free input as well, so a regulator code that carries a
+guardband level is covered without a change.
 
 ## Properties
 
