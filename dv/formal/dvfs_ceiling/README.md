@@ -108,21 +108,22 @@ acknowledged in a recovery whose level differs from the level target
 `make formal` runs the proof as k-induction of depth 1 with smtbmc and
 bitwuzla, and the cover as a bounded search of depth 40 with smtbmc and
 yices. The times below were measured with
-`python3 dv/formal/run_formal.py --variant all --only dvfs_ceiling --jobs 2`
-while two layout runs loaded the machine.
+`python3 dv/formal/run_formal.py --variant all --jobs 2` on a shared machine
+whose load was between 12 and 17.
 
 | Check | Engine | Depth | Result | Wall time | Process time |
 |---|---|---|---|---|---|
-| `dvfs_ceiling.sby rail` | smtbmc bitwuzla | k-induction, 1 | pass | 2.0 s | 2.1 s |
-| `dvfs_ceiling.sby rail_nvd2` | smtbmc bitwuzla | k-induction, 1 | pass | 2.8 s | 3.0 s |
-| `dvfs_ceiling.sby ivr` | smtbmc bitwuzla | k-induction, 1 | pass | 1.7 s | 1.7 s |
-| `dvfs_ceiling.sby ivr_fpv2` | smtbmc bitwuzla | k-induction, 1 | pass | 2.6 s | 2.7 s |
-| `dvfs_ceiling_cover.sby rail` | smtbmc yices | cover, 40 | all 7 reached | 2.3 s | 2.3 s |
-| `dvfs_ceiling_cover.sby rail_nvd2` | smtbmc yices | cover, 40 | all 14 reached | 5.7 s | 6.3 s |
-| `dvfs_ceiling_cover.sby ivr` | smtbmc yices | cover, 40 | all 8 reached | 2.8 s | 3.0 s |
-| `dvfs_ceiling_cover.sby ivr_fpv2` | smtbmc yices | cover, 40 | all 14 reached | 6.8 s | 7.7 s |
+| `dvfs_ceiling.sby rail` | smtbmc bitwuzla | k-induction, 1 | pass | 6.2 s | 4.5 s |
+| `dvfs_ceiling.sby rail_nvd2` | smtbmc bitwuzla | k-induction, 1 | pass | 8.8 s | 7.2 s |
+| `dvfs_ceiling.sby ivr` | smtbmc bitwuzla | k-induction, 1 | pass | 8.7 s | 7.3 s |
+| `dvfs_ceiling.sby ivr_fpv2` | smtbmc bitwuzla | k-induction, 1 | pass | 7.1 s | 6.0 s |
+| `dvfs_ceiling_cover.sby rail` | smtbmc yices | cover, 40 | all 9 reached | 9.1 s | 7.6 s |
+| `dvfs_ceiling_cover.sby rail_nvd2` | smtbmc yices | cover, 40 | all 18 reached | 23.9 s | 20.3 s |
+| `dvfs_ceiling_cover.sby ivr` | smtbmc yices | cover, 40 | all 12 reached | 10.9 s | 9.3 s |
+| `dvfs_ceiling_cover.sby ivr_fpv2` | smtbmc yices | cover, 40 | all 18 reached | 22.0 s | 17.4 s |
 
-The covers are reached at steps 9 and 10 in every shape.
+The saturated requests are reached at step 8, the covers of falling tables
+and of the pending code at steps 9 and 10, and the recoveries at step 17.
 
 ## Table writes during a domain error
 
@@ -130,8 +131,8 @@ The `rail_noref` and `ivr_noref` tasks set the wrapper's `ERR_REFUSE`
 parameter to 0, which takes a table write also while an error flag is set.
 `make formal` does not run them. You can run one with
 `sby -f dvfs_ceiling.sby rail_noref` in this folder. Both pass with smtbmc
-bitwuzla (k-induction, 1) in about 2 s, so the rule does not rest on the
-error refusal. An engine in error holds no request, and the rest of the core
+bitwuzla (k-induction, 1) in about 4 s, so neither rule rests on the error
+refusal. An engine in error holds no request, and the rest of the core
 must still be idle for the write to be taken.
 
 ## Fault check
@@ -156,3 +157,19 @@ step 7 the regulator requests and is acknowledged at P-state 14. The
 pending code makes the ceiling 16 from step 7, but the faulty ceiling stays
 at `vf[0].fcode`, so PLL 1 starts a move from P-state 9 to 8 in step 7. In
 step 8 it requests code 129 against a ceiling of 16.
+
+The guardband code was checked the same way, on three copies of
+`lat_dvfs_vdom` in a build folder, each run as a bounded check of depth 30
+(smtbmc bitwuzla) of the `rail` task. In each copy the k-induction step of
+the proof fails as well.
+
+| Fault in the copy | Wrapper | Result on the copy |
+|---|---|---|
+| The recovery takes the level target instead of the failed move's level | this folder | `a_held_move_code` and `a_move_level_kept` fail at step 16 |
+| The recovery takes the level target instead of the failed move's level | without `a_held_move_code` and `a_move_level_kept` | `a_move_code` fails at step 16 |
+| The code wraps above 255 instead of saturating | this folder | `a_held_move_code` fails at step 7 |
+| The code wraps above 255 instead of saturating | without `a_held_move_code` and `a_move_level_kept` | `a_move_code` fails at step 7 |
+| A start takes `i_gb_level` of its own cycle instead of the loaded level target | this folder | `a_held_move_code`, `a_move_code` and `a_move_level_kept` fail at step 7 |
+
+The runs took from 7 s to 320 s of wall time, the longest being the
+recovery fault without the two invariants.

@@ -105,22 +105,25 @@ of the current voltage would break the property at once.
 
 `make formal` runs the proof as k-induction of depth 1 with smtbmc and
 bitwuzla, and the cover as a bounded search of depth 60 with smtbmc and
-yices. The times below were measured with sby on a shared machine whose load
-was between 10 and 20, so expect shorter runs on an idle one.
+yices. The times below were measured with
+`python3 dv/formal/run_formal.py --variant all --jobs 2` on a shared machine
+whose load was between 12 and 17, with the guardband levels and `GB_STEP`
+free, so expect shorter runs on an idle one.
 
 | Check | Engine | Depth | Result | Wall time | Process time |
 |---|---|---|---|---|---|
-| `dvfs_freq.sby rail` | smtbmc bitwuzla | k-induction, 1 | pass | 26 s | 26 s |
-| `dvfs_freq.sby ivr` | smtbmc bitwuzla | k-induction, 1 | pass | 32 s | 31 s |
-| `dvfs_freq_cover.sby rail` | smtbmc yices | cover, 60 | all 9 reached | 4 s | 4 s |
-| `dvfs_freq_cover.sby ivr` | smtbmc yices | cover, 60 | all 9 reached | 5 s | 5 s |
-| `dvfs_freq.sby rail_nvd2` | smtbmc bitwuzla | k-induction, 1 | pass | 41 s | 33 s |
-| `dvfs_freq.sby ivr_fpv2` | smtbmc bitwuzla | k-induction, 1 | pass | 39 s | 35 s |
-| `dvfs_freq_cover.sby rail_nvd2` | smtbmc yices | cover, 60 | all 17 reached | 29 s | 24 s |
-| `dvfs_freq_cover.sby ivr_fpv2` | smtbmc yices | cover, 60 | all 17 reached | 26 s | 23 s |
+| `dvfs_freq.sby rail` | smtbmc bitwuzla | k-induction, 1 | pass | 65 s | 57 s |
+| `dvfs_freq.sby ivr` | smtbmc bitwuzla | k-induction, 1 | pass | 74 s | 64 s |
+| `dvfs_freq_cover.sby rail` | smtbmc yices | cover, 60 | all 9 reached | 9 s | 7 s |
+| `dvfs_freq_cover.sby ivr` | smtbmc yices | cover, 60 | all 9 reached | 10 s | 8 s |
+| `dvfs_freq.sby rail_nvd2` | smtbmc bitwuzla | k-induction, 1 | pass | 132 s | 117 s |
+| `dvfs_freq.sby ivr_fpv2` | smtbmc bitwuzla | k-induction, 1 | pass | 136 s | 123 s |
+| `dvfs_freq_cover.sby rail_nvd2` | smtbmc yices | cover, 60 | all 17 reached | 39 s | 35 s |
+| `dvfs_freq_cover.sby ivr_fpv2` | smtbmc yices | cover, 60 | all 17 reached | 36 s | 33 s |
 
-The rows of the two-by-two shapes were measured in `make formal` with a
-machine load between 12 and 21. The boot covers are reached at step 6 in
+Before the guardband, the proof tasks took 26 s, 32 s, 41 s and 39 s in the
+same order, the two-by-two shapes in `make formal` with a machine load
+between 12 and 21. The boot covers are reached at step 6 in
 every shape. Before the boot P-state was freed, yices also proved the
 properties with k-induction of depth 1, in 313 s of process time (rail) and
 538 s (ivr), ten to thirty times the bitwuzla time, so bitwuzla is the
