@@ -556,8 +556,14 @@ module tb_dvfs;
       // Every rise, a retry included, carries the code of the move started last
       q = move_q[p];
       if (code_all[p] != move_code[p]) begin
-        fail($sformatf("regulator %0d code %0h, expected %0h of P%0d level %0d", p, code_all[p],
-                       move_code[p], move_q[p], move_l[p]));
+        fail($sformatf(
+             "regulator %0d code %0h, expected %0h of P%0d level %0d",
+             p,
+             code_all[p],
+             move_code[p],
+             move_q[p],
+             move_l[p]
+             ));
       end
       for (int j = 0; j < F_PER_V; j++) begin
         int f;
@@ -605,10 +611,10 @@ module tb_dvfs;
       end
       fhb_b[f] = max_val(fhb_b[f], code_all[p]);
     end
-    in_flight[p]  = 1'b1;
-    withdrawn[p]  = 1'b0;
+    in_flight[p] = 1'b1;
+    withdrawn[p] = 1'b0;
     ack_in_req[p] = 1'b0;
-    last_rise[p]  = cyc;
+    last_rise[p] = cyc;
     last_rise_tb[p] = tb;
   endtask
 
@@ -633,8 +639,8 @@ module tb_dvfs;
       q = vtarget_of(d);
       level = lt_b[d];
       if (q == exp_idx[d] && level == vlevel_b[d]) begin
-        fail($sformatf("regulator %0d started with P%0d level %0d already acknowledged", d, q,
-                       level));
+        fail($sformatf("regulator %0d started with P%0d level %0d already acknowledged", d, q, level
+             ));
       end
       if (q == exp_idx[d]) level_starts++;
     end
@@ -737,8 +743,7 @@ module tb_dvfs;
       if (p < NV) begin
         v_known[p] = 1'b0;
         boot_b[p]  = 1'b0;
-      end
-      else f_booted[p-NV] = 1'b1;
+      end else f_booted[p-NV] = 1'b1;
     end
     if (!err && err_q[p]) begin
       withdrawn[p]  = 1'b1;
@@ -984,8 +989,8 @@ module tb_dvfs;
         fail($sformatf("%s: regulator %0d at P%0d, target P%0d", where, d, vidx[d], want));
       end
       if (int'(vlevel[d]) != level_b[d]) begin
-        fail($sformatf("%s: regulator %0d at level %0d, target %0d", where, d, vlevel[d],
-                       level_b[d]));
+        fail($sformatf("%s: regulator %0d at level %0d, target %0d", where, d, vlevel[d], level_b[d]
+             ));
       end
       if (vreg_err[d]) fail($sformatf("%s: regulator %0d in error", where, d));
     end
@@ -1317,8 +1322,13 @@ module tb_dvfs;
     if (rises[d] != count) begin
       fail($sformatf("%s: regulator %0d rose %0d times, expected %0d", what, d, rises[d], count));
     end else if (rise_cycle >= 0 && int'(last_rise_tb[d] % EPOCH_CYCLES) != rise_cycle) begin
-      fail($sformatf("%s: regulator %0d rose in epoch cycle %0d, expected %0d", what, d,
-                     last_rise_tb[d] % EPOCH_CYCLES, rise_cycle));
+      fail($sformatf(
+           "%s: regulator %0d rose in epoch cycle %0d, expected %0d",
+           what,
+           d,
+           last_rise_tb[d] % EPOCH_CYCLES,
+           rise_cycle
+           ));
     end
     if (code_q[d] != code) begin
       fail($sformatf("%s: regulator %0d code %0h, expected %0h", what, d, code_q[d], code));
@@ -1331,20 +1341,41 @@ module tb_dvfs;
     int n_old;
     wait_epoch_cycle(1023);
     if (int'(vidx[d]) != new_q || int'(vlevel[d]) != new_level) begin
-      fail($sformatf("%s: regulator %0d at P%0d level %0d, expected P%0d level %0d", what, d,
-                     vidx[d], vlevel[d], new_q, new_level));
+      fail($sformatf(
+           "%s: regulator %0d at P%0d level %0d, expected P%0d level %0d",
+           what,
+           d,
+           vidx[d],
+           vlevel[d],
+           new_q,
+           new_level
+           ));
     end
     n_old = int'((last_ack[d] + 1) % EPOCH_CYCLES);
     wait_epoch_cycle(1);
     if (int'(vrep[d].old_idx) != old_q || int'(vrep[d].old_level) != old_level
         || int'(vrep[d].new_idx) != new_q || int'(vrep[d].new_level) != new_level
-        || int'(vrep[d].n_old) != n_old || int'(vrep[d].vcode) != guard_code(new_q, new_level))
-    begin
+        || int'(vrep[d].n_old) != n_old || int'(vrep[d].vcode) != guard_code(
+            new_q, new_level
+        )) begin
       fail($sformatf(
-           "%s: report {%0d %0d %0d %0d %0d %0h}, expected {%0d %0d %0d %0d %0d %0h}", what,
-           vrep[d].old_idx, vrep[d].new_idx, vrep[d].old_level, vrep[d].new_level,
-           vrep[d].n_old, vrep[d].vcode, old_q, new_q, old_level, new_level, n_old,
-           guard_code(new_q, new_level)));
+           "%s: report {%0d %0d %0d %0d %0d %0h}, expected {%0d %0d %0d %0d %0d %0h}",
+           what,
+           vrep[d].old_idx,
+           vrep[d].new_idx,
+           vrep[d].old_level,
+           vrep[d].new_level,
+           vrep[d].n_old,
+           vrep[d].vcode,
+           old_q,
+           new_q,
+           old_level,
+           new_level,
+           n_old,
+           guard_code(
+               new_q, new_level
+           )
+           ));
     end
     $display("[%0d] %s: report P%0d level %0d to P%0d level %0d after %0d cycles", cyc, what,
              old_q, old_level, new_q, new_level, n_old);
@@ -1427,8 +1458,8 @@ module tb_dvfs;
     expect_rise("retry", 0, count + 2, -1, guard_code(9, 1));
     wait_epoch_cycle(1000);
     if (int'(vidx[0]) != 9 || int'(vlevel[0]) != 1) begin
-      fail($sformatf("retry: acknowledged P%0d level %0d, expected P9 level 1", vidx[0],
-                     vlevel[0]));
+      fail($sformatf("retry: acknowledged P%0d level %0d, expected P9 level 1", vidx[0], vlevel[0]
+           ));
     end
     wait_epoch_cycle(100);
     expect_rise("level after the retry", 0, count + 3, 1, guard_code(9, 2));
@@ -1456,8 +1487,8 @@ module tb_dvfs;
     while (vreg_req[0]) @(negedge clk);
     wait_cycles(2);
     if (int'(vidx[0]) != 9 || int'(vlevel[0]) != 3) begin
-      fail($sformatf("recovery: acknowledged P%0d level %0d, expected P9 level 3", vidx[0],
-                     vlevel[0]));
+      fail($sformatf(
+           "recovery: acknowledged P%0d level %0d, expected P9 level 3", vidx[0], vlevel[0]));
     end
     while (rises[0] < count + 4) @(negedge clk);
     expect_rise("move after the recovery", 0, count + 4, -1, guard_code(11, 0));
@@ -1600,8 +1631,13 @@ module tb_dvfs;
     if (total_acks == 0) fail("no handshake completed");
     lat_unit_pkg::finish_test(failures, $sformatf(
                               "%0d rises, %0d acknowledges, %0d errors, %0d unexpected, %0d P-state commands, %0d level-only moves",
-                              total_rises, total_acks, total_errors, total_unexpected, total_ps,
-                              level_starts));
+                              total_rises,
+                              total_acks,
+                              total_errors,
+                              total_unexpected,
+                              total_ps,
+                              level_starts
+                              ));
   end
 
   lat_unit_coverage u_coverage (
