@@ -2979,9 +2979,10 @@ hold after an acknowledge until the end of its epoch applies to every move,
 a level-only move included.
 
 In the full design the levels decided at an epoch boundary load with the
-allocator's targets in epoch cycle 645. A regulator that is idle, not
-holding after a change and not in error then starts its move in epoch cycle
-646, and its request rises in epoch cycle 647. A new level never changes a
+allocator's targets in epoch cycle 645. A regulator that wants a move that
+fits, and that is idle, not holding after a change and not in error, then
+starts the move in epoch cycle 646, and its request rises in epoch cycle
+647. A new level never changes a
 move that has already started.
 
 .. list-table:: Level target changed while regulator ``d`` is busy
@@ -3079,8 +3080,8 @@ holds until the next one. It describes the epoch that has just ended.
 An acknowledge seen in cycle ``t`` takes effect in ``t+1``, three cycles
 after the acknowledge was first high at the device port. A change that takes
 effect in epoch cycle 0 belongs to the epoch that it starts. An
-acknowledge of a move to the pair already acknowledged (a recovery, for
-example) changes no field. The report loaded in the first cycle after reset
+acknowledge that leaves the pair as it was (a recovery to the same index and
+level, for example) is not a change for ``n_old``. The report loaded in the first cycle after reset
 is ``{0, 0, 0, 0, 1024, 0}`` (the ended "epoch" is the reset), and it is
 also the reset value.
 
