@@ -175,9 +175,6 @@ module lat_pmc
   logic                          dvfs_busy;
   logic                          ack_unexpected;
 
-  // Acknowledged levels, until the sequencer carries them
-  assign dvfs_vlevel = '0;
-
   // Elaboration check of the build
   if (VARIANT != BUILD_VARIANT) begin : g_variant_check
     $error("VARIANT does not match the file list build");
@@ -525,6 +522,8 @@ module lat_pmc
         .i_pll_err_clr   (pll_err_clr), \
         .i_target_valid  (alloc_valid), \
         .i_target        (alloc_target), \
+        .i_gb_level      (gb_dom_level), \
+        .i_gb_step       (gb_step), \
         .o_vreg_req      (o_vreg_req), \
         .o_vreg_code     (o_vreg_code), \
         .i_vreg_ack      (vreg_ack_sync), \
@@ -536,6 +535,7 @@ module lat_pmc
         .i_ps_gnt        (ps_gnt), \
         .o_vrep          (vrep), \
         .o_vidx          (dvfs_vidx), \
+        .o_vlevel        (dvfs_vlevel), \
         .o_fidx          (dvfs_fidx), \
         .o_vreg_err      (vreg_err), \
         .o_pll_err       (pll_err), \
