@@ -554,6 +554,9 @@ module lat_pmc
 
   // Top-level invariants
 `ifndef SYNTHESIS
+  localparam int GRANT_CYCLE = 325;
+  localparam int TARGET_CYCLE = 645;
+
   a_pready_access_only :
   assert property (@(posedge i_clk) o_pready |-> i_psel && i_penable && i_rst_n);
 
@@ -566,6 +569,15 @@ module lat_pmc
   a_irq_registered_or :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_irq == |(u_regs.irq_status_r & u_regs.irq_enable_r));
+
+  // Epoch chain at the cycles of the schedule, tighter than the latest cycles of the package
+  a_grant_at_schedule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cap_valid |-> epoch_cycle == epoch_cycle_t'(GRANT_CYCLE));
+
+  a_targets_at_schedule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_valid |-> epoch_cycle == epoch_cycle_t'(TARGET_CYCLE));
 
   a_evt_fill_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_fill <= evt_fill_t'(EVT_LOG_DEPTH));
