@@ -39,7 +39,11 @@ prefix, unit tests as ``<bench>:<test>``) and proofs are those of
        while DVFS is disabled and idle.
      - ``dvfs_reg_ack_after_withdraw``, ``dvfs_reg_held_through_reset``,
        ``dvfs_vf_write_busy``, ``dvfs:rail_faults``,
-       ``dvfs:ivr_faults``, proof ``dvfs_freq``
+       ``dvfs:ivr_faults``, proof ``dvfs_freq`` for tables whose frequency
+       codes do not fall, and proof ``dvfs_ceiling`` with
+       ``dvfs_vf_falling``, ``dvfs_vf_falling_locked``,
+       ``dvfs_vf_falling_ivr`` and ``ep_vf_falling`` for tables whose codes
+       fall (row 21)
    * - 2
      - An acknowledge still high after reset, or a spurious one, completes
        the next request at once. An acknowledge that never falls hangs the
@@ -183,8 +187,10 @@ prefix, unit tests as ``<bench>:<test>``) and proofs are those of
      - ``DVFS_VF`` writes are refused with ``PSLVERR`` while any regulator
        or PLL domain error flag is set.
      - ``vf_write_domain_error``, ``lock_vf_domain_error``,
-       ``regs:errors``. The proof ``dvfs_freq`` holds with and without the
-       refusal, so it does not check this fix
+       ``regs:errors``. The proofs ``dvfs_freq`` and ``dvfs_ceiling`` hold
+       with and without the refusal, so they do not check this fix, and
+       ``dvfs_ceiling`` also takes table writes during a domain error with
+       tables whose frequency codes fall
    * - 19
      - In the rail build a promotion that raises a rail's voltage was checked
        only against the promoted cluster's ceiling, so a sibling on the same
@@ -274,9 +280,13 @@ the cases found.
        of 320 cycles puts its targets in epoch cycle 645.
      - Assertion ``a_valid_latency`` of ``lat_alloc_publish``, in every
        top-level test of both builds and in every ``alloc`` unit test, and
-       ``result_timing`` for the epoch cycle of the grant. The assertions
-       ``a_start_in_schedule`` and ``a_valid_in_schedule`` still check the
-       grant and the targets only against epoch cycles 362 and 700
+       the assertions ``a_grant_at_schedule`` and ``a_targets_at_schedule``
+       of ``lat_pmc``, which check the grant in epoch cycle 325 and the
+       targets in epoch cycle 645 in every top-level test of both builds.
+       ``result_timing`` reads the results at those cycles. The unit's own
+       ``a_start_in_schedule`` and ``a_valid_in_schedule`` bound them by
+       the latest cycles 362 and 700, because the unit benches place the
+       grant in other cycles
    * - A2
      - A walk of aligned rows from the row that holds p = 37 (16 lanes)
        visits domains 32 to 36 first. With 32 and 37 both candidates at
