@@ -10,7 +10,12 @@ module lat_alloc_ivr
     input logic i_rst_n,
 
     // Active tables
-    input alloc_cfg_t i_cfg,
+    input alloc_cfg_t  i_cfg,
+    input gb_vsq_tab_t i_gb_vsq,
+
+    // Decided and acknowledged guardband levels per voltage domain
+    input gb_level_t [NV-1:0] i_gb_level,
+    input gb_level_t [NV-1:0] i_ack_level,
 
     // Epoch strobe and grant
     input logic i_epoch_start,
@@ -32,31 +37,43 @@ module lat_alloc_ivr
   localparam int ROW_W = (BEATS > 1) ? $clog2(BEATS) : 1;
   localparam int GROUP = 4;
   localparam int GROUPS = (QUANT_LANES + GROUP - 1) / GROUP;
-  localparam int CNT_W = 4;
+  localparam int CNT_W = $clog2(BEATS + 1);
+  localparam int DOMAINS_PER_V = NA / NV;
+  localparam int LEVEL_W = $bits(gb_level_t);
 
-  // A beat is quantized, priced a cycle later, then summed over lane groups, the row and the beats
-  localparam logic [CNT_W-1:0] QUANT_END = CNT_W'(BEATS + 4);
-  localparam logic [CNT_W-1:0] SUM_READY = CNT_W'(BEATS + 3);
-
-  localparam int QUANT_BUDGET = 16;
+  // Each level takes its own pass over the rows, and every lane acts only on the domains at the
+  // pass level. A pass quantizes a row a beat and prices it a beat later, so it takes one slot more
+  // than its rows. The sums then drain over lane groups, the row and the beats.
+  localparam int PASS_SLOTS = BEATS + 1;
+  localparam int DRAIN_CYCLES = 4;
+  localparam int QUANT_CYCLES = GB_LEVELS * PASS_SLOTS + DRAIN_CYCLES;
+  localparam int CHECK_BEATS_ALL = GB_LEVELS * BEATS;
+  localparam int SUM_READY = CHECK_BEATS_ALL + 3;
 
   // Specified cycles from the start to the level search's done and to the hand-over
   localparam int LEVEL_CYCLES = 232;
-  localparam int HANDOVER_CYCLES = LEVEL_CYCLES + 13;
+  localparam int HANDOVER_CYCLES = LEVEL_CYCLES + QUANT_CYCLES;
+
+  // Promotion length of the publish stage, and the margin the publish flop needs after the check
+  localparam int PROMOTE_CYCLES = 8;
+  localparam int RUN_CYCLES = HANDOVER_CYCLES + 1 + PROMOTE_CYCLES + SUM_READY + 1;
 
   localparam pstate_t TOP_PSTATE = pstate_t'(NPSTATE - 1);
 
   typedef logic [ROW_W-1:0] row_t;
-  typedef logic [ROW_W:0] beat_t;
+  typedef logic [ROW_W+LEVEL_W:0] beat_t;
   typedef logic [CNT_W-1:0] cnt_t;
 
-  localparam beat_t CHECK_BEATS = beat_t'(BEATS);
+  localparam beat_t CHECK_BEATS = beat_t'(CHECK_BEATS_ALL);
   localparam cnt_t QUANT_BEATS = cnt_t'(BEATS);
+  localparam cnt_t DRAIN_END = cnt_t'(DRAIN_CYCLES - 1);
+  localparam gb_level_t LAST_LEVEL = gb_level_t'(GB_LEVELS - 1);
 
   typedef enum logic [1:0] {
     PH_IDLE  = 2'd0,
     PH_LEVEL = 2'd1,
-    PH_QUANT = 2'd2
+    PH_QUANT = 2'd2,
+    PH_DRAIN = 2'd3
   } phase_e;
 
   if (NA != NCORE) begin : g_bad_build
@@ -67,13 +84,19 @@ module lat_alloc_ivr
     $error("lat_alloc_ivr needs QUANT_LANES from 1 to 16 dividing %0d", NCORE);
   end
 
-  if (BEATS + 5 > QUANT_BUDGET) begin : g_bad_quant_budget
-    $error("lat_alloc_ivr quantization takes more than %0d cycles", QUANT_BUDGET);
+  if (RUN_CYCLES > ALLOC_LATENCY - 2) begin : g_bad_run_length
+    $error("lat_alloc_ivr phases end %0d cycles after the start, past the publish", RUN_CYCLES);
+  end
+
+  if (NA % NV != 0 || BEATS < 2) begin : g_bad_domains
+    $error("lat_alloc_ivr needs whole domains per regulator and two beats per pass");
   end
 
   // Run control
   phase_e                                       phase_r;
-  logic          [      CNT_W-1:0]              cnt_r;
+  cnt_t                                         cnt_r;
+  gb_level_t                                    pass_r;
+  gb_level_t     [         NA-1:0]              level_r;
   mw_t                                          budget_r;
   logic          [      NCORE-1:0]              present_r;
   logic                                         start;
@@ -96,6 +119,8 @@ module lat_alloc_ivr
   logic          [      NCORE-1:0][       15:0] alloc;
   alloc_sum_t                                   level_floor_sum;
   logic                                         ptab_done;
+  price_t        [  GB_LEVELS-1:0][NPSTATE-1:0] level_price;
+  gb_level_t                                    row_level;
   domain_price_t [            0:0][NPSTATE-1:0] own_price;
   logic                                         check;
   pstate_t       [      NCORE-1:0]              check_pstate;
@@ -106,6 +131,7 @@ module lat_alloc_ivr
   row_t                                         quant_row;
   logic          [QUANT_LANES-1:0][       15:0] quant_alloc;
   logic          [QUANT_LANES-1:0]              quant_present;
+  logic          [QUANT_LANES-1:0]              quant_match;
   pstate_t       [QUANT_LANES-1:0]              quant_pstate;
 
   // Pricing lanes
@@ -115,6 +141,7 @@ module lat_alloc_ivr
   beat_t                                        check_beat_r;
   pstate_t       [QUANT_LANES-1:0]              lane_pstate;
   logic          [QUANT_LANES-1:0]              lane_present;
+  logic          [QUANT_LANES-1:0]              lane_match;
   logic          [QUANT_LANES-1:0]              lane_cand;
   domain_price_t [QUANT_LANES-1:0]              lane_inc;
   domain_price_t [QUANT_LANES-1:0]              lane_price;
@@ -138,6 +165,7 @@ module lat_alloc_ivr
     if (!i_rst_n) begin
       phase_r   <= PH_IDLE;
       cnt_r     <= '0;
+      pass_r    <= '0;
       ptr_r     <= '0;
       run_ptr_r <= '0;
       budget_r  <= '0;
@@ -157,11 +185,22 @@ module lat_alloc_ivr
           if (level_done) begin
             phase_r <= PH_QUANT;
             cnt_r   <= '0;
+            pass_r  <= '0;
           end
         end
         PH_QUANT: begin
           cnt_r <= cnt_r + 1'b1;
-          if (cnt_r == QUANT_END) begin
+          if (cnt_r == QUANT_BEATS) begin
+            cnt_r  <= '0;
+            pass_r <= pass_r + 1'b1;
+            if (pass_r == LAST_LEVEL) begin
+              phase_r <= PH_DRAIN;
+            end
+          end
+        end
+        PH_DRAIN: begin
+          cnt_r <= cnt_r + 1'b1;
+          if (cnt_r == DRAIN_END) begin
             phase_r <= PH_IDLE;
             cnt_r   <= '0;
           end
@@ -171,7 +210,22 @@ module lat_alloc_ivr
     end
   end
 
-  assign handover = (phase_r == PH_QUANT) && (cnt_r == QUANT_END);
+  assign handover = (phase_r == PH_DRAIN) && (cnt_r == DRAIN_END);
+
+  // Price each domain at the higher of its decided and acknowledged levels, taken at the grant
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level_r <= '0;
+    end else if (start) begin
+      for (int k = 0; k < NA; k++) begin
+        gb_level_t decided;
+        gb_level_t acked;
+        decided = i_gb_level[k/DOMAINS_PER_V];
+        acked = i_ack_level[k/DOMAINS_PER_V];
+        level_r[k] <= (acked > decided) ? acked : decided;
+      end
+    end
+  end
 
   // Search the water level
   lat_alloc_level #(
@@ -191,18 +245,26 @@ module lat_alloc_ivr
       .o_floor_sum(level_floor_sum)
   );
 
-  // Price the P-states
-  lat_alloc_ptab #(
-      .NMAX(1)
-  ) u_ptab (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start(start),
-      .i_pcoef(i_cfg.pcoef),
-      .i_vsq  (i_cfg.vsq),
-      .o_done (ptab_done),
-      .o_price(own_price)
+  // Price the P-states at every level
+  lat_alloc_ptab u_ptab (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (start),
+      .i_pcoef (i_cfg.pcoef),
+      .i_vsq   (i_cfg.vsq),
+      .i_gb_vsq(i_gb_vsq),
+      .o_done  (ptab_done),
+      .o_price (level_price)
   );
+
+  // Select the price row of the pass level, or of the check beat's level
+  assign row_level = check ? gb_level_t'(check_beat_r >> ROW_W) : pass_r;
+
+  always_comb begin
+    for (int q = 0; q < NPSTATE; q++) begin
+      own_price[0][q] = domain_price_t'(level_price[row_level][q]);
+    end
+  end
 
   assign floor_limit_nxt = (level_floor_sum > alloc_sum_t'(budget_r));
 
@@ -214,10 +276,11 @@ module lat_alloc_ivr
     for (int i = 0; i < QUANT_LANES; i++) begin
       quant_alloc[i]   = alloc[int'(quant_row)*QUANT_LANES+i];
       quant_present[i] = present_r[int'(quant_row)*QUANT_LANES+i];
+      quant_match[i]   = (level_r[int'(quant_row)*QUANT_LANES+i] == pass_r);
     end
   end
 
-  // Quantize each lane at its own voltage
+  // Quantize each lane at its own voltage and level
   for (genvar i = 0; i < QUANT_LANES; i++) begin : g_lane
     lat_alloc_quant #(
         .NMAX(1)
@@ -239,7 +302,7 @@ module lat_alloc_ivr
   end
 
   // Price the row quantized a beat earlier, or a row of the promoted targets
-  assign price_fire_quant = (phase_r == PH_QUANT) && (cnt_r != '0) && (cnt_r <= QUANT_BEATS);
+  assign price_fire_quant = (phase_r == PH_QUANT) && (cnt_r != '0);
   assign price_fire = price_fire_quant || (check && check_beat_r < CHECK_BEATS);
   assign price_row = check ? row_t'(check_beat_r) : row_t'(cnt_r - 1'b1);
 
@@ -252,13 +315,14 @@ module lat_alloc_ivr
       k = int'(price_row) * QUANT_LANES + i;
       lane_pstate[i] = check ? check_pstate[k] : pstate_r[k];
       lane_present[i] = present_r[k];
+      lane_match[i] = (level_r[k] == row_level);
       ceil_eff = (i_cfg.ceil_mw[k] < i_cfg.floor_mw[k]) ? i_cfg.floor_mw[k] : i_cfg.ceil_mw[k];
       price_now = own_price[0][lane_pstate[i]];
       price_up = own_price[0][lane_pstate[i]+1'b1];
       lane_cand[i] = lane_present[i] && (lane_pstate[i] != TOP_PSTATE)
           && (price_up <= domain_price_t'(ceil_eff));
       lane_inc[i] = (price_up > price_now) ? price_up - price_now : '0;
-      lane_price[i] = lane_present[i] ? price_now : '0;
+      lane_price[i] = (lane_present[i] && lane_match[i]) ? price_now : '0;
     end
   end
 
@@ -335,12 +399,14 @@ module lat_alloc_ivr
         effective_r   <= floor_limit_nxt ? level_floor_sum : alloc_sum_t'(budget_r);
       end
       for (int r = 0; r < BEATS; r++) begin
-        if (quant_fire && quant_row == row_t'(r)) begin
-          pstate_r[r*QUANT_LANES+:QUANT_LANES] <= quant_pstate;
-        end
-        if (price_fire_quant && price_row == row_t'(r)) begin
-          cand_r[r*QUANT_LANES+:QUANT_LANES] <= lane_cand;
-          inc_r[r*QUANT_LANES+:QUANT_LANES]  <= lane_inc;
+        for (int i = 0; i < QUANT_LANES; i++) begin
+          if (quant_fire && quant_row == row_t'(r) && quant_match[i]) begin
+            pstate_r[r*QUANT_LANES+i] <= quant_pstate[i];
+          end
+          if (price_fire_quant && price_row == row_t'(r) && lane_match[i]) begin
+            cand_r[r*QUANT_LANES+i] <= lane_cand[i];
+            inc_r[r*QUANT_LANES+i]  <= lane_inc[i];
+          end
         end
       end
       if (handover) begin
@@ -354,7 +420,7 @@ module lat_alloc_ivr
       .N              (NCORE),
       .LANES          (16),
       .INC_W          (DOMAIN_PRICE_W),
-      .CHECK_READY    (int'(SUM_READY)),
+      .CHECK_READY    (SUM_READY),
       .HANDOVER_CYCLES(HANDOVER_CYCLES)
   ) u_publish (
       .i_clk          (i_clk),
@@ -393,10 +459,18 @@ module lat_alloc_ivr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ptab_done |-> phase_r == PH_LEVEL);
 
   a_count_held_outside_quant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r != PH_QUANT |-> cnt_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r != PH_QUANT && phase_r != PH_DRAIN |-> cnt_r == '0);
 
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_r <= QUANT_END);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cnt_r <= ((phase_r == PH_DRAIN) ? DRAIN_END : QUANT_BEATS));
+
+  a_pass_held_outside_quant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PH_LEVEL |-> pass_r == '0);
+
+  a_levels_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !start |=> $stable(level_r));
 
   a_level_in_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_done |-> phase_r == PH_LEVEL);
@@ -414,15 +488,47 @@ module lat_alloc_ivr
   // The publish samples the check total SUM_READY cycles into its check phase
   a_check_last_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      check && check_beat_r == '0 |-> ##(int'(SUM_READY) - 1) row_valid_r ##1 check && !row_valid_r);
+      check && check_beat_r == '0 |-> ##(SUM_READY - 1) row_valid_r ##1 check && !row_valid_r);
+
+  // Write every domain in exactly one pass of each run
+  logic [NA-1:0] quant_written_r;
+  logic [NA-1:0] price_written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      quant_written_r <= '0;
+      price_written_r <= '0;
+    end else begin
+      for (int i = 0; i < QUANT_LANES; i++) begin
+        if (quant_fire && quant_match[i]) begin
+          quant_written_r[int'(quant_row)*QUANT_LANES+i] <= 1'b1;
+        end
+        if (price_fire_quant && lane_match[i]) begin
+          price_written_r[int'(price_row)*QUANT_LANES+i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_quant_write_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quant_fire |-> (quant_written_r[int'(quant_row)*QUANT_LANES+:QUANT_LANES] & quant_match) == '0);
+
+  a_price_write_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      price_fire_quant |-> (price_written_r[int'(price_row)*QUANT_LANES+:QUANT_LANES] & lane_match) == '0);
+
+  a_every_domain_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      handover |-> quant_written_r == '1 && price_written_r == '1);
 
   // Phase table of the specification, last cycle of each phase counted from the start
   // These repeat the specified figures instead of the pipeline counts above, so that a phase
   // that ends early and one that runs as much longer both fail.
-  localparam int SPEC_TABLE_END = 19;
-  localparam int SPEC_QUANT_END = LEVEL_CYCLES + 13;
+  localparam int SPEC_TABLE_END = 67;
+  localparam int SPEC_QUANT_END = LEVEL_CYCLES + 40;
   localparam int SPEC_PROMOTE_END = SPEC_QUANT_END + 1 + 8;
-  localparam int SPEC_CHECK_END = SPEC_PROMOTE_END + 12;
+  localparam int SPEC_CHECK_END = SPEC_PROMOTE_END + 36;
 
   // Count the cycles since the start, held at the publish cycle until the next start
   int run_cycle_r;
@@ -456,7 +562,8 @@ module lat_alloc_ivr
 
   a_quant_phase_at_spec :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (phase_r == PH_QUANT) == run_within(run_cycle_r, LEVEL_CYCLES + 1, SPEC_QUANT_END));
+      (phase_r == PH_QUANT || phase_r == PH_DRAIN)
+      == run_within(run_cycle_r, LEVEL_CYCLES + 1, SPEC_QUANT_END));
 
   a_handover_at_spec :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

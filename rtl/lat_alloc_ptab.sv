@@ -2,9 +2,7 @@
 module lat_alloc_ptab
   import lat_pkg::*;
   import lat_alloc_pkg::*;
-#(
-    parameter int NMAX = 4
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -12,36 +10,43 @@ module lat_alloc_ptab
     input logic                            i_start,
     input logic [NPSTATE-1:0][PRICE_W-1:0] i_pcoef,
     input logic [NPSTATE-1:0][PRICE_W-1:0] i_vsq,
+    input gb_vsq_tab_t                     i_gb_vsq,
 
-    // Price of n cores at P(q, q) in row n-1, held until the next start
-    output logic                                  o_done,
-    output domain_price_t [NMAX-1:0][NPSTATE-1:0] o_price
+    // Per-core price P(q, q) at every guardband level, held until the next start
+    output logic                                 o_done,
+    output price_t [GB_LEVELS-1:0][NPSTATE-1:0] o_price
 );
 
   localparam int PRODUCT_W = 2 * PRICE_W;
+  localparam int ENTRIES = GB_LEVELS * NPSTATE;
+  localparam int PSTATE_W = $clog2(NPSTATE);
 
-  // Select, multiply and store, one P-state a cycle
+  // Select, multiply and store, one entry a cycle, level by level
   localparam int STORE_CNT = 2;
-  localparam int DONE_CNT = STORE_CNT + NPSTATE;
+  localparam int DONE_CNT = STORE_CNT + ENTRIES;
   localparam int CNT_W = $clog2(DONE_CNT + 1);
   localparam int LATENCY = 1 + DONE_CNT;
 
   typedef logic [CNT_W-1:0] cnt_t;
+  typedef logic [GB_LEVELS-1:0][NPSTATE-1:0][PRICE_W-1:0] vsq_levels_t;
 
-  logic                        busy_r;
-  cnt_t                        cnt_r;
-  logic                        select_valid;
-  logic                        store_valid;
-  pstate_t                     select_pstate;
-  pstate_t                     store_pstate;
+  logic                                busy_r;
+  cnt_t                                cnt_r;
+  logic                                select_valid;
+  logic                                store_valid;
+  cnt_t                                store_entry;
+  pstate_t                             select_pstate;
+  gb_level_t                           select_level;
+  pstate_t                             store_pstate;
+  gb_level_t                           store_level;
+  vsq_levels_t                         vsq_levels;
 
-  price_t                      pcoef_r;
-  price_t                      vsq_r;
-  price_t                      product_r;
-  price_t        [NPSTATE-1:0] price_r;
-  domain_price_t [NPSTATE-1:0] triple_r;
+  price_t                              pcoef_r;
+  price_t                              vsq_r;
+  price_t                              product_r;
+  price_t      [GB_LEVELS-1:0][NPSTATE-1:0] price_r;
 
-  // Count the P-states through the pipeline
+  // Count the entries through the pipeline
   assign o_done = busy_r && (cnt_r == cnt_t'(DONE_CNT));
 
   always_ff @(posedge i_clk) begin
@@ -61,56 +66,51 @@ module lat_alloc_ptab
     end
   end
 
-  assign select_valid = (cnt_r < cnt_t'(NPSTATE));
+  assign select_valid = (cnt_r < cnt_t'(ENTRIES));
   assign store_valid  = busy_r && (cnt_r >= cnt_t'(STORE_CNT)) && (cnt_r < cnt_t'(DONE_CNT));
+  assign store_entry  = cnt_r - cnt_t'(STORE_CNT);
 
-  // Force P0 outside the stream so that no index leaves the tables
+  // Force entry 0 outside the stream so that no index leaves the tables
   always_comb begin
     select_pstate = '0;
+    select_level  = '0;
     store_pstate  = '0;
+    store_level   = '0;
     if (select_valid) begin
-      select_pstate = pstate_t'(cnt_r);
+      select_pstate = cnt_r[PSTATE_W-1:0];
+      select_level  = gb_level_t'(cnt_r >> PSTATE_W);
     end
     if (store_valid) begin
-      store_pstate = pstate_t'(cnt_r - cnt_t'(STORE_CNT));
+      store_pstate = store_entry[PSTATE_W-1:0];
+      store_level  = gb_level_t'(store_entry >> PSTATE_W);
     end
   end
+
+  // Stack the level 0 voltage terms under those of the guardband levels
+  assign vsq_levels = {i_gb_vsq, i_vsq};
 
   // Register the operands, then the product, on the shared multiplier
   // They have no reset, because a price is stored only from the third cycle of a run, when they
-  // hold the run's own P-states.
+  // hold the run's own entries.
   always_ff @(posedge i_clk) begin
     pcoef_r   <= i_pcoef[select_pstate];
-    vsq_r     <= i_vsq[select_pstate];
+    vsq_r     <= vsq_levels[select_level][select_pstate];
     product_r <= PRICE_W'((PRODUCT_W'(pcoef_r) * PRODUCT_W'(vsq_r)) >> PRICE_W);
   end
 
-  // Store the price and its triple
-  // The tables have no reset, because a run stores every P-state by o_done and the allocator
-  // reads them only after its level search.
+  // Store the price
+  // The table has no reset, because a run stores every entry by o_done and the allocator reads
+  // it only after its level search.
   always_ff @(posedge i_clk) begin
     if (store_valid) begin
-      price_r[store_pstate]  <= product_r;
-      triple_r[store_pstate] <= domain_price_t'({product_r, 1'b0}) + domain_price_t'(product_r);
+      price_r[store_level][store_pstate] <= product_r;
     end
   end
 
-  // Form two and four cores by shifting
-  always_comb begin
-    for (int n = 0; n < NMAX; n++) begin
-      for (int q = 0; q < NPSTATE; q++) begin
-        case (n)
-          0: o_price[n][q] = domain_price_t'(price_r[q]);
-          1: o_price[n][q] = domain_price_t'({price_r[q], 1'b0});
-          2: o_price[n][q] = triple_r[q];
-          default: o_price[n][q] = domain_price_t'({price_r[q], 2'b00});
-        endcase
-      end
-    end
-  end
+  assign o_price = price_r;
 
-  if (NMAX < 1 || NMAX > 4) begin : g_bad_nmax
-    $error("lat_alloc_ptab: NMAX must be 1 to 4");
+  if (ENTRIES != (GB_LEVELS << PSTATE_W)) begin : g_bad_entries
+    $error("lat_alloc_ptab needs a power-of-two P-state count");
   end
 
   // Assertions
@@ -142,7 +142,7 @@ module lat_alloc_ptab
 
   a_store_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      store_valid |-> int'(store_pstate) == int'(cnt_r) - STORE_CNT && int'(store_pstate) < NPSTATE);
+      store_valid |-> int'(store_level) * NPSTATE + int'(store_pstate) == int'(cnt_r) - STORE_CNT);
 
   a_price_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !store_valid |=> $stable(price_r));

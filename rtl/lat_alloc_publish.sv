@@ -50,7 +50,7 @@ module lat_alloc_publish
 );
 
   localparam int RUN_W = 9;
-  localparam int CNT_W = 5;
+  localparam int CNT_W = 6;
 
   localparam logic [RUN_W-1:0] RUN_LOAD = RUN_W'(ALLOC_LATENCY - 1);
   localparam logic [RUN_W-1:0] RUN_END = RUN_W'(ALLOC_LATENCY);

@@ -10,7 +10,12 @@ module lat_alloc_rail
     input logic i_rst_n,
 
     // Active tables
-    input alloc_cfg_t i_cfg,
+    input alloc_cfg_t  i_cfg,
+    input gb_vsq_tab_t i_gb_vsq,
+
+    // Decided and acknowledged guardband levels per rail
+    input gb_level_t [NV-1:0] i_gb_level,
+    input gb_level_t [NV-1:0] i_ack_level,
 
     // Epoch strobe and grant
     input logic i_epoch_start,
@@ -63,6 +68,8 @@ module lat_alloc_rail
   typedef logic [1:0] slot_t;
   typedef logic [RAIL_COST_W-1:0] rail_cost_t;
   typedef logic [ROW_W-1:0] row_t;
+  typedef logic [GB_LEVELS-1:0][NPSTATE-1:0][PRICE_W-1:0] vsq_levels_t;
+  typedef logic [NPSTATE-1:0][PRICE_W-1:0] vsq_row_t;
 
   typedef enum logic [2:0] {
     PH_IDLE  = 3'd0,
@@ -72,12 +79,13 @@ module lat_alloc_rail
     PH_STAGE = 3'd4
   } phase_e;
 
-  if (NA != NCLUSTER) begin : g_bad_build
-    $error("lat_alloc_rail needs one allocation domain per cluster");
+  if (NA != NCLUSTER || NV != NRAIL) begin : g_bad_build
+    $error("lat_alloc_rail needs one allocation domain per cluster and one regulator per rail");
   end
 
-  if (QUANT_LANES < 2 || NCLUSTER % QUANT_LANES != 0) begin : g_bad_lanes
-    $error("lat_alloc_rail needs QUANT_LANES from 2 up dividing %0d", NCLUSTER);
+  // Keep every beat inside one rail, so that its lanes share one price row
+  if (QUANT_LANES < 2 || PER_RAIL % QUANT_LANES != 0) begin : g_bad_lanes
+    $error("lat_alloc_rail needs QUANT_LANES from 2 up dividing %0d", PER_RAIL);
   end
 
   if (QUANT_CYCLES > QUANT_BUDGET || LOWER_CYCLES > LOWER_BUDGET || STAGE_CYCLES > STAGE_BUDGET)
@@ -97,6 +105,7 @@ module lat_alloc_rail
   logic          [    STAGE_W-1:0]              stage_r;
   mw_t                                          budget_r;
   count_t        [   NCLUSTER-1:0]              count_r;
+  gb_level_t     [      NRAIL-1:0]              level_r;
   logic                                         start;
   logic                                         handover;
   logic                                         run_idle;
@@ -119,7 +128,11 @@ module lat_alloc_rail
   logic          [   NCLUSTER-1:0][       15:0] alloc;
   alloc_sum_t                                   level_floor_sum;
   logic                                         ptab_done;
+  price_t        [  GB_LEVELS-1:0][NPSTATE-1:0] level_price;
+  gb_level_t                                    quant_level;
   domain_price_t [      CORES-1:0][NPSTATE-1:0] own_price;
+  vsq_levels_t                                  vsq_levels;
+  vsq_row_t      [      NRAIL-1:0]              rail_vsq;
   logic                                         quant_fire;
   row_t                                         quant_row;
   logic          [QUANT_LANES-1:0][       15:0] quant_alloc;
@@ -221,6 +234,17 @@ module lat_alloc_rail
 
   assign handover = (phase_r == PH_STAGE) && (cnt_r == COST_READY) && (stage_r == LAST_STAGE);
 
+  // Price each rail at the higher of its decided and acknowledged levels, taken at the grant
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level_r <= '0;
+    end else if (start) begin
+      for (int g = 0; g < NRAIL; g++) begin
+        level_r[g] <= (i_ack_level[g] > i_gb_level[g]) ? i_ack_level[g] : i_gb_level[g];
+      end
+    end
+  end
+
   // Search the water level
   lat_alloc_level #(
       .N           (NCLUSTER),
@@ -239,18 +263,35 @@ module lat_alloc_rail
       .o_floor_sum(level_floor_sum)
   );
 
-  // Price the P-states at their own voltage
-  lat_alloc_ptab #(
-      .NMAX(CORES)
-  ) u_ptab (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start(start),
-      .i_pcoef(i_cfg.pcoef),
-      .i_vsq  (i_cfg.vsq),
-      .o_done (ptab_done),
-      .o_price(own_price)
+  // Price the P-states at their own voltage and every level
+  lat_alloc_ptab u_ptab (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (start),
+      .i_pcoef (i_cfg.pcoef),
+      .i_vsq   (i_cfg.vsq),
+      .i_gb_vsq(i_gb_vsq),
+      .o_done  (ptab_done),
+      .o_price (level_price)
   );
+
+  // Select the row of the beat's rail level and scale it to one to four cores
+  assign quant_level = level_r[int'(quant_row)*QUANT_LANES/PER_RAIL];
+
+  always_comb begin
+    for (int q = 0; q < NPSTATE; q++) begin
+      price_t unit;
+      unit = level_price[quant_level][q];
+      for (int n = 0; n < CORES; n++) begin
+        case (n)
+          0: own_price[n][q] = domain_price_t'(unit);
+          1: own_price[n][q] = domain_price_t'({unit, 1'b0});
+          2: own_price[n][q] = domain_price_t'({unit, 1'b0}) + domain_price_t'(unit);
+          default: own_price[n][q] = domain_price_t'({unit, 2'b00});
+        endcase
+      end
+    end
+  end
 
   // Read one row of allocations a beat
   assign quant_fire = (phase_r == PH_QUANT);
@@ -343,12 +384,21 @@ module lat_alloc_rail
     end
   end
 
+  // Give each rail the voltage terms of its level
+  assign vsq_levels = {i_gb_vsq, i_cfg.vsq};
+
+  always_comb begin
+    for (int g = 0; g < NRAIL; g++) begin
+      rail_vsq[g] = vsq_levels[level_r[g]];
+    end
+  end
+
   lat_alloc_rail_price u_rail_price (
       .i_clk   (i_clk),
       .i_pstate(price_pstate),
       .i_count (count_r),
       .i_pcoef (i_cfg.pcoef),
-      .i_vsq   (i_cfg.vsq),
+      .i_vsq   (rail_vsq),
       .o_price (rail_price),
       .o_cost  (rail_cost),
       .o_total (rail_total)
@@ -471,6 +521,9 @@ module lat_alloc_rail
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       quant_fire |-> cnt_r <= LAST_BEAT && int'(quant_row) < BEATS);
 
+  a_levels_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !start |=> $stable(level_r));
+
   for (genvar g = 0; g < NRAIL; g++) begin : g_rail_check
     a_one_trial_per_rail :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PH_STAGE |-> $onehot0(
@@ -481,7 +534,7 @@ module lat_alloc_rail
   // Phase table of the specification, last cycle of each phase counted from the start
   // These repeat the specified figures instead of the pipeline counts above, so that a phase
   // that ends early and one that runs as much longer both fail.
-  localparam int SPEC_TABLE_END = 19;
+  localparam int SPEC_TABLE_END = 67;
   localparam int SPEC_QUANT_END = LEVEL_CYCLES + 4;
   localparam int SPEC_LOWER_END = SPEC_QUANT_END + 96;
   localparam int SPEC_WALK_END = SPEC_LOWER_END + 20;

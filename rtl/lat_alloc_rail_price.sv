@@ -9,9 +9,9 @@ module lat_alloc_rail_price
     input pstate_t [NCLUSTER-1:0]      i_pstate,
     input logic    [NCLUSTER-1:0][2:0] i_count,
 
-    // P-state tables
-    input logic [NPSTATE-1:0][PRICE_W-1:0] i_pcoef,
-    input logic [NPSTATE-1:0][PRICE_W-1:0] i_vsq,
+    // P-state coefficients, and the voltage terms of each rail at its level
+    input logic [  NPSTATE-1:0][PRICE_W-1:0] i_pcoef,
+    input logic [NRAIL-1:0][NPSTATE-1:0][PRICE_W-1:0] i_vsq,
 
     // Prices three cycles, rail costs four and the total five after the inputs
     output domain_price_t [NCLUSTER-1:0]                  o_price,
@@ -58,7 +58,7 @@ module lat_alloc_rail_price
       count_d1_r[k] <= i_count[k];
     end
     for (int g = 0; g < NRAIL; g++) begin
-      volt_r[g] <= i_vsq[rail_pstate[g]];
+      volt_r[g] <= i_vsq[g][rail_pstate[g]];
     end
   end
 
