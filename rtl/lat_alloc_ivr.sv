@@ -119,7 +119,9 @@ module lat_alloc_ivr
   logic          [      NCORE-1:0][       15:0] alloc;
   alloc_sum_t                                   level_floor_sum;
   logic                                         ptab_done;
-  price_t        [  GB_LEVELS-1:0][NPSTATE-1:0] level_price;
+  logic                                         ptab_rotate;
+  gb_level_t     [  GB_LEVELS-1:0]              ptab_level;
+  price_t        [    NPSTATE-1:0]              row_price;
   gb_level_t                                    row_level;
   domain_price_t [            0:0][NPSTATE-1:0] own_price;
   logic                                         check;
@@ -245,24 +247,36 @@ module lat_alloc_ivr
       .o_floor_sum(level_floor_sum)
   );
 
-  // Price the P-states at every level
+  // Price the P-states at every level, one row per level in level order
+  always_comb begin
+    for (int r = 0; r < GB_LEVELS; r++) begin
+      ptab_level[r] = gb_level_t'(r);
+    end
+  end
+
   lat_alloc_ptab u_ptab (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_start (start),
-      .i_pcoef (i_cfg.pcoef),
-      .i_vsq   (i_cfg.vsq),
-      .i_gb_vsq(i_gb_vsq),
-      .o_done  (ptab_done),
-      .o_price (level_price)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (start),
+      .i_pcoef    (i_cfg.pcoef),
+      .i_vsq      (i_cfg.vsq),
+      .i_gb_vsq   (i_gb_vsq),
+      .i_row_level(ptab_level),
+      .i_rotate   (ptab_rotate),
+      .o_done     (ptab_done),
+      .o_price    (row_price)
   );
 
-  // Select the price row of the pass level, or of the check beat's level
+  // Step the table to the next level after the last row of every pass, asking a cycle ahead
+  // The quantization passes and the check passes both visit the levels in order, so the table
+  // is back at level 0 when each of them ends.
   assign row_level = check ? gb_level_t'(check_beat_r >> ROW_W) : pass_r;
+  assign ptab_rotate = ((phase_r == PH_QUANT) && (cnt_r == QUANT_BEATS - 1'b1))
+      || (check && check_beat_r < CHECK_BEATS && row_t'(check_beat_r) == row_t'(BEATS - 2));
 
   always_comb begin
     for (int q = 0; q < NPSTATE; q++) begin
-      own_price[0][q] = domain_price_t'(level_price[row_level][q]);
+      own_price[0][q] = domain_price_t'(row_price[q]);
     end
   end
 
@@ -337,7 +351,7 @@ module lat_alloc_ivr
       row_first_r   <= 1'b0;
     end else begin
       price_valid_r <= price_fire;
-      price_first_r <= price_fire && (price_row == '0);
+      price_first_r <= price_fire && (check ? (check_beat_r == '0) : (pass_r == '0 && cnt_r == cnt_t'(1)));
       group_valid_r <= price_valid_r;
       group_first_r <= price_first_r;
       row_valid_r   <= group_valid_r;

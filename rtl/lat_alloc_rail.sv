@@ -79,8 +79,8 @@ module lat_alloc_rail
     PH_STAGE = 3'd4
   } phase_e;
 
-  if (NA != NCLUSTER || NV != NRAIL) begin : g_bad_build
-    $error("lat_alloc_rail needs one allocation domain per cluster and one regulator per rail");
+  if (NA != NCLUSTER || NV != NRAIL || NRAIL != GB_LEVELS) begin : g_bad_build
+    $error("lat_alloc_rail needs a domain per cluster, a regulator per rail and a price row per rail");
   end
 
   // Keep every beat inside one rail, so that its lanes share one price row
@@ -128,8 +128,8 @@ module lat_alloc_rail
   logic          [   NCLUSTER-1:0][       15:0] alloc;
   alloc_sum_t                                   level_floor_sum;
   logic                                         ptab_done;
-  price_t        [  GB_LEVELS-1:0][NPSTATE-1:0] level_price;
-  gb_level_t                                    quant_level;
+  logic                                         ptab_rotate;
+  price_t        [    NPSTATE-1:0]              row_price;
   domain_price_t [      CORES-1:0][NPSTATE-1:0] own_price;
   vsq_levels_t                                  vsq_levels;
   vsq_row_t      [      NRAIL-1:0]              rail_vsq;
@@ -263,25 +263,33 @@ module lat_alloc_rail
       .o_floor_sum(level_floor_sum)
   );
 
-  // Price the P-states at their own voltage and every level
+  // Price the P-states at their own voltage, one row per rail at the rail's level
   lat_alloc_ptab u_ptab (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_start (start),
-      .i_pcoef (i_cfg.pcoef),
-      .i_vsq   (i_cfg.vsq),
-      .i_gb_vsq(i_gb_vsq),
-      .o_done  (ptab_done),
-      .o_price (level_price)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (start),
+      .i_pcoef    (i_cfg.pcoef),
+      .i_vsq      (i_cfg.vsq),
+      .i_gb_vsq   (i_gb_vsq),
+      .i_row_level(level_r),
+      .i_rotate   (ptab_rotate),
+      .o_done     (ptab_done),
+      .o_price    (row_price)
   );
 
-  // Select the row of the beat's rail level and scale it to one to four cores
-  assign quant_level = level_r[int'(quant_row)*QUANT_LANES/PER_RAIL];
+  // Step the table to the next rail after the last beat of each rail, asking a cycle ahead
+  always_comb begin
+    int next_beat;
+    next_beat = (phase_r == PH_LEVEL) ? 0 : int'(cnt_r) + 1;
+    ptab_rotate = ((phase_r == PH_LEVEL && level_done) || (quant_fire && cnt_r != LAST_BEAT))
+        && ((next_beat + 1) * QUANT_LANES % PER_RAIL == 0);
+  end
 
+  // Scale the row to one to four cores
   always_comb begin
     for (int q = 0; q < NPSTATE; q++) begin
       price_t unit;
-      unit = level_price[quant_level][q];
+      unit = row_price[q];
       for (int n = 0; n < CORES; n++) begin
         case (n)
           0: own_price[n][q] = domain_price_t'(unit);

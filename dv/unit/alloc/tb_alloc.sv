@@ -23,6 +23,7 @@ module tb_alloc;
   localparam int PROMOTE_LANES = RAIL ? 4 : 16;
   localparam int RESET_STEP = 8;
   localparam int NPHASE = 6;
+  localparam int DOMAINS_PER_V = NA / NV;
 
   // Clock and reset
   logic clk;
@@ -35,6 +36,9 @@ module tb_alloc;
   logic grant_valid;
   mw_t grant_mw;
   logic [NCORE-1:0] core_pg;
+  gb_vsq_tab_t gb_vsq;
+  gb_level_t [NV-1:0] gb_level;
+  gb_level_t [NV-1:0] ack_level;
 
   // Results
   logic valid;
@@ -46,6 +50,9 @@ module tb_alloc;
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_cfg        (cfg),
+      .i_gb_vsq     (gb_vsq),
+      .i_gb_level   (gb_level),
+      .i_ack_level  (ack_level),
       .i_epoch_start(epoch_start),
       .i_grant_valid(grant_valid),
       .i_grant_mw   (grant_mw),
@@ -68,6 +75,25 @@ module tb_alloc;
   int pointer = 0;
   int sweeps;
   int expected_pulses = 0;
+
+  // Guardband levels of the run, decided and acknowledged per voltage domain, and the level each
+  // domain is priced at
+  string level_mode;
+  string vsq_mode;
+  int run_decided[NV];
+  int run_acked[NV];
+  int dom_level[NA];
+
+  // Level situations met by the last run and by the whole test
+  int exp_level_moved;
+  int exp_level_faster;
+  int acked_above = 0;
+  int acked_below = 0;
+  int acked_equal = 0;
+  int mixed_level_runs = 0;
+  int top_level_runs = 0;
+  int moved_runs = 0;
+  int faster_runs = 0;
 
   // Expected results of the last run
   int exp_target[NA];
@@ -151,17 +177,20 @@ module tb_alloc;
   int pointer_zero_runs = 0;
 
   // Stimulus stream, keyed by the seed, the mode and the run index
+  // The levels and their tables come from a stream of their own, so that the draws of every mode
+  // are those it had before the levels were added.
   lat_unit_pkg::keyed_stream stream = new();
+  lat_unit_pkg::keyed_stream level_stream = new();
 
   // Look up the phase cycles of the interface specification, the level search starting at the grant
   function automatic int phase_cycles(int p);
     case (p)
       0: return RAIL ? 128 : 232;
-      1: return RAIL ? 4 : 13;
+      1: return RAIL ? 4 : 40;
       2: return RAIL ? 96 : 0;
       3: return RAIL ? 20 : 0;
       4: return RAIL ? 7 : 8;
-      default: return RAIL ? 6 : 12;
+      default: return RAIL ? 6 : 36;
     endcase
   endfunction
 
@@ -225,8 +254,16 @@ module tb_alloc;
   // Keep every model loop rolled. Verilator unrolls nested loops at each inlined call,
   // and the unrolled model made the bench take about five CPU minutes to compile.
 
-  function automatic longint price(int q, int r);
-    return (longint'(cfg.pcoef[q]) * longint'(cfg.vsq[r])) >> 16;
+  // Price of frequency q at the voltage of row r and a guardband level
+  function automatic longint level_price(int q, int r, int level);
+    longint vsq;
+    vsq = (level == 0) ? longint'(cfg.vsq[r]) : longint'(gb_vsq[level][r]);
+    return (longint'(cfg.pcoef[q]) * vsq) >> 16;
+  endfunction
+
+  // Price at the level of domain k
+  function automatic longint price(int k, int q, int r);
+    return level_price(q, r, dom_level[k]);
   endfunction
 
   function automatic int core_count(int k);
@@ -248,14 +285,18 @@ module tb_alloc;
   endfunction
 
   // Highest P-state whose own-voltage price fits the allocation, 0 when none does
-  function automatic int quantize(int n, longint a);
+  function automatic int quantize_at(int n, longint a, int level);
     int q;
     q = 0;
     /*verilator unroll_disable*/
     for (int p = 0; p < NPSTATE; p++) begin
-      if (n * price(p, p) <= a) q = p;
+      if (n * level_price(p, p, level) <= a) q = p;
     end
     return q;
+  endfunction
+
+  function automatic int quantize(int k, int n, longint a);
+    return quantize_at(n, a, dom_level[k]);
   endfunction
 
   function automatic longint ceil_eff(int k);
@@ -281,7 +322,7 @@ module tb_alloc;
     cost = 0;
     /*verilator unroll_disable*/
     for (int i = 0; i < PER_RAIL; i++) begin
-      if (n[g*PER_RAIL+i] > 0) cost += n[g*PER_RAIL+i] * price(q[g*PER_RAIL+i], r);
+      if (n[g*PER_RAIL+i] > 0) cost += n[g*PER_RAIL+i] * price(g*PER_RAIL+i, q[g*PER_RAIL+i], r);
     end
     return cost;
   endfunction
@@ -295,7 +336,7 @@ module tb_alloc;
     end else begin
       /*verilator unroll_disable*/
       for (int k = 0; k < NA; k++) begin
-        if (n[k] > 0) total += n[k] * price(q[k], q[k]);
+        if (n[k] > 0) total += n[k] * price(k, q[k], q[k]);
       end
     end
     return total;
@@ -367,16 +408,24 @@ module tb_alloc;
     exp_level = level;
     exp_last_rejected = (level[0] == 1'b0);
 
-    // Quantize at the own voltage
+    // Quantize at the own voltage and level
     exp_trial_high = 0;
+    exp_level_moved = 0;
+    exp_level_faster = 0;
     /*verilator unroll_disable*/
     for (int k = 0; k < NA; k++) begin
       q[k] = 0;
       if (n[k] > 0) begin
-        q[k] = quantize(n[k], alloc_at(k, level));
+        int q_base;
+        q[k] = quantize(k, n[k], alloc_at(k, level));
+
+        // Count the domains that their level moved from the level 0 P-state
+        q_base = quantize_at(n[k], alloc_at(k, level), 0);
+        if (q[k] != q_base) exp_level_moved++;
+        if (q[k] > q_base) exp_level_faster++;
 
         // Count the domains that the rejected last trial would have put higher
-        if (exp_last_rejected && quantize(n[k], alloc_at(k, level | 1)) > q[k]) exp_trial_high++;
+        if (exp_last_rejected && quantize(k, n[k], alloc_at(k, level | 1)) > q[k]) exp_trial_high++;
       end
       exp_quant[k] = q[k];
     end
@@ -443,16 +492,16 @@ module tb_alloc;
                 int j;
                 j = g * PER_RAIL + i;
                 if (n[j] > 0 && j != k) begin
-                  if (n[j] * price(trial[j], r) > ceil_eff(j)) siblings_fit = 0;
-                  if (n[j] * price(trial[j], r) == ceil_eff(j)) tie = 1;
+                  if (n[j] * price(j, trial[j], r) > ceil_eff(j)) siblings_fit = 0;
+                  if (n[j] * price(j, trial[j], r) == ceil_eff(j)) tie = 1;
                 end
               end
             end
 
-            if (n[k] * price(trial[k], r) <= ceil_eff(k)) begin
+            if (n[k] * price(k, trial[k], r) <= ceil_eff(k)) begin
               if (siblings_fit) begin
                 cand[k] = 1;
-                cand_tie[k] = (n[k] * price(trial[k], r) == ceil_eff(k));
+                cand_tie[k] = (n[k] * price(k, trial[k], r) == ceil_eff(k));
                 sibling_tie[k] = tie;
                 exp_raise[k] = (r > rail_top(g, s, n));
                 inc[k] = (cost_new > cost) ? cost_new - cost : 0;
@@ -468,11 +517,11 @@ module tb_alloc;
     end else begin
       /*verilator unroll_disable*/
       for (int k = 0; k < NA; k++) begin
-        if (n[k] > 0 && q[k] < NPSTATE - 1 && n[k] * price(q[k] + 1, q[k] + 1) <= ceil_eff(k)) begin
+        if (n[k] > 0 && q[k] < NPSTATE - 1 && n[k] * price(k, q[k] + 1, q[k] + 1) <= ceil_eff(k)) begin
           longint up;
           longint now;
-          up = n[k] * price(q[k] + 1, q[k] + 1);
-          now = n[k] * price(q[k], q[k]);
+          up = n[k] * price(k, q[k] + 1, q[k] + 1);
+          now = n[k] * price(k, q[k], q[k]);
           cand[k] = 1;
           cand_tie[k] = (up == ceil_eff(k));
           inc[k] = (up > now) ? up - now : 0;
@@ -531,6 +580,7 @@ module tb_alloc;
       cfg.vsq[q] = 16'(int'(volt * volt / 1.21 * 65535.0));
       cfg.pcoef[q] = 16'(300 + 250 * q + stream.draw_range(0, 40));
     end
+    level_tables();
     for (int k = 0; k < NA; k++) begin
       cfg.weight[k] = 8'd128;
       cfg.floor_mw[k] = 16'd0;
@@ -540,10 +590,89 @@ module tb_alloc;
     cfg.manual = 1'b0;
   endtask
 
+  // Draw the voltage terms of levels 1 to 3
+  // Mode up squares the row voltage plus a guardband step per level and saturates like a code at
+  // 255. Mode cheap lowers every level below the one beneath it, so a higher level is cheaper.
+  task automatic level_tables();
+    real step;
+    step = 0.005 * level_stream.draw_range(1, 6);
+    for (int level = 1; level < GB_LEVELS; level++) begin
+      for (int q = 0; q < NPSTATE; q++) begin
+        if (vsq_mode == "cheap") begin
+          int below;
+          below = (level == 1) ? int'(cfg.vsq[q]) : int'(gb_vsq[level-1][q]);
+          gb_vsq[level][q] = 16'(below - level_stream.draw_range(1, (below > 15) ? below / 8 : 1));
+        end else begin
+          real volt;
+          int value;
+          volt  = 0.60 + 0.033 * q + step * level;
+          value = int'(volt * volt / 1.21 * 65535.0);
+          gb_vsq[level][q] = (value > 65535) ? 16'hFFFF : 16'(value);
+        end
+      end
+    end
+  endtask
+
+  // Draw the decided and acknowledged level of every voltage domain
+  // Mode random draws both freely, so the acknowledged level falls above, below and on the
+  // decided one. Mode top puts one of the two at level 3 in every domain.
+  task automatic draw_levels();
+    for (int v = 0; v < NV; v++) begin
+      case (level_mode)
+        "random": begin
+          run_decided[v] = level_stream.draw_range(0, GB_LEVELS - 1);
+          run_acked[v]   = level_stream.draw_range(0, GB_LEVELS - 1);
+        end
+        "top": begin
+          run_decided[v] = level_stream.draw_range(0, GB_LEVELS - 1);
+          run_acked[v]   = level_stream.draw_range(0, GB_LEVELS - 1);
+          if (level_stream.draw_range(0, 1) == 0) run_decided[v] = GB_LEVELS - 1;
+          else run_acked[v] = GB_LEVELS - 1;
+        end
+        default: begin
+          run_decided[v] = 0;
+          run_acked[v]   = 0;
+        end
+      endcase
+    end
+    for (int k = 0; k < NA; k++) begin
+      int v;
+      v = k / DOMAINS_PER_V;
+      dom_level[k] = (run_acked[v] > run_decided[v]) ? run_acked[v] : run_decided[v];
+    end
+  endtask
+
+  // Count the level situations of the run
+  function automatic void count_levels();
+    int seen[GB_LEVELS];
+    int kinds;
+    bit all_top;
+    for (int v = 0; v < NV; v++) begin
+      if (run_acked[v] > run_decided[v]) acked_above++;
+      else if (run_acked[v] < run_decided[v]) acked_below++;
+      else acked_equal++;
+    end
+    for (int level = 0; level < GB_LEVELS; level++) seen[level] = 0;
+    all_top = 1;
+    for (int k = 0; k < NA; k++) begin
+      seen[dom_level[k]]++;
+      if (dom_level[k] != GB_LEVELS - 1) all_top = 0;
+    end
+    kinds = 0;
+    for (int level = 0; level < GB_LEVELS; level++) kinds += (seen[level] > 0);
+    if (kinds > 1) mixed_level_runs++;
+    if (all_top) top_level_runs++;
+    if (exp_level_moved > 0) moved_runs++;
+    if (exp_level_faster > 0) faster_runs++;
+    if (level_mode != "zero")
+      $display("run %0d: domain levels %p, %0d domains moved by their level, %0d of them faster",
+               run_count, dom_level, exp_level_moved, exp_level_faster);
+  endfunction
+
   function automatic longint table_total();
     longint total;
     total = 0;
-    for (int k = 0; k < NA; k++) total += core_count(k) * price(NPSTATE - 1, NPSTATE - 1);
+    for (int k = 0; k < NA; k++) total += core_count(k) * price(k, NPSTATE - 1, NPSTATE - 1);
     return total;
   endfunction
 
@@ -586,7 +715,7 @@ module tb_alloc;
     end
     for (int k = 0; k < NA; k++) begin
       cfg.weight[k]   = 8'd0;
-      cfg.floor_mw[k] = 16'(n[k] * price(q[k], q[k]));
+      cfg.floor_mw[k] = 16'(n[k] * price(k, q[k], q[k]));
     end
 
     // Ceilings at the trial price, one below it, or at a sibling's price on the raised rail
@@ -599,11 +728,11 @@ module tb_alloc;
       r = (q[k] + 1 > top) ? q[k] + 1 : top;
       choice = (mode == "siblings") ? stream.draw_range(0, 3) : stream.draw_range(0, 2);
       case (choice)
-        1: ceiling = n[k] * price(q[k] + 1, r);
+        1: ceiling = n[k] * price(k, q[k] + 1, r);
         2:
-        ceiling = (mode == "siblings") ? n[k] * price(q[k], top + 1) :
-            n[k] * price(q[k] + 1, r) - 1;
-        3: ceiling = n[k] * price(q[k], top + 1) - 1;
+        ceiling = (mode == "siblings") ? n[k] * price(k, q[k], top + 1) :
+            n[k] * price(k, q[k] + 1, r) - 1;
+        3: ceiling = n[k] * price(k, q[k], top + 1) - 1;
         default: ceiling = 64'hFFFF;
       endcase
       cfg.ceil_mw[k] = 16'((ceiling > 64'hFFFF) ? 64'hFFFF : (ceiling < 0 ? 0 : ceiling));
@@ -627,12 +756,12 @@ module tb_alloc;
     for (int k = 0; k < NA; k++) begin
       q[k] = 1 + 3 * ((k / PER_RAIL) % 4) + (index % 2);
       cfg.weight[k] = 8'd0;
-      cfg.floor_mw[k] = 16'(core_count(k) * price(q[k], q[k]));
+      cfg.floor_mw[k] = 16'(core_count(k) * price(k, q[k], q[k]));
       cfg.ceil_mw[k] = 16'hFFFF;
     end
 
     // Put the ceiling of the first domain in the walk on its raised price
-    cfg.ceil_mw[ptr] = 16'(core_count(ptr) * price(q[ptr] + 1, q[ptr] + 1));
+    cfg.ceil_mw[ptr] = 16'(core_count(ptr) * price(ptr, q[ptr] + 1, q[ptr] + 1));
 
     // Budget the total plus the increments of a prefix, so its last candidate ties
     model_run(64'hFFFFF, ptr);
@@ -732,7 +861,7 @@ module tb_alloc;
     end
     for (int k = 0; k < NA; k++) begin
       cfg.weight[k]   = 8'd0;
-      cfg.floor_mw[k] = 16'(core_count(k) * price(q[k], q[k]));
+      cfg.floor_mw[k] = 16'(core_count(k) * price(k, q[k], q[k]));
       cfg.ceil_mw[k]  = (!RAIL && blocked[k]) ? 16'd0 : 16'hFFFF;
     end
 
@@ -776,7 +905,7 @@ module tb_alloc;
     end
     for (int k = 0; k < NA; k++) begin
       cfg.weight[k]   = 8'd0;
-      cfg.floor_mw[k] = 16'(core_count(k) * price(q[k], q[k]));
+      cfg.floor_mw[k] = 16'(core_count(k) * price(k, q[k], q[k]));
       cfg.ceil_mw[k]  = 16'd0;
     end
 
@@ -796,7 +925,7 @@ module tb_alloc;
 
     // Find a weight whose last level at the allocation below the price is even
     q[target] = stream.draw_range(0, NPSTATE - 2);
-    want = core_count(target) * price(q[target] + 1, q[target] + 1) - 1;
+    want = core_count(target) * price(target, q[target] + 1, q[target] + 1) - 1;
     weight = stream.draw_range(64, 255);
     level = 0;
     for (step = 0; step < 256; step++) begin
@@ -885,7 +1014,7 @@ module tb_alloc;
         int k;
         k = g * PER_RAIL + i;
         cfg.weight[k]   = 8'd0;
-        cfg.floor_mw[k] = (k == lead) ? 16'(price(top, top)) : 16'd0;
+        cfg.floor_mw[k] = (k == lead) ? 16'(price(lead, top, top)) : 16'd0;
         cfg.ceil_mw[k]  = 16'hFFFF;
         budget += cfg.floor_mw[k];
       end
@@ -971,7 +1100,7 @@ module tb_alloc;
         for (int k = 0; k < NA; k++) begin
           int want;
           want = (k % PER_RAIL == index % PER_RAIL) ? 12 : 4;
-          cfg.ceil_mw[k] = 16'(CORES * price(want, want));
+          cfg.ceil_mw[k] = 16'(CORES * price(k, want, want));
           cfg.weight[k] = 8'd255;
         end
         budget = 0;
@@ -1205,6 +1334,8 @@ module tb_alloc;
 
     // Draw every run of mode equal from the key of run 0, so that only the pointer changes
     stream.start(seed, mode, (mode == "equal") ? 0 : index);
+    level_stream.start(seed, {mode, " levels"}, index);
+    draw_levels();
     setup_run(index, ptr, budget);
     model_run(budget, ptr);
     // A reset in the o_valid cycle acts only after that edge, so the run has already published
@@ -1213,6 +1344,10 @@ module tb_alloc;
     repeat (grant_cycle) @(posedge clk);
     grant_valid <= 1'b1;
     grant_mw    <= mw_t'(budget);
+    for (int v = 0; v < NV; v++) begin
+      gb_level[v]  <= gb_level_t'(run_decided[v]);
+      ack_level[v] <= gb_level_t'(run_acked[v]);
+    end
     if (cut == 0) rst_n <= 1'b0;
     @(posedge clk);
 
@@ -1224,6 +1359,10 @@ module tb_alloc;
       grant_valid <= 1'b0;
       grant_mw    <= mw_t'(stream.draw());
       core_pg     <= NCORE'({stream.draw(), stream.draw()});
+      for (int v = 0; v < NV; v++) begin
+        gb_level[v]  <= gb_level_t'(level_stream.draw());
+        ack_level[v] <= gb_level_t'(level_stream.draw());
+      end
     end
 
     // Wait for o_valid, or to the last reset cycle
@@ -1287,6 +1426,7 @@ module tb_alloc;
     end
     if (exp_floor_limit) floor_runs++;
     if (ceil_ties > 0 && remain_ties > 0 && exp_promoted > 0) tie_runs++;
+    count_levels();
     count_hits(ptr);
     run_count++;
   endtask
@@ -1332,6 +1472,11 @@ module tb_alloc;
     if (!$value$plusargs("MODE=%s", mode)) mode = "random";
     if (!$value$plusargs("EPOCHS=%d", epochs)) epochs = 8;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("LEVELS=%s", level_mode)) level_mode = "zero";
+    if (!$value$plusargs("VSQ=%s", vsq_mode)) vsq_mode = "up";
+    if ((level_mode != "zero" && level_mode != "random" && level_mode != "top") ||
+        (vsq_mode != "up" && vsq_mode != "cheap"))
+      $fatal(1, "tb_alloc: unknown +LEVELS=%s or +VSQ=%s", level_mode, vsq_mode);
     if ($value$plusargs("SWEEPS=%d", sweeps)) epochs = sweeps * NA;
 
     // Give mode phases one trial of two runs for every planned reset
@@ -1341,8 +1486,8 @@ module tb_alloc;
       $display("mode phases: %0d reset offsets planned", reset_plan.size());
     end
     watchdog_limit = longint'(epochs + 4) * EPOCH_CYCLES;
-    $display("tb_alloc: %s build, mode %s, %0d epochs, seed %0d", RAIL ? "rail" : "ivr", mode,
-             epochs, seed);
+    $display("tb_alloc: %s build, mode %s, levels %s, tables %s, %0d epochs, seed %0d",
+             RAIL ? "rail" : "ivr", mode, level_mode, vsq_mode, epochs, seed);
 
     // Draw the power-up tables from a key outside the run indexes
     cfg = '0;
@@ -1351,6 +1496,8 @@ module tb_alloc;
     grant_valid = 1'b0;
     grant_mw = '0;
     core_pg = '0;
+    gb_level = '0;
+    ack_level = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     monitor_on = 1'b1;
@@ -1509,6 +1656,24 @@ module tb_alloc;
       if (missed > 0 || pointer_sensitive != pointer_zero_runs || pointer_zero_runs == 0)
         fail($sformatf("mode phases missed %0d reset cases", missed));
     end
+
+    // Fail a level mode that never met the cases it exists for
+    $display("levels: acknowledged above decided %0d, below %0d, equal %0d times, %0d runs with mixed levels, %0d all at level 3",
+             acked_above, acked_below, acked_equal, mixed_level_runs, top_level_runs);
+    $display("levels: %0d runs with a P-state moved by a level, %0d with one raised by it",
+             moved_runs, faster_runs);
+    // Only mode random draws free allocations, so only there must a level move a P-state. The
+    // other modes set their allocations from the level prices themselves.
+    if (level_mode == "random" && (acked_above == 0 || acked_below == 0 || acked_equal == 0 ||
+                                   mixed_level_runs == 0 || (moved_runs == 0 && mode == "random")))
+      fail("level mode random missed a planned situation");
+    if (level_mode == "top" && (top_level_runs != run_count || (moved_runs == 0 && mode == "random")))
+      fail($sformatf("level mode top put every domain at level 3 in %0d of %0d runs",
+                     top_level_runs, run_count));
+    if (vsq_mode == "cheap" && faster_runs == 0)
+      fail("table mode cheap never let a level raise a P-state");
+    if (level_mode == "zero" && (mixed_level_runs != 0 || moved_runs != 0))
+      fail("level mode zero priced a domain above level 0");
 
     // Exactly one o_valid for every run that was not reset
     repeat (2) @(posedge clk);
