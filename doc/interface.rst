@@ -2191,7 +2191,8 @@ allocation to the highest P-state whose full-activity power fits, and hands
 the remainder out one P-state at a time from a pointer that rotates every
 run. In the rail build a cluster is priced at the voltage of its rail, and
 P-states are lowered until the rail-priced total fits before the remainder
-is handed out.
+is handed out. Every domain is priced at the guardband level of its voltage
+domain, so the prices follow the voltage that the regulators actually carry.
 
 Ports
 ~~~~~
@@ -2207,6 +2208,21 @@ Ports
      - in
      - ``alloc_cfg_t``
      - Active allocator tables, constant while a run is in progress
+   * - ``i_gb_vsq``
+     - in
+     - ``gb_vsq_tab_t``
+     - Voltage terms of guardband levels 1 to 3 (``ALLOC_VSQ_GB``), committed
+       with the allocator tables and constant while a run is in progress
+   * - ``i_gb_level``
+     - in
+     - ``NV`` x 2
+     - Decided guardband level per voltage domain (``lat_guardband``
+       ``o_dom_level``), sampled with ``i_grant_valid``
+   * - ``i_ack_level``
+     - in
+     - ``NV`` x 2
+     - Acknowledged guardband level per voltage domain (DVFS ``o_vlevel``),
+       sampled with ``i_grant_valid``
    * - ``i_epoch_start``
      - in
      - 1
@@ -2262,11 +2278,12 @@ cancel that cycle's ``o_valid`` and targets, which are driven from flops, and
 the reset values follow in the next cycle.
 
 Everything that the run reads is sampled or constant. ``B``, the core count
-of every domain and the rotation pointer are captured in cycle ``t0``. The
-``i_cfg`` tables belong to the epoch group, so they change only at an epoch
-boundary and are read during the run without a copy. A commit that changes
-them between ``t0`` and ``t0 + 320`` is outside the schedule and gives
-undefined targets.
+of every domain, the guardband level of every domain and the rotation
+pointer are captured in cycle ``t0``. The ``i_cfg`` tables and ``i_gb_vsq``
+belong to the epoch group, so they change only at an epoch boundary and are
+read during the run without a copy. A commit that changes them between
+``t0`` and ``t0 + 320`` is outside the schedule and gives undefined targets.
+A level that changes after ``t0`` has no effect on the run.
 
 Domains and present cores
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2281,6 +2298,8 @@ is left out of every sum, every maximum and the promotion below.
 The per-domain settings are read from ``i_cfg``: ``weight[k]`` (8 bits),
 ``floor_mw[k]`` and ``ceil_mw[k]`` (16 bits, mW), ``manual_target[k]``, and
 the two 16-entry P-state tables ``pcoef[q]`` and ``vsq[q]`` (16 bits each).
+``i_gb_vsq`` adds one 16-entry ``vsq`` row for each of the guardband levels
+1 to 3.
 
 Floor sum and floor limit
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2323,17 +2342,40 @@ present domain gets exactly its floor.
 Prices and quantization
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The full-activity power of one core at frequency P-state ``q`` and the
-voltage of P-state ``r`` is
+Domain ``k`` sits on voltage domain ``d = k / (NA / NV)``, which is rail
+``k / 4`` in the rail build and core ``k`` in the ivr build. Its level
+``L_k`` is taken in cycle ``t0`` from the decided and the acknowledged level
+of that voltage domain:
 
 .. code-block:: text
 
-   P(q, r) = (pcoef[q] * vsq[r]) >> 16                  16 bits, truncated
+   L_k = max(i_gb_level[d], i_ack_level[d])
 
-Each present domain is quantized at its own voltage. ``q_k`` is the highest
-``q`` from 0 to 15 with ``n_k * P(q, q) <= a_k``, and 0 when no ``q`` fits.
-The tables need not be monotonic, since every ``q`` is compared. Gated
-domains get ``q_k = 0``.
+The decided level is the one that the DVFS sequencer will request, and the
+acknowledged level is the one the regulator holds, so the larger of the two
+keeps an allocation an upper bound on the domain's power while a move
+between them is in progress. In the rail build the four clusters of a rail
+share its level.
+
+The full-activity power of one core at frequency P-state ``q``, the voltage
+of P-state ``r`` and level ``L`` is
+
+.. code-block:: text
+
+   vsq_L[r]   = vsq[r]            when L = 0
+                i_gb_vsq[L][r]    when L = 1 to 3
+   P(q, r, L) = (pcoef[q] * vsq_L[r]) >> 16               16 bits, truncated
+
+Every price below is taken at the level of the domain it belongs to, and
+the formulas write ``P(q, r)`` for ``P(q, r, L_k)``. You calibrate the rows
+of levels 1 to 3 for the codes that the regulators are actually sent,
+saturation at code 255 included. Nothing requires a higher level to be
+dearer, and every row is used as written.
+
+Each present domain is quantized at its own voltage and level. ``q_k`` is
+the highest ``q`` from 0 to 15 with ``n_k * P(q, q) <= a_k``, and 0 when no
+``q`` fits. The tables need not be monotonic, since every ``q`` is compared.
+Gated domains get ``q_k = 0``.
 
 Effective budget
 ~~~~~~~~~~~~~~~~
@@ -2350,12 +2392,12 @@ The four clusters of rail ``g`` (clusters ``4g`` to ``4g+3``) share one
 voltage, the highest that any present cluster of the rail needs, so
 quantizing a cluster at its own voltage under-reads its power when a sibling
 runs faster. In the rail build every price after quantization is taken at
-the rail voltage:
+the rail voltage and the rail level ``L_g``:
 
 .. code-block:: text
 
    r_g = max(q_j) over the present clusters j of rail g, 0 if none
-   C_g = sum of n_j * P(q_j, r_g) over the present clusters j of rail g
+   C_g = sum of n_j * P(q_j, r_g, L_g) over the present clusters j of rail g
    T   = C_0 + C_1 + C_2 + C_3                           22 bits
 
 The P-states are then lowered in up to 15 rounds. Each round is
@@ -2497,16 +2539,17 @@ of the algorithm above whatever the lane count.
      - 128
      - 16
      - 232
-   * - Price table ``P(q, q)`` on one shared multiplier, from ``t0``
+   * - Price table ``P(q, q, L)``, four rows on one shared multiplier, from
+       ``t0``
      - 1
-     - 19
+     - 67
      - 1
-     - 19
+     - 67
    * - Quantization and own-voltage pricing
      - 4
      - 4
      - 8
-     - 13
+     - 40
    * - Lowering rounds on the rail pricing
      - 16
      - 96
@@ -2526,7 +2569,7 @@ of the algorithm above whatever the lane count.
      - 16
      - 6
      - 8
-     - 12
+     - 36
 
 The level search makes its 26 passes one after the other from ``t0 + 1``,
 the floor pass, the 24 trial-bit passes and the final pass, and no two passes
@@ -2535,11 +2578,28 @@ overlap. Each of the first 25 takes 5 cycles in the rail build (one beat) and
 the level found and sums nothing, so it takes 3 and 7 cycles and the search
 ends in ``t0 + 128`` and ``t0 + 232``.
 
+The price table computes 64 prices ``P(q, q, L)``, one a cycle, and is ready
+in ``t0 + 67``, well before the level search ends. It holds four rows of 16
+prices. In the ivr build row ``L`` is level ``L``. In the rail build row
+``g`` is rail ``g`` at its level ``L_g``, and the quantization beat of rail
+``g`` reads that row, because one beat of four lanes is exactly one rail.
+The rail pricing reads each rail's voltage term from the ``vsq`` row of the
+rail's level.
+
+In the ivr build the lanes of one beat belong to different voltage domains,
+so the quantization and the check pricing make one pass over all rows for
+each level, levels 0 to 3 in order, and a lane acts only on a domain at the
+pass level. The other domains of the row are left as they are, and they add
+nothing to the sum of that pass. A quantization pass takes 9 cycles, 8
+beats and one more because each row is priced a beat after it is
+quantized, and the four passes and the 4 cycles that drain the sum take 40
+cycles. The check pricing takes 32 beats and the same drain.
+
 The publish takes one cycle to start the remainder promotion, so that phase
 and the pricing after it begin one cycle after the phase before them ends.
-The last phase ends in cycle ``t0 + 262`` in the rail build and ``t0 + 266``
+The last phase ends in cycle ``t0 + 262`` in the rail build and ``t0 + 317``
 in the ivr build, and the run then waits for the publish cycle ``t0 + 320``
-with 58 and 54 cycles in hand.
+with 58 and 3 cycles in hand.
 
 The promotion visits the rows from the one that holds ``p``. In the first
 beat the lanes below ``p mod LANES`` are masked, the other rows follow in

@@ -1187,6 +1187,21 @@ module tb_alloc;
                      exp_floor_limit));
   endtask
 
+  // Compare the total that the check pricing reached with the model's price of the targets
+  // The total is internal, so it is read at the publish stage's port in the last check cycle.
+  // Only an assertion reads it in the design, and that assertion passes a total that is too low.
+  longint check_total_seen;
+  always @(posedge clk) begin
+    if (u_dut.u_publish.o_check) check_total_seen <= longint'(u_dut.u_publish.i_check_total);
+  end
+
+  task automatic check_total();
+    checks++;
+    if (check_total_seen != exp_final_total)
+      fail($sformatf("run %0d: check pricing total %0d, expected %0d", run_count,
+                     check_total_seen, exp_final_total));
+  endtask
+
   // Count the situations that the last run reached
   task automatic count_hits(int ptr);
     int row_start;
@@ -1375,7 +1390,10 @@ module tb_alloc;
         pulses++;
         if (first_pulse < 0) begin
           first_pulse = k;
-          if (completes) check_outputs("valid");
+          if (completes) begin
+            check_outputs("valid");
+            check_total();
+          end
         end
         if (cut < 0) break;
       end
