@@ -139,6 +139,7 @@ module lat_alloc_ivr
   // Pricing lanes
   logic                                         price_fire;
   logic                                         price_fire_quant;
+  logic                                         price_first;
   row_t                                         price_row;
   beat_t                                        check_beat_r;
   pstate_t       [QUANT_LANES-1:0]              lane_pstate;
@@ -223,7 +224,7 @@ module lat_alloc_ivr
         gb_level_t decided;
         gb_level_t acked;
         decided = i_gb_level[k/DOMAINS_PER_V];
-        acked = i_ack_level[k/DOMAINS_PER_V];
+        acked   = i_ack_level[k/DOMAINS_PER_V];
         level_r[k] <= (acked > decided) ? acked : decided;
       end
     end
@@ -341,6 +342,10 @@ module lat_alloc_ivr
   end
 
   // Sum the lane prices by groups, by row, then over the beats
+  // The sum restarts only at the first row of the first level pass, because each pass adds the
+  // domains of its own level to the same total.
+  assign price_first = check ? (check_beat_r == '0) : (pass_r == '0 && cnt_r == cnt_t'(1));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       price_valid_r <= 1'b0;
@@ -351,7 +356,7 @@ module lat_alloc_ivr
       row_first_r   <= 1'b0;
     end else begin
       price_valid_r <= price_fire;
-      price_first_r <= price_fire && (check ? (check_beat_r == '0) : (pass_r == '0 && cnt_r == cnt_t'(1)));
+      price_first_r <= price_fire && price_first;
       group_valid_r <= price_valid_r;
       group_first_r <= price_first_r;
       row_valid_r   <= group_valid_r;
@@ -562,6 +567,9 @@ module lat_alloc_ivr
     return cycle >= first && cycle <= last;
   endfunction
 
+  logic quant_phase;
+  assign quant_phase = (phase_r == PH_QUANT) || (phase_r == PH_DRAIN);
+
   a_table_at_spec :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ptab_done == (run_cycle_r == SPEC_TABLE_END));
@@ -576,8 +584,7 @@ module lat_alloc_ivr
 
   a_quant_phase_at_spec :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (phase_r == PH_QUANT || phase_r == PH_DRAIN)
-      == run_within(run_cycle_r, LEVEL_CYCLES + 1, SPEC_QUANT_END));
+      quant_phase == run_within(run_cycle_r, LEVEL_CYCLES + 1, SPEC_QUANT_END));
 
   a_handover_at_spec :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,11 +7,11 @@ module lat_alloc_ptab
     input logic i_rst_n,
 
     // Tables and row levels, held while the run is in progress
-    input logic                                   i_start,
-    input logic      [  NPSTATE-1:0][PRICE_W-1:0] i_pcoef,
-    input logic      [  NPSTATE-1:0][PRICE_W-1:0] i_vsq,
-    input gb_vsq_tab_t                            i_gb_vsq,
-    input gb_level_t [GB_LEVELS-1:0]              i_row_level,
+    input logic                                     i_start,
+    input logic        [  NPSTATE-1:0][PRICE_W-1:0] i_pcoef,
+    input logic        [  NPSTATE-1:0][PRICE_W-1:0] i_vsq,
+    input gb_vsq_tab_t                              i_gb_vsq,
+    input gb_level_t   [GB_LEVELS-1:0]              i_row_level,
 
     // Step to the next row at the end of the next cycle, once the table is done
     input logic i_rotate,
@@ -34,26 +34,26 @@ module lat_alloc_ptab
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [GB_LEVELS-1:0][NPSTATE-1:0][PRICE_W-1:0] vsq_levels_t;
 
-  logic                                busy_r;
-  cnt_t                                cnt_r;
-  logic                                select_valid;
-  vsq_levels_t                         vsq_levels;
+  logic                                     busy_r;
+  cnt_t                                     cnt_r;
+  logic                                     select_valid;
+  vsq_levels_t                              vsq_levels;
 
   // One-hot stream position and row controls
-  logic        [  NPSTATE-1:0]         pstate_sel_r;
-  logic        [     ROWS-1:0]         row_sel_r;
-  logic        [GB_LEVELS-1:0]         level_sel;
-  logic        [  NPSTATE-1:0]         issue_r;
-  logic        [  NPSTATE-1:0]         store_r;
-  logic        [  NPSTATE-1:0]         back_step_r;
-  logic        [  NPSTATE-1:0]         back_hold_r;
-  logic                                step_r;
-  logic                                hold_r;
-  logic                                step_next;
+  logic        [  NPSTATE-1:0]              pstate_sel_r;
+  logic        [     ROWS-1:0]              row_sel_r;
+  logic        [GB_LEVELS-1:0]              level_sel;
+  logic        [  NPSTATE-1:0]              issue_r;
+  logic        [  NPSTATE-1:0]              store_r;
+  logic        [  NPSTATE-1:0]              back_step_r;
+  logic        [  NPSTATE-1:0]              back_hold_r;
+  logic                                     step_r;
+  logic                                     hold_r;
+  logic                                     step_next;
 
-  price_t                              pcoef_r;
-  price_t                              vsq_r;
-  price_t                              product_r;
+  price_t                                   pcoef_r;
+  price_t                                   vsq_r;
+  price_t                                   product_r;
   price_t      [     ROWS-1:0][NPSTATE-1:0] price_r;
 
   // Count the entries through the pipeline
@@ -134,7 +134,7 @@ module lat_alloc_ptab
   // A new row starts in the back row, and the rows step towards the front as each later row
   // starts, so the first row computed ends at the front. The front steps once more after every
   // row it has used.
-  assign step_next  = (issue_r[0] && !row_sel_r[0]) || (!busy_r && i_rotate);
+  assign step_next = (issue_r[0] && !row_sel_r[0]) || (!busy_r && i_rotate);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -211,9 +211,9 @@ module lat_alloc_ptab
       && row_sel_r == ROWS'(1) << (int'(cnt_r) / NPSTATE));
 
   a_store_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(store_r) && (store_r != '0) == (busy_r && cnt_r >= cnt_t'(STORE_CNT)
-      && cnt_r < cnt_t'(DONE_CNT)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      store_r
+  ) && (store_r != '0) == (busy_r && cnt_r >= cnt_t'(STORE_CNT) && cnt_r < cnt_t'(DONE_CNT)));
 
   a_controls_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -225,8 +225,9 @@ module lat_alloc_ptab
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rotate |-> !busy_r);
 
   a_price_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      store_r == '0 && !step_r |=> $stable(price_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_r == '0 && !step_r |=> $stable(
+      price_r
+  ));
 `endif
 
 endmodule

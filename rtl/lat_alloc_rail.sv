@@ -70,6 +70,7 @@ module lat_alloc_rail
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [GB_LEVELS-1:0][NPSTATE-1:0][PRICE_W-1:0] vsq_levels_t;
   typedef logic [NPSTATE-1:0][PRICE_W-1:0] vsq_row_t;
+  typedef logic [GB_LEVELS-1:0] level_mask_t;
 
   typedef enum logic [2:0] {
     PH_IDLE  = 3'd0,
@@ -80,7 +81,9 @@ module lat_alloc_rail
   } phase_e;
 
   if (NA != NCLUSTER || NV != NRAIL || NRAIL != GB_LEVELS) begin : g_bad_build
-    $error("lat_alloc_rail needs a domain per cluster, a regulator per rail and a price row per rail");
+    $error(
+        "lat_alloc_rail needs a domain per cluster, a regulator per rail and a price row per rail"
+    );
   end
 
   // Keep every beat inside one rail, so that its lanes share one price row
@@ -106,6 +109,7 @@ module lat_alloc_rail
   mw_t                                          budget_r;
   count_t        [   NCLUSTER-1:0]              count_r;
   gb_level_t     [      NRAIL-1:0]              level_r;
+  level_mask_t   [      NRAIL-1:0]              level_sel_r;
   logic                                         start;
   logic                                         handover;
   logic                                         run_idle;
@@ -235,12 +239,18 @@ module lat_alloc_rail
   assign handover = (phase_r == PH_STAGE) && (cnt_r == COST_READY) && (stage_r == LAST_STAGE);
 
   // Price each rail at the higher of its decided and acknowledged levels, taken at the grant
+  // The level is also kept one-hot, so that the voltage terms of each rail are read through one
+  // AND-OR gate per bit.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      level_r <= '0;
+      level_r     <= '0;
+      level_sel_r <= {NRAIL{GB_LEVELS'(1)}};
     end else if (start) begin
       for (int g = 0; g < NRAIL; g++) begin
-        level_r[g] <= (i_ack_level[g] > i_gb_level[g]) ? i_ack_level[g] : i_gb_level[g];
+        gb_level_t level;
+        level = (i_ack_level[g] > i_gb_level[g]) ? i_ack_level[g] : i_gb_level[g];
+        level_r[g] <= level;
+        level_sel_r[g] <= GB_LEVELS'(1) << level;
       end
     end
   end
@@ -397,7 +407,11 @@ module lat_alloc_rail
 
   always_comb begin
     for (int g = 0; g < NRAIL; g++) begin
-      rail_vsq[g] = vsq_levels[level_r[g]];
+      rail_vsq[g] = '0;
+      for (int level = 0; level < GB_LEVELS; level++) begin
+        rail_vsq[g] = rail_vsq[g] |
+            (vsq_levels[level] & {$bits(vsq_row_t) {level_sel_r[g][level]}});
+      end
     end
   end
 
@@ -531,6 +545,12 @@ module lat_alloc_rail
 
   a_levels_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !start |=> $stable(level_r));
+
+  for (genvar g = 0; g < NRAIL; g++) begin : g_level_check
+    a_level_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        level_sel_r[g] == GB_LEVELS'(1) << level_r[g]);
+  end
 
   for (genvar g = 0; g < NRAIL; g++) begin : g_rail_check
     a_one_trial_per_rail :

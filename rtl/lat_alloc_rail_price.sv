@@ -10,7 +10,7 @@ module lat_alloc_rail_price
     input logic    [NCLUSTER-1:0][2:0] i_count,
 
     // P-state coefficients, and the voltage terms of each rail at its level
-    input logic [  NPSTATE-1:0][PRICE_W-1:0] i_pcoef,
+    input logic [NPSTATE-1:0][PRICE_W-1:0] i_pcoef,
     input logic [NRAIL-1:0][NPSTATE-1:0][PRICE_W-1:0] i_vsq,
 
     // Prices three cycles, rail costs four and the total five after the inputs
