@@ -109,7 +109,7 @@ module lat_alloc_ptab
   end
 
   // Stack the level 0 voltage terms under those of the guardband levels
-  assign vsq_levels = {i_gb_vsq, i_vsq};
+  assign vsq_levels = vsq_levels_t'({i_gb_vsq, i_vsq});
 
   // Register the operands, then the product, on the shared multiplier
   // They have no reset, because a price is stored only from the third cycle of a run, when they
@@ -207,8 +207,8 @@ module lat_alloc_ptab
   // Select the entry that the count names, and store it two cycles later
   a_select_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      select_valid |-> pstate_sel_r == NPSTATE'(1) << (int'(cnt_r) % NPSTATE)
-      && row_sel_r == ROWS'(1) << (int'(cnt_r) / NPSTATE));
+      select_valid |-> pstate_sel_r == NPSTATE'(1'b1) << (int'(cnt_r) % NPSTATE)
+      && row_sel_r == ROWS'(1'b1) << (int'(cnt_r) / NPSTATE));
 
   a_store_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -243,14 +243,16 @@ module lat_alloc_rail
   // AND-OR gate per bit.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      level_r     <= '0;
-      level_sel_r <= {NRAIL{GB_LEVELS'(1)}};
+      level_r <= '0;
+      for (int g = 0; g < NRAIL; g++) begin
+        level_sel_r[g] <= level_mask_t'(1'b1);
+      end
     end else if (start) begin
       for (int g = 0; g < NRAIL; g++) begin
         gb_level_t level;
         level = (i_ack_level[g] > i_gb_level[g]) ? i_ack_level[g] : i_gb_level[g];
         level_r[g] <= level;
-        level_sel_r[g] <= GB_LEVELS'(1) << level;
+        level_sel_r[g] <= level_mask_t'(1'b1) << level;
       end
     end
   end
@@ -403,14 +405,14 @@ module lat_alloc_rail
   end
 
   // Give each rail the voltage terms of its level
-  assign vsq_levels = {i_gb_vsq, i_cfg.vsq};
+  assign vsq_levels = vsq_levels_t'({i_gb_vsq, i_cfg.vsq});
 
   always_comb begin
     for (int g = 0; g < NRAIL; g++) begin
       rail_vsq[g] = '0;
       for (int level = 0; level < GB_LEVELS; level++) begin
         rail_vsq[g] = rail_vsq[g] |
-            (vsq_levels[level] & {$bits(vsq_row_t) {level_sel_r[g][level]}});
+            (vsq_levels[level] & vsq_row_t'({$bits(vsq_row_t) {level_sel_r[g][level]}}));
       end
     end
   end
@@ -549,7 +551,7 @@ module lat_alloc_rail
   for (genvar g = 0; g < NRAIL; g++) begin : g_level_check
     a_level_onehot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        level_sel_r[g] == GB_LEVELS'(1) << level_r[g]);
+        level_sel_r[g] == level_mask_t'(1'b1) << level_r[g]);
   end
 
   for (genvar g = 0; g < NRAIL; g++) begin : g_rail_check

@@ -126,9 +126,8 @@ lines it names.
 | `sum_stages` (`lat_alloc_level`), `stage_total` (`lat_alloc_sum`) | any | Constant functions, evaluated only at elaboration |
 | `lat_alloc_level` row selects | rail | Unreachable, `BEATS` is 1 in the rail build, so both row selects are the constant 0. Verilator settles the block once before reset and never runs it again. The ivr build streams four beats and counts the block |
 | `lat_alloc_promote` single-lane pointer arm | any | Unreachable, both builds walk on 4 or 16 lanes |
-| `lat_alloc_ptab` arms for two to four cores | ivr | Unreachable, `NMAX` is 1 in the ivr build. The rail build counts them |
 | `lat_alloc_rail` default phase arm | rail | Unreachable, the register is reset and loaded only with the five named phases |
-| `lat_alloc_ivr` default phase arm | ivr | Unreachable, the register is reset and loaded only with the three named phases |
+| `lat_alloc_ivr` default phase arm | ivr | Unreachable, the register is reset and loaded only with the four named phases |
 | `lat_alloc_publish` default phase arm | any | Unreachable, the register is reset and loaded only with the five named phases |
 | `lat_alloc_publish` floor-sum saturation | rail | Unreachable, 16 floors of at most 65,535 mW sum to 1,048,560, below the 20-bit maximum of 1,048,575. The ivr build sums 64 floors and counts this arm |
 | `lat_alloc_sum` guards of a partial group | any | Unreachable, the one instance adds the 16 lanes of the level search, so every group of four at every stage is full |
@@ -650,7 +649,21 @@ so a change to one test or run leaves the stimulus of the others alone, and a
 seed gives the same stimulus in every simulator.
 
 The `alloc` bench keys each run's stream by the mode and the run index, and
-draws the power-up tables from index -1. Its `reset_phases` test cuts a run by
+draws the power-up tables from index -1. The guardband levels and the
+`vsq` rows of levels 1 to 3 come from a second stream with the same keys,
+so the draws of the modes without levels are those they had before. The
+`+LEVELS` argument chooses the levels (`zero`, `random` or `top`) and
+`+VSQ` the rows (`up`, a guardband step per level, saturated like a code
+at 255, or `cheap`). The bench drives the run's levels in the grant cycle
+and new random levels in the cycle after it, so a level read in any other
+cycle gives wrong targets. Besides the outputs, it compares the total of
+the check pricing, read at the publish stage's port in the last check
+cycle, with the model's price of the targets, because only an assertion
+reads that total in the design and the assertion passes a total that is
+too low. A level mode fails when it never meets the cases it exists for:
+an acknowledged level above, below and equal to the decided one, runs with
+mixed levels, and in mode `random` a P-state that a level moved (`top`
+needs every domain at level 3, `cheap` a P-state that a level raised). Its `reset_phases` test cuts a run by
 reset in every cycle from the grant to the cycle after `o_valid`. In the rail
 build it also resets every cycle from 130 to 229 after the grant, and once
 after `o_valid`, in a run that lowers in all 15 rounds and promotes nothing.
@@ -711,6 +724,8 @@ The tests of the other unit benches are these.
 | `alloc:mixed_rail`, `rail_ceiling` (rail) | One cluster per rail at P12 and three at P4, and promotions that raise a rail against its siblings' ceilings |
 | `alloc:rail_lowering` (rail) | 15 runs that lower in 1 to 15 rounds and then promote a prefix of the candidates, each failing the test unless it lowers in exactly its planned rounds and promotes |
 | `alloc:reset_phases` | A reset in every cycle of a run, described above |
+| `alloc:levels`, `levels_top`, `levels_cheap` | Random runs with guardband levels: decided and acknowledged levels drawn apart for every voltage domain (`levels`), one of the two at level 3 everywhere (`levels_top`), and level rows below the row beneath them, so a higher level is cheaper (`levels_cheap`) |
+| `alloc:levels_edge`, `levels_siblings` (rail), `levels_equal` | The `edge`, `siblings` and `equal` setups with random levels, so ceilings, remainders and promotions fall on level prices |
 | `cap_ctrl:random`, `random_seed2`, `reset` | 400 runs of random settings and measurements with ties, `reset` with a reset halfway |
 | `cap_ctrl:floor_then_drop`, `windup_ki0`, `windup_ki1`, `none_enabled` | The fast limit exceeded at the floors then a load drop, a large headroom held with Ki 0 and 1, and no limit enabled |
 | `droop:latency`, `filter`, `rearm`, `ramp`, `current` | Directed crossings in both scopes, a trip code written in the crossing cycle, the two-of-three filter and its history after reset, re-arm at or below the trip code and at 63, the release ramp with trips and dwell rewrites, current trips and releases |

@@ -67,10 +67,10 @@ runner reported each of them as `NO-APPLY`. M46 to M55, the rows of those
 five sub-blocks, left in turn when every table moved into
 `lat_regs_table.sv`, because their lines went with the move, and the proof
 of M55 left with them. The allocator rows that left with its rebuild are
-described below. The table now holds 54 rows, 48 of the rail build and 6 of
-the ivr build. The `regs` unit has 15 of them (M24, M36 to M39 and M76 to
-M85), the `alloc` unit 19 (M60 to M75 and M91 to M93) and the `tlm_tree`
-unit 5 (M86 to M90).
+described below. The table now holds 59 rows, 54 of the rail build and 5 of
+the ivr build. The `regs` unit has 17 of them (M24, M36 to M39, M76 to M85,
+M100 and M101), the `alloc` unit 16 (M60, M62 to M68, M71 to M75 and M91 to
+M93) and the `tlm_tree` unit 5 (M86 to M90).
 
 M17, M20 and M27 moved to new lines of `lat_estimator.sv`, with their text
 unchanged, when comments were added above the estimator's data flops, and
@@ -112,15 +112,18 @@ row register of `lat_alloc_level`, which exists only when the search reads
 more than one row a pass, so only the ivr build (64 domains on 16 lanes)
 compiles it. The promotion rows (M71 to M73) run on the promotion bench.
 Assertions at the end of the changed module catch M60, M66, M71, M72 and
-M74. M61 ends the ivr quantization early, which the publish's check of the
-hand-over cycle catches, and the output compares of the benches catch the
-others that are simulated. M60 to M68, M74 and M75 moved to new lines,
-with their text unchanged, when the schedule checks of the two tops went to
-the publish and the level search, because the specified cycles of those
-checks were added as parameters above the rows. M68 and M69 are proved
-equivalent, M68 with the default setup (1,449 partitions, which took about
-1,000 CPU seconds when the default ran smtbmc on each of them and now take
-about 90 with SAT induction first). M75
+M74, and the output compares of the benches catch the others that are
+simulated. M60 to M68, M74 and M75 moved to new lines, with their text
+unchanged, when the schedule checks of the two tops went to the publish and
+the level search, because the specified cycles of those checks were added
+as parameters above the rows. M61, M69 and M70 left the table when the
+allocator began to price at guardband levels, because the ivr quantization
+now ends on its level passes and the price table keeps its rows in a ring
+that the fronts scale to their core counts, so their lines are gone. The
+rows still in the two tops moved to new lines with their text unchanged.
+M68 is proved equivalent with the default setup (1,449 partitions, which
+took about 1,000 CPU seconds when the default ran smtbmc on each of them
+and now take about 90 with SAT induction first). M75
 (the reset value of the promoted targets in `lat_alloc_publish`) survives
 its test and is waived, the second waiver of the table beside M20. The
 targets are written when the promotion ends, before the check pricing or
@@ -236,7 +239,6 @@ wrapper the proof reads.
 |---|---|---|
 | M02 | `lat_droop_pair` (front end and sequencer as the top level connects them), flattened, both sides started from the state after one reset cycle with `sim -w`, the sequencer and the front-end `cross` and `tripped` registers left unmatched, SAT induction of depth 4 and PDR (`abc pdr`) on the partitions it leaves undecided | The scope register is read in the first cycle after reset, and the sequencer alone is not equivalent. The front end holds its cross and trip outputs low in that cycle, which only a proof that contains both modules can use |
 | M35 | `lat_evt_log` alone, both sides started from the state after one reset cycle with `sim -w`, `time_r`, `cross_r`, `accept` and the match vectors (`match*`) left unmatched, the entries (`entry_r`) matched by name, SAT induction of depth 4 and PDR (`abc pdr`) on the partitions it leaves undecided | The timestamp register reaches an entry only through an accepted crossing, and `cross_r` is clear after reset. The default cuts the design at `cross_r`, `accept` and `match`, so it cannot use that. The entries have no reset and are matched so that both sides start with the same contents, which holds because they are the same flops and the mutant does not change how they are written |
-| M69 | `lat_alloc_ptab` alone, the store index (`store_pstate`) left unmatched, one step of SAT induction (`use sat`, `depth 1`). The run proves 1,193 partitions in about 120 CPU seconds | The changed default of the store index is itself a matched net, and it differs while no store is enabled. The writes of the prices and triples are gated by the store enable, so the stored tables are equal |
 
 Logs are kept in `build/mutants/<id>/`: `run.log` holds the runner output,
 and `build/` holds the build and simulation logs of the test. The baselines
