@@ -2590,10 +2590,10 @@ In the ivr build the lanes of one beat belong to different voltage domains,
 so the quantization and the check pricing make one pass over all rows for
 each level, levels 0 to 3 in order, and a lane acts only on a domain at the
 pass level. The other domains of the row are left as they are, and they add
-nothing to the sum of that pass. A quantization pass takes 9 cycles, 8
-beats and one more because each row is priced a beat after it is
-quantized, and the four passes and the 4 cycles that drain the sum take 40
-cycles. The check pricing takes 32 beats and the same drain.
+nothing to the sum of that pass. A quantization pass takes 9 cycles for its
+8 beats, because each row is priced a beat after it is quantized. The four
+passes and the 4 cycles that drain the sum take 40 cycles, and the check
+pricing takes its 32 beats and the same drain.
 
 The publish takes one cycle to start the remainder promotion, so that phase
 and the pricing after it begin one cycle after the phase before them ends.
