@@ -2343,13 +2343,13 @@ Prices and quantization
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Domain ``k`` sits on voltage domain ``d = k / (NA / NV)``, which is rail
-``k / 4`` in the rail build and core ``k`` in the ivr build. Its level
-``L_k`` is taken in cycle ``t0`` from the decided and the acknowledged level
-of that voltage domain:
+``k / 4`` in the rail build and core ``k`` in the ivr build. Its guardband
+level ``G_k`` is taken in cycle ``t0`` from the decided and the acknowledged
+level of that voltage domain:
 
 .. code-block:: text
 
-   L_k = max(i_gb_level[d], i_ack_level[d])
+   G_k = max(i_gb_level[d], i_ack_level[d])
 
 The decided level is the one that the DVFS sequencer will request, and the
 acknowledged level is the one the regulator holds, so the larger of the two
@@ -2358,24 +2358,24 @@ between them is in progress. In the rail build the four clusters of a rail
 share its level.
 
 The full-activity power of one core at frequency P-state ``q``, the voltage
-of P-state ``r`` and level ``L`` is
+of P-state ``r`` and guardband level ``G`` is
 
 .. code-block:: text
 
-   vsq_L[r]   = vsq[r]            when L = 0
-                i_gb_vsq[L][r]    when L = 1 to 3
-   P(q, r, L) = (pcoef[q] * vsq_L[r]) >> 16               16 bits, truncated
+   vsq_G[r]   = vsq[r]            when G = 0
+                i_gb_vsq[G][r]    when G = 1 to 3
+   P(q, r, G) = (pcoef[q] * vsq_G[r]) >> 16               16 bits, truncated
 
-Every price below is taken at the level of the domain it belongs to, and
-the formulas write ``P(q, r)`` for ``P(q, r, L_k)``. You calibrate the rows
+Every price below is taken at the guardband level of the domain it belongs
+to, and the formulas write ``P(q, r)`` for ``P(q, r, G_k)``. You calibrate the rows
 of levels 1 to 3 for the codes that the regulators are actually sent,
 saturation at code 255 included. Nothing requires a higher level to be
 dearer, and every row is used as written.
 
-Each present domain is quantized at its own voltage and level. ``q_k`` is
-the highest ``q`` from 0 to 15 with ``n_k * P(q, q) <= a_k``, and 0 when no
-``q`` fits. The tables need not be monotonic, since every ``q`` is compared.
-Gated domains get ``q_k = 0``.
+Each present domain is quantized at its own voltage and guardband level.
+``q_k`` is the highest ``q`` from 0 to 15 with ``n_k * P(q, q) <= a_k``, and
+0 when no ``q`` fits. The tables need not be monotonic, since every ``q`` is
+compared. Gated domains get ``q_k = 0``.
 
 Effective budget
 ~~~~~~~~~~~~~~~~
@@ -2392,12 +2392,12 @@ The four clusters of rail ``g`` (clusters ``4g`` to ``4g+3``) share one
 voltage, the highest that any present cluster of the rail needs, so
 quantizing a cluster at its own voltage under-reads its power when a sibling
 runs faster. In the rail build every price after quantization is taken at
-the rail voltage and the rail level ``L_g``:
+the rail voltage and the rail's guardband level ``G_g``:
 
 .. code-block:: text
 
    r_g = max(q_j) over the present clusters j of rail g, 0 if none
-   C_g = sum of n_j * P(q_j, r_g, L_g) over the present clusters j of rail g
+   C_g = sum of n_j * P(q_j, r_g, G_g) over the present clusters j of rail g
    T   = C_0 + C_1 + C_2 + C_3                           22 bits
 
 The P-states are then lowered in up to 15 rounds. Each round is
@@ -2539,7 +2539,7 @@ of the algorithm above whatever the lane count.
      - 128
      - 16
      - 232
-   * - Price table ``P(q, q, L)``, four rows on one shared multiplier, from
+   * - Price table ``P(q, q, G)``, four rows on one shared multiplier, from
        ``t0``
      - 1
      - 67
@@ -2578,18 +2578,18 @@ overlap. Each of the first 25 takes 5 cycles in the rail build (one beat) and
 the level found and sums nothing, so it takes 3 and 7 cycles and the search
 ends in ``t0 + 128`` and ``t0 + 232``.
 
-The price table computes 64 prices ``P(q, q, L)``, one a cycle, and is ready
+The price table computes 64 prices ``P(q, q, G)``, one a cycle, and is ready
 in ``t0 + 67``, well before the level search ends. It holds four rows of 16
-prices. In the ivr build row ``L`` is level ``L``. In the rail build row
-``g`` is rail ``g`` at its level ``L_g``, and the quantization beat of rail
-``g`` reads that row, because one beat of four lanes is exactly one rail.
-The rail pricing reads each rail's voltage term from the ``vsq`` row of the
-rail's level.
+prices. In the ivr build row ``G`` is guardband level ``G``. In the rail
+build row ``g`` is rail ``g`` at its guardband level ``G_g``, and the
+quantization beat of rail ``g`` reads that row, because one beat of four
+lanes is exactly one rail. The rail pricing reads each rail's voltage term
+from the ``vsq`` row of the rail's guardband level.
 
 In the ivr build the lanes of one beat belong to different voltage domains,
 so the quantization and the check pricing make one pass over all rows for
-each level, levels 0 to 3 in order, and a lane acts only on a domain at the
-pass level. The other domains of the row are left as they are, and they add
+each guardband level, 0 to 3 in order, and a lane acts only on a domain at
+the pass level. The other domains of the row are left as they are, and they add
 nothing to the sum of that pass. A quantization pass takes 9 cycles for its
 8 beats, because each row is priced a beat after it is quantized. The four
 passes and the 4 cycles that drain the sum take 40 cycles, and the check

@@ -39,7 +39,7 @@ module lat_alloc_ivr
   localparam int GROUPS = (QUANT_LANES + GROUP - 1) / GROUP;
   localparam int CNT_W = $clog2(BEATS + 1);
   localparam int DOMAINS_PER_V = NA / NV;
-  localparam int LEVEL_W = $bits(gb_level_t);
+  localparam int GB_LEVEL_W = $bits(gb_level_t);
 
   // Each level takes its own pass over the rows, and every lane acts only on the domains at the
   // pass level. A pass quantizes a row a beat and prices it a beat later, so it takes one slot more
@@ -61,13 +61,13 @@ module lat_alloc_ivr
   localparam pstate_t TOP_PSTATE = pstate_t'(NPSTATE - 1);
 
   typedef logic [ROW_W-1:0] row_t;
-  typedef logic [ROW_W+LEVEL_W:0] beat_t;
+  typedef logic [ROW_W+GB_LEVEL_W:0] beat_t;
   typedef logic [CNT_W-1:0] cnt_t;
 
   localparam beat_t CHECK_BEATS = beat_t'(CHECK_BEATS_ALL);
   localparam cnt_t QUANT_BEATS = cnt_t'(BEATS);
   localparam cnt_t DRAIN_END = cnt_t'(DRAIN_CYCLES - 1);
-  localparam gb_level_t LAST_LEVEL = gb_level_t'(GB_LEVELS - 1);
+  localparam gb_level_t LAST_PASS = gb_level_t'(GB_LEVELS - 1);
 
   typedef enum logic [1:0] {
     PH_IDLE  = 2'd0,
@@ -96,7 +96,7 @@ module lat_alloc_ivr
   phase_e                                       phase_r;
   cnt_t                                         cnt_r;
   gb_level_t                                    pass_r;
-  gb_level_t     [         NA-1:0]              level_r;
+  gb_level_t     [         NA-1:0]              gb_level_r;
   mw_t                                          budget_r;
   logic          [      NCORE-1:0]              present_r;
   logic                                         start;
@@ -122,7 +122,7 @@ module lat_alloc_ivr
   logic                                         ptab_rotate;
   gb_level_t     [  GB_LEVELS-1:0]              ptab_level;
   price_t        [    NPSTATE-1:0]              row_price;
-  gb_level_t                                    row_level;
+  gb_level_t                                    row_gb_level;
   domain_price_t [            0:0][NPSTATE-1:0] own_price;
   logic                                         check;
   pstate_t       [      NCORE-1:0]              check_pstate;
@@ -196,7 +196,7 @@ module lat_alloc_ivr
           if (cnt_r == QUANT_BEATS) begin
             cnt_r  <= '0;
             pass_r <= pass_r + 1'b1;
-            if (pass_r == LAST_LEVEL) begin
+            if (pass_r == LAST_PASS) begin
               phase_r <= PH_DRAIN;
             end
           end
@@ -218,14 +218,14 @@ module lat_alloc_ivr
   // Price each domain at the higher of its decided and acknowledged levels, taken at the grant
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      level_r <= '0;
+      gb_level_r <= '0;
     end else if (start) begin
       for (int k = 0; k < NA; k++) begin
         gb_level_t decided;
         gb_level_t acked;
         decided = i_gb_level[k/DOMAINS_PER_V];
         acked   = i_ack_level[k/DOMAINS_PER_V];
-        level_r[k] <= (acked > decided) ? acked : decided;
+        gb_level_r[k] <= (acked > decided) ? acked : decided;
       end
     end
   end
@@ -271,7 +271,7 @@ module lat_alloc_ivr
   // Step the table to the next level after the last row of every pass, asking a cycle ahead
   // The quantization passes and the check passes both visit the levels in order, so the table
   // is back at level 0 when each of them ends.
-  assign row_level = check ? gb_level_t'(check_beat_r >> ROW_W) : pass_r;
+  assign row_gb_level = check ? gb_level_t'(check_beat_r >> ROW_W) : pass_r;
   assign ptab_rotate = ((phase_r == PH_QUANT) && (cnt_r == QUANT_BEATS - 1'b1))
       || (check && check_beat_r < CHECK_BEATS && row_t'(check_beat_r) == row_t'(BEATS - 2));
 
@@ -291,7 +291,7 @@ module lat_alloc_ivr
     for (int i = 0; i < QUANT_LANES; i++) begin
       quant_alloc[i]   = alloc[int'(quant_row)*QUANT_LANES+i];
       quant_present[i] = present_r[int'(quant_row)*QUANT_LANES+i];
-      quant_match[i]   = (level_r[int'(quant_row)*QUANT_LANES+i] == pass_r);
+      quant_match[i]   = (gb_level_r[int'(quant_row)*QUANT_LANES+i] == pass_r);
     end
   end
 
@@ -330,7 +330,7 @@ module lat_alloc_ivr
       k = int'(price_row) * QUANT_LANES + i;
       lane_pstate[i] = check ? check_pstate[k] : pstate_r[k];
       lane_present[i] = present_r[k];
-      lane_match[i] = (level_r[k] == row_level);
+      lane_match[i] = (gb_level_r[k] == row_gb_level);
       ceil_eff = (i_cfg.ceil_mw[k] < i_cfg.floor_mw[k]) ? i_cfg.floor_mw[k] : i_cfg.ceil_mw[k];
       price_now = own_price[0][lane_pstate[i]];
       price_up = own_price[0][lane_pstate[i]+1'b1];
@@ -489,7 +489,7 @@ module lat_alloc_ivr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PH_LEVEL |-> pass_r == '0);
 
   a_levels_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !start |=> $stable(level_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !start |=> $stable(gb_level_r));
 
   a_level_in_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_done |-> phase_r == PH_LEVEL);
@@ -509,9 +509,14 @@ module lat_alloc_ivr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       check && check_beat_r == '0 |-> ##(SUM_READY - 1) row_valid_r ##1 check && !row_valid_r);
 
-  // Write every domain in exactly one pass of each run
+  // Track the domains written in the passes of each run, and expect each exactly once
   logic [NA-1:0] quant_written_r;
   logic [NA-1:0] price_written_r;
+  logic [QUANT_LANES-1:0] quant_row_written;
+  logic [QUANT_LANES-1:0] price_row_written;
+
+  assign quant_row_written = quant_written_r[int'(quant_row)*QUANT_LANES+:QUANT_LANES];
+  assign price_row_written = price_written_r[int'(price_row)*QUANT_LANES+:QUANT_LANES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || start) begin
@@ -531,11 +536,11 @@ module lat_alloc_ivr
 
   a_quant_write_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      quant_fire |-> (quant_written_r[int'(quant_row)*QUANT_LANES+:QUANT_LANES] & quant_match) == '0);
+      quant_fire |-> (quant_row_written & quant_match) == '0);
 
   a_price_write_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      price_fire_quant |-> (price_written_r[int'(price_row)*QUANT_LANES+:QUANT_LANES] & lane_match) == '0);
+      price_fire_quant |-> (price_row_written & lane_match) == '0);
 
   a_every_domain_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

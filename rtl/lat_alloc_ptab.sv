@@ -161,7 +161,8 @@ module lat_alloc_ptab
   always_ff @(posedge i_clk) begin
     for (int r = 0; r < ROWS - 1; r++) begin
       for (int q = 0; q < NPSTATE; q++) begin
-        price_r[r][q] <= (price_r[r+1][q] & {PRICE_W{step_r}}) | (price_r[r][q] & {PRICE_W{hold_r}});
+        price_r[r][q] <= (price_r[r+1][q] & {PRICE_W{step_r}})
+            | (price_r[r][q] & {PRICE_W{hold_r}});
       end
     end
     for (int q = 0; q < NPSTATE; q++) begin

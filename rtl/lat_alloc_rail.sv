@@ -70,7 +70,7 @@ module lat_alloc_rail
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [GB_LEVELS-1:0][NPSTATE-1:0][PRICE_W-1:0] vsq_levels_t;
   typedef logic [NPSTATE-1:0][PRICE_W-1:0] vsq_row_t;
-  typedef logic [GB_LEVELS-1:0] level_mask_t;
+  typedef logic [GB_LEVELS-1:0] gb_onehot_t;
 
   typedef enum logic [2:0] {
     PH_IDLE  = 3'd0,
@@ -108,8 +108,8 @@ module lat_alloc_rail
   logic          [    STAGE_W-1:0]              stage_r;
   mw_t                                          budget_r;
   count_t        [   NCLUSTER-1:0]              count_r;
-  gb_level_t     [      NRAIL-1:0]              level_r;
-  level_mask_t   [      NRAIL-1:0]              level_sel_r;
+  gb_level_t     [      NRAIL-1:0]              gb_level_r;
+  gb_onehot_t    [      NRAIL-1:0]              gb_level_sel_r;
   logic                                         start;
   logic                                         handover;
   logic                                         run_idle;
@@ -243,16 +243,16 @@ module lat_alloc_rail
   // AND-OR gate per bit.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      level_r <= '0;
+      gb_level_r <= '0;
       for (int g = 0; g < NRAIL; g++) begin
-        level_sel_r[g] <= level_mask_t'(1'b1);
+        gb_level_sel_r[g] <= gb_onehot_t'(1'b1);
       end
     end else if (start) begin
       for (int g = 0; g < NRAIL; g++) begin
         gb_level_t level;
         level = (i_ack_level[g] > i_gb_level[g]) ? i_ack_level[g] : i_gb_level[g];
-        level_r[g] <= level;
-        level_sel_r[g] <= level_mask_t'(1'b1) << level;
+        gb_level_r[g] <= level;
+        gb_level_sel_r[g] <= gb_onehot_t'(1'b1) << level;
       end
     end
   end
@@ -283,7 +283,7 @@ module lat_alloc_rail
       .i_pcoef    (i_cfg.pcoef),
       .i_vsq      (i_cfg.vsq),
       .i_gb_vsq   (i_gb_vsq),
-      .i_row_level(level_r),
+      .i_row_level(gb_level_r),
       .i_rotate   (ptab_rotate),
       .o_done     (ptab_done),
       .o_price    (row_price)
@@ -412,7 +412,7 @@ module lat_alloc_rail
       rail_vsq[g] = '0;
       for (int level = 0; level < GB_LEVELS; level++) begin
         rail_vsq[g] = rail_vsq[g] |
-            (vsq_levels[level] & vsq_row_t'({$bits(vsq_row_t) {level_sel_r[g][level]}}));
+            (vsq_levels[level] & vsq_row_t'({$bits(vsq_row_t) {gb_level_sel_r[g][level]}}));
       end
     end
   end
@@ -546,12 +546,12 @@ module lat_alloc_rail
       quant_fire |-> cnt_r <= LAST_BEAT && int'(quant_row) < BEATS);
 
   a_levels_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !start |=> $stable(level_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !start |=> $stable(gb_level_r));
 
   for (genvar g = 0; g < NRAIL; g++) begin : g_level_check
     a_level_onehot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        level_sel_r[g] == level_mask_t'(1'b1) << level_r[g]);
+        gb_level_sel_r[g] == gb_onehot_t'(1'b1) << gb_level_r[g]);
   end
 
   for (genvar g = 0; g < NRAIL; g++) begin : g_rail_check

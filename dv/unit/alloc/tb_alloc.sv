@@ -517,7 +517,8 @@ module tb_alloc;
     end else begin
       /*verilator unroll_disable*/
       for (int k = 0; k < NA; k++) begin
-        if (n[k] > 0 && q[k] < NPSTATE - 1 && n[k] * price(k, q[k] + 1, q[k] + 1) <= ceil_eff(k)) begin
+        if (n[k] > 0 && q[k] < NPSTATE - 1 &&
+            n[k] * price(k, q[k] + 1, q[k] + 1) <= ceil_eff(k)) begin
           longint up;
           longint now;
           up = n[k] * price(k, q[k] + 1, q[k] + 1);
