@@ -592,8 +592,9 @@ module tb_alloc;
   endtask
 
   // Draw the voltage terms of levels 1 to 3
-  // Mode up squares the row voltage plus a guardband step per level and saturates like a code at
-  // 255. Mode cheap lowers every level below the one beneath it, so a higher level is cheaper.
+  // Mode up squares the row voltage plus a guardband step per level and saturates at 0xFFFF, as
+  // a row calibrated for a saturated code would. Mode cheap lowers every level below the one
+  // beneath it, so a higher level is cheaper.
   task automatic level_tables();
     real step;
     step = 0.005 * level_stream.draw_range(1, 6);

@@ -653,8 +653,8 @@ draws the power-up tables from index -1. The guardband levels and the
 `vsq` rows of levels 1 to 3 come from a second stream with the same keys,
 so the draws of the modes without levels are those they had before. The
 `+LEVELS` argument chooses the levels (`zero`, `random` or `top`) and
-`+VSQ` the rows (`up`, a guardband step per level, saturated like a code
-at 255, or `cheap`). The bench drives the run's levels in the grant cycle
+`+VSQ` the rows (`up`, a guardband step per level with the terms
+saturated at 0xFFFF, or `cheap`, each level below the one beneath it). The bench drives the run's levels in the grant cycle
 and new random levels in the cycle after it, so a level read in any other
 cycle gives wrong targets. Besides the outputs, it compares the total of
 the check pricing, read at the publish stage's port in the last check
