@@ -101,6 +101,7 @@ module lat_alloc_ivr
   logic          [      NCORE-1:0]              present_r;
   logic                                         start;
   logic                                         handover;
+  logic                                         handover_r;
   logic                                         run_idle;
   logic          [      PTR_W-1:0]              ptr_r;
   logic          [      PTR_W-1:0]              run_ptr_r;
@@ -119,7 +120,7 @@ module lat_alloc_ivr
   logic          [      NCORE-1:0][       15:0] alloc;
   alloc_sum_t                                   level_floor_sum;
   logic                                         ptab_done;
-  logic                                         ptab_rotate;
+  logic                                         ptab_rotate_r;
   gb_level_t     [  GB_LEVELS-1:0]              ptab_level;
   price_t        [    NPSTATE-1:0]              row_price;
   gb_level_t                                    row_gb_level;
@@ -213,7 +214,16 @@ module lat_alloc_ivr
     end
   end
 
-  assign handover = (phase_r == PH_DRAIN) && (cnt_r == DRAIN_END);
+  // Flag the hand-over from a flop, because the count behind it fans out to every lane
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      handover_r <= 1'b0;
+    end else begin
+      handover_r <= (phase_r == PH_DRAIN) && (cnt_r == DRAIN_END - 1'b1);
+    end
+  end
+
+  assign handover = handover_r;
 
   // Price each domain at the higher of its decided and acknowledged levels, taken at the grant
   always_ff @(posedge i_clk) begin
@@ -263,17 +273,25 @@ module lat_alloc_ivr
       .i_vsq      (i_cfg.vsq),
       .i_gb_vsq   (i_gb_vsq),
       .i_row_level(ptab_level),
-      .i_rotate   (ptab_rotate),
+      .i_rotate   (ptab_rotate_r),
       .o_done     (ptab_done),
       .o_price    (row_price)
   );
 
-  // Step the table to the next level after the last row of every pass, asking a cycle ahead
+  // Step the table to the next level after the last row of every pass, from a flop set a cycle
+  // ahead, because the step fans out to every entry of the table
   // The quantization passes and the check passes both visit the levels in order, so the table
   // is back at level 0 when each of them ends.
   assign row_gb_level = check ? gb_level_t'(check_beat_r >> ROW_W) : pass_r;
-  assign ptab_rotate = ((phase_r == PH_QUANT) && (cnt_r == QUANT_BEATS - 1'b1))
-      || (check && check_beat_r < CHECK_BEATS && row_t'(check_beat_r) == row_t'(BEATS - 2));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ptab_rotate_r <= 1'b0;
+    end else begin
+      ptab_rotate_r <= ((phase_r == PH_QUANT) && (cnt_r == QUANT_BEATS - 1'b1))
+          || (check && check_beat_r < CHECK_BEATS && row_t'(check_beat_r) == row_t'(BEATS - 2));
+    end
+  end
 
   always_comb begin
     for (int q = 0; q < NPSTATE; q++) begin
