@@ -1687,7 +1687,8 @@ module tb_alloc;
     if (level_mode == "random" && (acked_above == 0 || acked_below == 0 || acked_equal == 0 ||
                                    mixed_level_runs == 0 || (moved_runs == 0 && mode == "random")))
       fail("level mode random missed a planned situation");
-    if (level_mode == "top" && (top_level_runs != run_count || (moved_runs == 0 && mode == "random")))
+    if (level_mode == "top" &&
+        (top_level_runs != run_count || (moved_runs == 0 && mode == "random")))
       fail($sformatf("level mode top put every domain at level 3 in %0d of %0d runs",
                      top_level_runs, run_count));
     if (vsq_mode == "cheap" && faster_runs == 0)
