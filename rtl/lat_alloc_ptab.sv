@@ -2,46 +2,65 @@
 module lat_alloc_ptab
   import lat_pkg::*;
   import lat_alloc_pkg::*;
-#(
-    parameter int NMAX = 4
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
-    // Tables, held while the run is in progress
-    input logic                            i_start,
-    input logic [NPSTATE-1:0][PRICE_W-1:0] i_pcoef,
-    input logic [NPSTATE-1:0][PRICE_W-1:0] i_vsq,
+    // Tables and row levels, held while the run is in progress
+    input logic                                     i_start,
+    input logic        [  NPSTATE-1:0][PRICE_W-1:0] i_pcoef,
+    input logic        [  NPSTATE-1:0][PRICE_W-1:0] i_vsq,
+    input gb_vsq_tab_t                              i_gb_vsq,
+    input gb_level_t   [GB_LEVELS-1:0]              i_row_level,
 
-    // Price of n cores at P(q, q) in row n-1, held until the next start
-    output logic                                  o_done,
-    output domain_price_t [NMAX-1:0][NPSTATE-1:0] o_price
+    // Step to the next row at the end of this cycle, once the table is done (a flop of the front)
+    input logic i_rotate,
+
+    // Per-core price P(q, q) of the front row, held until the next start or step
+    output logic                 o_done,
+    output price_t [NPSTATE-1:0] o_price
 );
 
   localparam int PRODUCT_W = 2 * PRICE_W;
+  localparam int ROWS = GB_LEVELS;
+  localparam int ENTRIES = ROWS * NPSTATE;
 
-  // Select, multiply and store, one P-state a cycle
+  // Select, multiply and store, one entry a cycle, row by row
   localparam int STORE_CNT = 2;
-  localparam int DONE_CNT = STORE_CNT + NPSTATE;
+  localparam int DONE_CNT = STORE_CNT + ENTRIES;
   localparam int CNT_W = $clog2(DONE_CNT + 1);
   localparam int LATENCY = 1 + DONE_CNT;
 
   typedef logic [CNT_W-1:0] cnt_t;
+  typedef logic [GB_LEVELS-1:0][NPSTATE-1:0][PRICE_W-1:0] vsq_levels_t;
 
-  logic                        busy_r;
-  cnt_t                        cnt_r;
-  logic                        select_valid;
-  logic                        store_valid;
-  pstate_t                     select_pstate;
-  pstate_t                     store_pstate;
+  logic                                     busy_r;
+  cnt_t                                     cnt_r;
+  logic                                     select_valid;
+  vsq_levels_t                              vsq_levels;
 
-  price_t                      pcoef_r;
-  price_t                      vsq_r;
-  price_t                      product_r;
-  price_t        [NPSTATE-1:0] price_r;
-  domain_price_t [NPSTATE-1:0] triple_r;
+  // One-hot stream position and row controls
+  logic        [  NPSTATE-1:0]              pstate_sel_r;
+  logic        [     ROWS-1:0]              row_sel_r;
+  logic        [GB_LEVELS-1:0]              level_sel;
+  logic        [  NPSTATE-1:0]              issue_r;
+  logic        [  NPSTATE-1:0]              store_r;
+  logic        [  NPSTATE-1:0]              back_step_r;
+  logic        [  NPSTATE-1:0]              back_hold_r;
+  logic                                     step_r;
+  logic                                     hold_r;
+  logic                                     step_next;
+  logic                                     step;
+  logic                                     hold;
+  logic        [  NPSTATE-1:0]              back_step;
+  logic        [  NPSTATE-1:0]              back_hold;
 
-  // Count the P-states through the pipeline
+  price_t                                   pcoef_r;
+  price_t                                   vsq_r;
+  price_t                                   product_r;
+  price_t      [     ROWS-1:0][NPSTATE-1:0] price_r;
+
+  // Count the entries through the pipeline
   assign o_done = busy_r && (cnt_r == cnt_t'(DONE_CNT));
 
   always_ff @(posedge i_clk) begin
@@ -61,56 +80,110 @@ module lat_alloc_ptab
     end
   end
 
-  assign select_valid = (cnt_r < cnt_t'(NPSTATE));
-  assign store_valid  = busy_r && (cnt_r >= cnt_t'(STORE_CNT)) && (cnt_r < cnt_t'(DONE_CNT));
+  assign select_valid = busy_r && (cnt_r < cnt_t'(ENTRIES));
 
-  // Force P0 outside the stream so that no index leaves the tables
-  always_comb begin
-    select_pstate = '0;
-    store_pstate  = '0;
-    if (select_valid) begin
-      select_pstate = pstate_t'(cnt_r);
-    end
-    if (store_valid) begin
-      store_pstate = pstate_t'(cnt_r - cnt_t'(STORE_CNT));
-    end
-  end
-
-  // Register the operands, then the product, on the shared multiplier
-  // They have no reset, because a price is stored only from the third cycle of a run, when they
-  // hold the run's own P-states.
+  // Walk the P-state and row of the selected entry as one-hot flops
+  // One-hot selects turn every table read below into one AND-OR tree per bit, which takes about
+  // a quarter of the cells of a multiplexer tree.
   always_ff @(posedge i_clk) begin
-    pcoef_r   <= i_pcoef[select_pstate];
-    vsq_r     <= i_vsq[select_pstate];
-    product_r <= PRICE_W'((PRODUCT_W'(pcoef_r) * PRODUCT_W'(vsq_r)) >> PRICE_W);
-  end
-
-  // Store the price and its triple
-  // The tables have no reset, because a run stores every P-state by o_done and the allocator
-  // reads them only after its level search.
-  always_ff @(posedge i_clk) begin
-    if (store_valid) begin
-      price_r[store_pstate]  <= product_r;
-      triple_r[store_pstate] <= domain_price_t'({product_r, 1'b0}) + domain_price_t'(product_r);
-    end
-  end
-
-  // Form two and four cores by shifting
-  always_comb begin
-    for (int n = 0; n < NMAX; n++) begin
-      for (int q = 0; q < NPSTATE; q++) begin
-        case (n)
-          0: o_price[n][q] = domain_price_t'(price_r[q]);
-          1: o_price[n][q] = domain_price_t'({price_r[q], 1'b0});
-          2: o_price[n][q] = triple_r[q];
-          default: o_price[n][q] = domain_price_t'({price_r[q], 2'b00});
-        endcase
+    if (!i_rst_n) begin
+      pstate_sel_r <= NPSTATE'(1);
+      row_sel_r    <= ROWS'(1);
+    end else if (!busy_r) begin
+      pstate_sel_r <= NPSTATE'(1);
+      row_sel_r    <= ROWS'(1);
+    end else begin
+      pstate_sel_r <= {pstate_sel_r[NPSTATE-2:0], pstate_sel_r[NPSTATE-1]};
+      if (pstate_sel_r[NPSTATE-1]) begin
+        row_sel_r <= {row_sel_r[ROWS-2:0], row_sel_r[ROWS-1]};
       end
     end
   end
 
-  if (NMAX < 1 || NMAX > 4) begin : g_bad_nmax
-    $error("lat_alloc_ptab: NMAX must be 1 to 4");
+  // Find the level of the selected row
+  always_comb begin
+    level_sel = '0;
+    for (int r = 0; r < ROWS; r++) begin
+      for (int level = 0; level < GB_LEVELS; level++) begin
+        if (row_sel_r[r] && i_row_level[r] == gb_level_t'(level)) begin
+          level_sel[level] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Stack the level 0 voltage terms under those of the guardband levels
+  assign vsq_levels = vsq_levels_t'({i_gb_vsq, i_vsq});
+
+  // Register the operands, then the product, on the shared multiplier
+  // They have no reset, because a price is stored only from the third cycle of a run, when they
+  // hold the run's own entries.
+  always_ff @(posedge i_clk) begin
+    price_t pcoef;
+    price_t vsq;
+    pcoef = '0;
+    vsq   = '0;
+    for (int q = 0; q < NPSTATE; q++) begin
+      pcoef = pcoef | (i_pcoef[q] & {PRICE_W{pstate_sel_r[q]}});
+      for (int level = 0; level < GB_LEVELS; level++) begin
+        vsq = vsq | (vsq_levels[level][q] & {PRICE_W{pstate_sel_r[q] && level_sel[level]}});
+      end
+    end
+    pcoef_r   <= pcoef;
+    vsq_r     <= vsq;
+    product_r <= PRICE_W'((PRODUCT_W'(pcoef_r) * PRODUCT_W'(vsq_r)) >> PRICE_W);
+  end
+
+  // Plan the store and the row step of the next cycle
+  // A new row starts in the back row, and the rows step towards the front as each later row
+  // starts, so the first row computed ends at the front.
+  assign step_next = issue_r[0] && !row_sel_r[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_r     <= '0;
+      store_r     <= '0;
+      step_r      <= 1'b0;
+      hold_r      <= 1'b1;
+      back_step_r <= '0;
+      back_hold_r <= '1;
+    end else begin
+      issue_r     <= pstate_sel_r & {NPSTATE{select_valid}};
+      store_r     <= issue_r;
+      step_r      <= step_next;
+      hold_r      <= !step_next;
+      back_step_r <= {NPSTATE{step_next}} & ~issue_r;
+      back_hold_r <= ~({NPSTATE{step_next}} | issue_r);
+    end
+  end
+
+  // Add the front's steps, which come only while the stream is idle
+  assign step      = step_r || i_rotate;
+  assign hold      = hold_r && !i_rotate;
+  assign back_step = back_step_r | {NPSTATE{i_rotate}};
+  assign back_hold = back_hold_r & ~{NPSTATE{i_rotate}};
+
+  // Store into the back row and step the rows towards the front
+  // Each entry takes one AND-OR gate, because its controls come from separate flops. The table
+  // has no reset, because a run stores every entry by o_done and the allocator reads it only
+  // after its level search.
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < ROWS - 1; r++) begin
+      for (int q = 0; q < NPSTATE; q++) begin
+        price_r[r][q] <= (price_r[r+1][q] & {PRICE_W{step}}) | (price_r[r][q] & {PRICE_W{hold}});
+      end
+    end
+    for (int q = 0; q < NPSTATE; q++) begin
+      price_r[ROWS-1][q] <= (product_r & {PRICE_W{store_r[q]}})
+          | (price_r[0][q] & {PRICE_W{back_step[q]}})
+          | (price_r[ROWS-1][q] & {PRICE_W{back_hold[q]}});
+    end
+  end
+
+  assign o_price = price_r[0];
+
+  if (ROWS < 2 || NPSTATE < 2) begin : g_bad_rows
+    $error("lat_alloc_ptab needs two rows and two P-states at least");
   end
 
   // Assertions
@@ -140,12 +213,30 @@ module lat_alloc_ptab
   a_count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> cnt_r <= cnt_t'(DONE_CNT));
 
-  a_store_in_range :
+  // Select the entry that the count names, and store it two cycles later
+  a_select_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      store_valid |-> int'(store_pstate) == int'(cnt_r) - STORE_CNT && int'(store_pstate) < NPSTATE);
+      select_valid |-> pstate_sel_r == NPSTATE'(1'b1) << (int'(cnt_r) % NPSTATE)
+      && row_sel_r == ROWS'(1'b1) << (int'(cnt_r) / NPSTATE));
+
+  a_store_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      store_r
+  ) && (store_r != '0) == (busy_r && cnt_r >= cnt_t'(STORE_CNT) && cnt_r < cnt_t'(DONE_CNT)));
+
+  a_controls_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_r == !step_r && (store_r | back_step_r | back_hold_r) == '1
+      && (store_r & back_step_r) == '0 && (store_r & back_hold_r) == '0
+      && (back_step_r & back_hold_r) == '0);
+
+  a_rotate_when_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rotate |-> !busy_r);
 
   a_price_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !store_valid |=> $stable(price_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_r == '0 && !step |=> $stable(
+      price_r
+  ));
 `endif
 
 endmodule

@@ -10,7 +10,12 @@ module lat_alloc_rail
     input logic i_rst_n,
 
     // Active tables
-    input alloc_cfg_t i_cfg,
+    input alloc_cfg_t  i_cfg,
+    input gb_vsq_tab_t i_gb_vsq,
+
+    // Decided and acknowledged guardband levels per rail
+    input gb_level_t [NV-1:0] i_gb_level,
+    input gb_level_t [NV-1:0] i_ack_level,
 
     // Epoch strobe and grant
     input logic i_epoch_start,
@@ -63,6 +68,9 @@ module lat_alloc_rail
   typedef logic [1:0] slot_t;
   typedef logic [RAIL_COST_W-1:0] rail_cost_t;
   typedef logic [ROW_W-1:0] row_t;
+  typedef logic [GB_LEVELS-1:0][NPSTATE-1:0][PRICE_W-1:0] vsq_levels_t;
+  typedef logic [NPSTATE-1:0][PRICE_W-1:0] vsq_row_t;
+  typedef logic [GB_LEVELS-1:0] gb_onehot_t;
 
   typedef enum logic [2:0] {
     PH_IDLE  = 3'd0,
@@ -72,12 +80,15 @@ module lat_alloc_rail
     PH_STAGE = 3'd4
   } phase_e;
 
-  if (NA != NCLUSTER) begin : g_bad_build
-    $error("lat_alloc_rail needs one allocation domain per cluster");
+  if (NA != NCLUSTER || NV != NRAIL || NRAIL != GB_LEVELS) begin : g_bad_build
+    $error(
+        "lat_alloc_rail needs a domain per cluster, a regulator per rail and a price row per rail"
+    );
   end
 
-  if (QUANT_LANES < 2 || NCLUSTER % QUANT_LANES != 0) begin : g_bad_lanes
-    $error("lat_alloc_rail needs QUANT_LANES from 2 up dividing %0d", NCLUSTER);
+  // Keep every beat inside one rail, so that its lanes share one price row
+  if (QUANT_LANES < 2 || PER_RAIL % QUANT_LANES != 0) begin : g_bad_lanes
+    $error("lat_alloc_rail needs QUANT_LANES from 2 up dividing %0d", PER_RAIL);
   end
 
   if (QUANT_CYCLES > QUANT_BUDGET || LOWER_CYCLES > LOWER_BUDGET || STAGE_CYCLES > STAGE_BUDGET)
@@ -97,6 +108,8 @@ module lat_alloc_rail
   logic          [    STAGE_W-1:0]              stage_r;
   mw_t                                          budget_r;
   count_t        [   NCLUSTER-1:0]              count_r;
+  gb_level_t     [      NRAIL-1:0]              gb_level_r;
+  gb_onehot_t    [      NRAIL-1:0]              gb_level_sel_r;
   logic                                         start;
   logic                                         handover;
   logic                                         run_idle;
@@ -119,7 +132,11 @@ module lat_alloc_rail
   logic          [   NCLUSTER-1:0][       15:0] alloc;
   alloc_sum_t                                   level_floor_sum;
   logic                                         ptab_done;
+  logic                                         ptab_rotate_r;
+  price_t        [    NPSTATE-1:0]              row_price;
   domain_price_t [      CORES-1:0][NPSTATE-1:0] own_price;
+  vsq_levels_t                                  vsq_levels;
+  vsq_row_t      [      NRAIL-1:0]              rail_vsq;
   logic                                         quant_fire;
   row_t                                         quant_row;
   logic          [QUANT_LANES-1:0][       15:0] quant_alloc;
@@ -221,6 +238,25 @@ module lat_alloc_rail
 
   assign handover = (phase_r == PH_STAGE) && (cnt_r == COST_READY) && (stage_r == LAST_STAGE);
 
+  // Price each rail at the higher of its decided and acknowledged levels, taken at the grant
+  // The level is also kept one-hot, so that the voltage terms of each rail are read through one
+  // AND-OR gate per bit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gb_level_r <= '0;
+      for (int g = 0; g < NRAIL; g++) begin
+        gb_level_sel_r[g] <= gb_onehot_t'(1'b1);
+      end
+    end else if (start) begin
+      for (int g = 0; g < NRAIL; g++) begin
+        gb_level_t level;
+        level = (i_ack_level[g] > i_gb_level[g]) ? i_ack_level[g] : i_gb_level[g];
+        gb_level_r[g] <= level;
+        gb_level_sel_r[g] <= gb_onehot_t'(1'b1) << level;
+      end
+    end
+  end
+
   // Search the water level
   lat_alloc_level #(
       .N           (NCLUSTER),
@@ -239,18 +275,48 @@ module lat_alloc_rail
       .o_floor_sum(level_floor_sum)
   );
 
-  // Price the P-states at their own voltage
-  lat_alloc_ptab #(
-      .NMAX(CORES)
-  ) u_ptab (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start(start),
-      .i_pcoef(i_cfg.pcoef),
-      .i_vsq  (i_cfg.vsq),
-      .o_done (ptab_done),
-      .o_price(own_price)
+  // Price the P-states at their own voltage, one row per rail at the rail's level
+  lat_alloc_ptab u_ptab (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (start),
+      .i_pcoef    (i_cfg.pcoef),
+      .i_vsq      (i_cfg.vsq),
+      .i_gb_vsq   (i_gb_vsq),
+      .i_row_level(gb_level_r),
+      .i_rotate   (ptab_rotate_r),
+      .o_done     (ptab_done),
+      .o_price    (row_price)
   );
+
+  // Step the table to the next rail after the last beat of each rail, from a flop set a cycle
+  // ahead, because the step fans out to every entry of the table
+  always_ff @(posedge i_clk) begin
+    int next_beat;
+    next_beat = (phase_r == PH_LEVEL) ? 0 : int'(cnt_r) + 1;
+    if (!i_rst_n) begin
+      ptab_rotate_r <= 1'b0;
+    end else begin
+      ptab_rotate_r <= ((phase_r == PH_LEVEL && level_done) || (quant_fire && cnt_r != LAST_BEAT))
+          && ((next_beat + 1) * QUANT_LANES % PER_RAIL == 0);
+    end
+  end
+
+  // Scale the row to one to four cores
+  always_comb begin
+    for (int q = 0; q < NPSTATE; q++) begin
+      price_t unit;
+      unit = row_price[q];
+      for (int n = 0; n < CORES; n++) begin
+        case (n)
+          0: own_price[n][q] = domain_price_t'(unit);
+          1: own_price[n][q] = domain_price_t'({unit, 1'b0});
+          2: own_price[n][q] = domain_price_t'({unit, 1'b0}) + domain_price_t'(unit);
+          default: own_price[n][q] = domain_price_t'({unit, 2'b00});
+        endcase
+      end
+    end
+  end
 
   // Read one row of allocations a beat
   assign quant_fire = (phase_r == PH_QUANT);
@@ -343,12 +409,25 @@ module lat_alloc_rail
     end
   end
 
+  // Give each rail the voltage terms of its level
+  assign vsq_levels = vsq_levels_t'({i_gb_vsq, i_cfg.vsq});
+
+  always_comb begin
+    for (int g = 0; g < NRAIL; g++) begin
+      rail_vsq[g] = '0;
+      for (int level = 0; level < GB_LEVELS; level++) begin
+        rail_vsq[g] = rail_vsq[g] |
+            (vsq_levels[level] & vsq_row_t'({$bits(vsq_row_t) {gb_level_sel_r[g][level]}}));
+      end
+    end
+  end
+
   lat_alloc_rail_price u_rail_price (
       .i_clk   (i_clk),
       .i_pstate(price_pstate),
       .i_count (count_r),
       .i_pcoef (i_cfg.pcoef),
-      .i_vsq   (i_cfg.vsq),
+      .i_vsq   (rail_vsq),
       .o_price (rail_price),
       .o_cost  (rail_cost),
       .o_total (rail_total)
@@ -471,6 +550,15 @@ module lat_alloc_rail
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       quant_fire |-> cnt_r <= LAST_BEAT && int'(quant_row) < BEATS);
 
+  a_levels_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !start |=> $stable(gb_level_r));
+
+  for (genvar g = 0; g < NRAIL; g++) begin : g_level_check
+    a_level_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        gb_level_sel_r[g] == gb_onehot_t'(1'b1) << gb_level_r[g]);
+  end
+
   for (genvar g = 0; g < NRAIL; g++) begin : g_rail_check
     a_one_trial_per_rail :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PH_STAGE |-> $onehot0(
@@ -481,7 +569,7 @@ module lat_alloc_rail
   // Phase table of the specification, last cycle of each phase counted from the start
   // These repeat the specified figures instead of the pipeline counts above, so that a phase
   // that ends early and one that runs as much longer both fail.
-  localparam int SPEC_TABLE_END = 19;
+  localparam int SPEC_TABLE_END = 67;
   localparam int SPEC_QUANT_END = LEVEL_CYCLES + 4;
   localparam int SPEC_LOWER_END = SPEC_QUANT_END + 96;
   localparam int SPEC_WALK_END = SPEC_LOWER_END + 20;
