@@ -506,6 +506,9 @@ module lat_pmc
         .i_grant_valid(cap_valid), \
         .i_grant_mw   (grant_mw), \
         .i_core_pg    (i_core_pg), \
+        .i_gb_vsq     (gb_vsq), \
+        .i_gb_level   (gb_dom_level), \
+        .i_ack_level  (dvfs_vlevel), \
         .o_valid      (alloc_valid), \
         .o_target     (alloc_target), \
         .o_floor_sum  (floor_sum), \
