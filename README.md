@@ -137,7 +137,8 @@ Only the allocator and the DVFS sequencer differ. Both build lists name
 | `make pnr VARIANT=rail` | Lays out every partition of the build with the OpenROAD flow on ASAP7 and checks the figures of each (see Layout). `PART=name` runs one partition |
 | `make gls VARIANT=rail` | Runs the gate-level checks on the netlist of `make synth`: top-level tests under Verilator and a reset from X in Icarus (Latina-PMC verification, Gate-level checks) |
 
-`.ci/run` installs SciPy and runs lint, elab, formal and `make equiv`, `make
+`.ci/run` installs NumPy and SciPy in a virtual environment in `build/venv`
+and runs lint, elab, formal and `make equiv`, `make
 test COVERAGE=1` for both builds (the instrumented run is the test run) and
 the mutant rows of both builds. `make synth`, `make pnr` and `make gls` run
 outside CI. The test runs of both builds start first, side by side, because
@@ -152,7 +153,19 @@ builds past their 30-minute limit. Each step writes its log to
 `build/ci_*.log`, and `.ci/run` prints the logs when the steps end.
 The flows expect Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
 SymbiYosys and eqy with yices and bitwuzla, OpenROAD-flow-scripts with the ASAP7 platform
-and Python 3.11 with NumPy and SciPy. The testbench, the reference model and the
+and Python 3.11 or 3.13 with NumPy and SciPy.
+
+The environment is made from the first `python3` on your `PATH`, because a
+system Python such as that of Debian 13 refuses pip installs into its own
+packages, and it is made again when another interpreter comes first. Every
+step of `.ci/run` runs with `build/venv/bin` first on the `PATH`. To run the
+tests by hand with that Python, you can put it first yourself:
+
+```
+PATH=$PWD/build/venv/bin:$PATH make test VARIANT=rail
+```
+
+The testbench, the reference model and the
 mutants are described in Latina-PMC verification, Epoch-loop reference model
 and Latina-PMC mutants. The ports and registers are specified in the
 interface specification, and Design review lists the cases found in the
