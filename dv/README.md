@@ -850,6 +850,44 @@ The epoch cycles 362 and 700 are limits with margin. The schedule of the
 interface specification puts the grant at epoch cycle 325 and the targets at
 645.
 
+### Checks inside generate loops
+
+Verilator 5.052 was seen to apply the antecedent of a `|=>` check in one
+iteration of a generate loop to the check of another iteration, in a small
+example that is not kept. New checks inside generate loops therefore read
+flops instead of `|=>` or `##n`, as those of `lat_droop_warn` and the source
+checks of `lat_pmc` (`a_droop_at_ports`) do.
+
+The older checks inside generate loops that use `|=>`, `##n` or `$past` are
+listed below. Each was shown to fire on a fault planted in a copy of the
+design in one iteration other than 0, and in every run the first failing
+assertion was the check of that iteration alone, so the checks are kept as
+they are. The fault of `a_req_held` is in the unit bench's requester in the
+copy, because that check watches the tree's inputs. The copies are not kept,
+and a cycle or tick is counted from the start of the simulation.
+
+| Check | File | Planted fault | Test | Result |
+|---|---|---|---|---|
+| `a_req_held` | `lat_thr_tree.sv` | Requester 5 changes its P-state while it waits for a grant | `thr_tree:random_n16`, `random_n64` | Fired in `g_req_sva[5]`, cycles 8 and 10 |
+| `a_req_served` | `lat_thr_tree.sv` | Requester 5 is left out of the arbiter's masked requests, so it waits until no other requester is at or after the pointer | `thr_tree:random_n16`, `random_n64` | Fired in `g_req_sva[5]`, cycles 20 and 72 |
+| `a_level_update` | `lat_thr_tree.sv` | The update bit of core 37 stays low | `thr_tree:random_n16`, `random_n64` | Fired in `g_port_sva[37]`, cycles 10 and 9 |
+| `a_level_follows_group` | `lat_thr_tree.sv` | Core 37 takes the level of cluster 13 (group 3) with a matching update bit | `thr_tree:random_n16`, `random_n64` | Fired in `g_port_sva[37]`, cycles 10 and 25 |
+| `a_epoch_follows` | `lat_thr_tree.sv` | Core 37 takes the epoch strobe from stage 1, one cycle early | `thr_tree:random_n16`, `random_n64` | Fired in `g_port_sva[37]`, cycles 5 and 5 |
+| `a_pstate_lands` | `lat_thr_tree.sv` | Core 37 lands the P-state with bit 0 inverted | `thr_tree:random_n16`, `random_n64` | Fired in `g_port_sva[37]`, cycles 6 and 9 |
+| `a_pstate_elsewhere` | `lat_thr_tree.sv` | Core 37 also lands a command addressed to core 36 | `thr_tree:random_n16`, `random_n64` | Fired in `g_port_sva[37]`, cycles 72 and 112 |
+| `a_pstate_held` | `lat_thr_tree.sv` | Core 37 takes the P-state of a command to its cluster without an update | `thr_tree:random_n16`, `random_n64` | Fired in `g_port_sva[37]`, cycles 72 and 112 |
+| `a_count_step` | `lat_regs_warn.sv` | Counter 22 (`WARN_HIT(6)`) drops a pulse in the cycle of its clear | `regs:warn_counters` | Fired in `g_count_check[22]`, cycle 519 |
+| `a_thr_level_with_update` | `lat_pmc.sv` | `o_core_thr_update[37]` stays low at the top level | `droop_during_vramp` (rail) | Fired in `g_core_check[37]`, tick 3736, as the port monitor reported the missing update |
+| `a_vreg_code_held` | `lat_pmc.sv` | `o_vreg_code[2]` changes bit 0 from the second cycle of every request | `droop_during_vramp` (rail) | Fired in `g_vreg_check[2]`, tick 336, as the regulator check reported the code change |
+| `a_pll_code_held` | `lat_pmc.sv` | `o_pll_code[5]` changes bit 0 from the second cycle of every request | `droop_during_vramp` (rail) | Fired in `g_pll_check[5]`, tick 312, as the PLL check reported the code change |
+
+The runs used the seeds of the test list (3 and 4 for the two tree tests,
+21 and 42 for the others) with the fault switched on by a plusarg that only
+the copy reads. Without a plusarg, the same copies passed the same tests.
+Checks in modules that are instanced inside a generate loop of their parent,
+such as the handshake engines of the DVFS sequencer, were not part of this
+review.
+
 ## Gate-level checks
 
 `make gls VARIANT=rail` (or `ivr`) runs two checks on the netlist that
