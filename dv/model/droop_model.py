@@ -2,6 +2,7 @@
 """Droop path reference model."""
 
 import bisect
+import operator
 import sys
 from pathlib import Path
 
@@ -18,6 +19,10 @@ NRAIL = 4
 NCORE = 64
 MAX_REPORT = 20
 ZERO_PORTS = "0" * NCORE
+ZERO_CLUSTERS = (0,) * NCLUSTER
+ZERO_GROUPS = (0,) * NGROUP
+ZERO_RAILS = (0,) * NRAIL
+FE_IDLE = (ZERO_CLUSTERS, ZERO_CLUSTERS, ZERO_CLUSTERS, 0, 0, [], (ZERO_GROUPS, ZERO_GROUPS))
 
 # Event log and its registers
 EVENT_DEPTH = 32
@@ -101,6 +106,7 @@ class Settings:
 
     def decode(self):
         v = self.values
+        self.version = getattr(self, "version", 0) + 1
         self.trip = [self.field("DRP_THRESH", "TRIP", v[("DRP_THRESH", k)]) for k in range(NCLUSTER)]
         self.rearm = [self.field("DRP_THRESH", "REARM", v[("DRP_THRESH", k)]) for k in range(NCLUSTER)]
         self.filter_en = v[("DRP_FILTER", 0)] & 1
@@ -130,8 +136,9 @@ class DroopPath:
         self.below_1 = [0] * NCLUSTER
         self.below_2 = [0] * NCLUSTER
         # Front-end outputs of the last two samples:
-        # (cross, tripped, severity, scope, timebase, [(cluster, code)])
+        # (cross, tripped, severity, scope, timebase, [(cluster, code)], (cross by group, severity by group))
         self.fe_pipe = [None, None]
+        self.fe_static = None
         self.logged = None
         self.level = [0] * NGROUP
         self.dwell_count = [0] * NGROUP
@@ -153,28 +160,25 @@ class DroopPath:
         for f in self.fe_pipe:
             if f is not None and (any(f[0]) or any(f[1])):
                 return False
-        return all(codes[k] > cfg.trip[k] for k in range(NCLUSTER))
+        return all(map(operator.gt, codes, cfg.trip))
 
-    def step(self, codes, cfg, cur_sample, timebase=0, rates=None, wcfg=None, clears=()):
-        """Advance one cycle. cur_sample maps rail to the sample of this cycle.
+    def front_end(self, codes, cfg, timebase):
+        """Front-end outputs of this cycle's sample, with the crossings and severities by group."""
+        # Reuse the outputs while the codes and settings stay those of a cycle that changed no state
+        static = self.fe_static
+        if static is not None and static[0] == cfg.version and static[1] == codes:
+            out = static[2]
+            return (out[0], out[1], out[2], out[3], timebase, out[5], out[6])
 
-        rates are the cluster rates of this cycle's sample and wcfg the warning settings in force,
-        clears the warning counters whose WC write has its access phase in this cycle. The return
-        value is the ports and whether a warning trip pulse sets IRQ_STATUS.WARN_TRIP at the end
-        of the cycle.
-        """
-        if wcfg is None:
-            wcfg = self.default_wcfg
-        if rates is None:
-            rates = [0] * NCLUSTER
-        # Front end on the sample of this cycle
         cross = [0] * NCLUSTER
         severity = [0] * NCLUSTER
+        steady = True
         for k in range(NCLUSTER):
             c = codes[k]
             trip = cfg.trip[k]
             below = 1 if c <= trip else 0
-            rearm = 1 if (c > trip and c >= cfg.rearm[k]) else 0
+            if below != self.below_1[k]:
+                steady = False
             depth = trip - c if below else 0
             level = 1
             for j in range(2, 8):
@@ -187,86 +191,119 @@ class DroopPath:
             if crossing:
                 self.tripped[k] = 1
                 self.crossings += 1
-            elif self.tripped[k] and rearm:
+                steady = False
+            elif self.tripped[k] and c > trip and c >= cfg.rearm[k]:
                 self.tripped[k] = 0
+                steady = False
             cross[k] = 1 if crossing else 0
             severity[k] = level if self.tripped[k] else 0
             self.below_2[k] = self.below_1[k]
             self.below_1[k] = below
         entries = [(k, codes[k] & 0x3F) for k in range(NCLUSTER) if cross[k]]
-        fe_now = (cross, list(self.tripped), severity, cfg.scope_group, timebase, entries)
+
+        # Combine the clusters of each group's scope
+        scope = cfg.scope_group
+        if scope:
+            cross_by_group = [any(cross[4 * g:4 * g + 4]) for g in range(NGROUP)]
+            severity_by_group = [max(severity[4 * g:4 * g + 4]) for g in range(NGROUP)]
+        else:
+            cross_by_group = [any(cross)] * NGROUP
+            severity_by_group = [max(severity)] * NGROUP
+        out = (cross, list(self.tripped), severity, scope, timebase, entries, (cross_by_group, severity_by_group))
+
+        # With no crossing, no re-arm and the history equal to the sample, the same codes and
+        # settings give these outputs again and leave the state as it is
+        self.fe_static = (cfg.version, list(codes), out) if steady else None
+        return out
+
+    def step(self, codes, cfg, cur_sample, timebase=0, rates=None, wcfg=None, clears=()):
+        """Advance one cycle. cur_sample maps rail to the sample of this cycle.
+
+        rates are the cluster rates of this cycle's sample and wcfg the warning settings in force,
+        clears the warning counters whose WC write has its access phase in this cycle. The return
+        value is the ports and whether a warning trip pulse sets IRQ_STATUS.WARN_TRIP at the end
+        of the cycle.
+        """
+        if wcfg is None:
+            wcfg = self.default_wcfg
+        if rates is None:
+            rates = ZERO_CLUSTERS
+        # Front end on the sample of this cycle
+        fe_now = self.front_end(codes, cfg, timebase)
 
         # Current limiter on the samples of this cycle
-        cur_trip = [0] * NRAIL
-        cur_hold = list(self.hold)
-        trip_n = max(cfg.trip_count, 1)
-        release_m = max(cfg.release_count, 1)
-        for r, x in cur_sample.items():
-            over = x > cfg.cur_limit[r]
-            if not self.hold[r]:
-                if over and self.over_count[r] + 1 >= trip_n:
-                    cur_trip[r] = 1
-                    self.cur_trips += 1
-                    self.hold[r] = 1
-                    self.over_count[r] = 0
-                    self.under_count[r] = 0
-                elif over:
-                    self.over_count[r] += 1
+        cur_trip = ZERO_RAILS
+        cur_hold = self.hold
+        if cur_sample:
+            cur_trip = [0] * NRAIL
+            cur_hold = list(self.hold)
+            trip_n = max(cfg.trip_count, 1)
+            release_m = max(cfg.release_count, 1)
+            for r, x in cur_sample.items():
+                over = x > cfg.cur_limit[r]
+                if not self.hold[r]:
+                    if over and self.over_count[r] + 1 >= trip_n:
+                        cur_trip[r] = 1
+                        self.cur_trips += 1
+                        self.hold[r] = 1
+                        self.over_count[r] = 0
+                        self.under_count[r] = 0
+                    elif over:
+                        self.over_count[r] += 1
+                    else:
+                        self.over_count[r] = 0
                 else:
-                    self.over_count[r] = 0
-            else:
-                if not over and self.under_count[r] + 1 >= release_m:
-                    self.hold[r] = 0
-                    self.under_count[r] = 0
-                elif not over:
-                    self.under_count[r] += 1
-                else:
-                    self.under_count[r] = 0
+                    if not over and self.under_count[r] + 1 >= release_m:
+                        self.hold[r] = 0
+                        self.under_count[r] = 0
+                    elif not over:
+                        self.under_count[r] += 1
+                    else:
+                        self.under_count[r] = 0
 
         # Sequencer on the front-end outputs of two cycles ago
         fe = self.fe_pipe[0]
         if fe is None:
-            fe = ([0] * NCLUSTER, [0] * NCLUSTER, [0] * NCLUSTER, 0, 0, [])
-        f_cross, f_tripped, f_sev, f_scope, f_time, f_entries = fe
+            fe = FE_IDLE
+        f_cross, f_tripped, f_sev, f_scope, f_time, f_entries, (f_cross_by_group, f_sev_by_group) = fe
 
         # Crossings leave the front end together with their log entries
         self.logged = (f_time, f_entries) if f_entries else None
         dwell = max(cfg.dwell, 1)
-        floors = wcfg.floors(self.warn.flag)
+        flags = self.warn.flag
+        floors = wcfg.floors(flags) if any(flags) else ZERO_GROUPS
         new_level = list(self.level)
         rows = [None] * NGROUP
         targets = [0] * NGROUP
         for g in range(NGROUP):
             level = self.level[g]
-            trip = bool(cur_trip[g])
-            escalate = False
-            hold = bool(cur_hold[g])
+            sev = f_sev_by_group[g]
+            trip = f_cross_by_group[g] or bool(cur_trip[g])
+            escalate = sev > level
+            hold = sev > 0 or bool(cur_hold[g])
             target = level
             if cur_trip[g]:
                 target = max(target, cfg.cur_level)
-            for k in range(NCLUSTER):
-                if f_scope and k // 4 != g:
-                    continue
-                if f_cross[k]:
-                    trip = True
-                if f_tripped[k]:
-                    hold = True
-                    target = max(target, f_sev[k])
-                    if f_sev[k] > level:
-                        escalate = True
+            if sev > target:
+                target = sev
             if escalate and not trip and target > level:
                 self.escalations += 1
-            new_level[g], self.dwell_count[g], rows[g] = wr.channel_next(
-                level, self.dwell_count[g], trip, escalate, hold, target, floors[g], dwell)
+            floor = floors[g]
+            if not trip and not escalate and not level and not floor:
+                new_level[g], self.dwell_count[g], rows[g] = 0, 0, "hold"
+            else:
+                new_level[g], self.dwell_count[g], rows[g] = wr.channel_next(
+                    level, self.dwell_count[g], trip, escalate, hold, target, floor, dwell)
             targets[g] = target
-        self.count_raises(f_cross, f_scope, wcfg, floors, rows, targets, new_level, timebase)
+        if f_entries or any(self.warn.trip):
+            self.count_raises(f_cross, f_scope, wcfg, floors, rows, targets, new_level, timebase)
         irq_set = self.warn.step(rates, wcfg, f_cross, self.level, clears)
         self.level = new_level
         self.fe_pipe = [self.fe_pipe[1], fe_now]
 
         # Tree: ports now show o_level of three cycles ago
         ports = self.level_out[0]
-        self.level_out = self.level_out[1:] + [list(self.level)]
+        self.level_out = self.level_out[1:] + [new_level]
         return ports, irq_set
 
     def count_raises(self, cross, droop_scope, wcfg, floors, rows, targets, new_level, timebase):
@@ -387,6 +424,7 @@ def main():
     pending_warn = []
     expected = {}
     last_ports = None
+    last_levels = None
     input_ticks = sorted(by_tick)
     next_input = 0
     tick = input_ticks[0] if input_ticks else 0
@@ -461,6 +499,7 @@ def main():
             wcfg.reset()
             lock_drp = 0
             last_ports = None
+            last_levels = None
         for read in reads:
             page_read(read, in_reset, lock_now, model, wcfg, page, page_problems)
         if in_reset:
@@ -481,16 +520,18 @@ def main():
         if trace and trace[0] <= tick <= trace[1]:
             print(f"trace {tick}: codes {codes} rates {crates} dwell {cfg.dwell} level {model.level} "
                   f"n {model.dwell_count} warn {model.warn.flag} ports {ports}")
-        text = port_string(ports)
-        if last_ports is None or text != last_ports:
-            expected[tick] = text
-            if last_ports is not None and any(a > b for a, b in zip(text, last_ports)):
-                raises += 1
-        last_ports = text
+        if last_levels is None or ports != last_levels:
+            text = port_string(ports)
+            if last_ports is None or text != last_ports:
+                expected[tick] = text
+                if last_ports is not None and any(a > b for a, b in zip(text, last_ports)):
+                    raises += 1
+            last_ports = text
+            last_levels = ports
 
         # Skip cycles in which nothing can change
-        if (not pending_writes and not pending_warn and text == ZERO_PORTS and model.quiet(codes, cfg)
-                and model.warn.quiet(crates, wcfg)):
+        if (not pending_writes and not pending_warn and not any(ports) and model.warn.quiet(crates, wcfg)
+                and model.quiet(codes, cfg)):
             following = input_ticks[next_input] if next_input < len(input_ticks) else last_tick + 1
             tick = max(tick + 1, following)
         else:

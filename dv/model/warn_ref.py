@@ -1,5 +1,7 @@
 """Early droop warning reference model."""
 
+import operator
+
 NCORE = 64
 NCLUSTER = 16
 NGROUP = 4
@@ -7,6 +9,7 @@ AVG_MAX = 256 * 60
 COUNT_MAX = 0xFFFF
 PAGE_BASE = 0x1000
 WARN_TRIP = 1 << 11
+NEVER = 1 << 30
 
 # Register page of the warning: address, count, access, implemented bits, reset
 REGISTERS = {
@@ -179,6 +182,8 @@ class WarnUnit:
         self.loaded = 0
         self.fast = [0] * NCLUSTER
         self.slow = [0] * NCLUSTER
+        self.fixed = None
+        self.levels = None
         self.flag = [0] * NCLUSTER
         self.hold = [0] * NCLUSTER
         self.blank = [0] * NGROUP
@@ -201,6 +206,15 @@ class WarnUnit:
             return self.fast[index] | self.slow[index] << 16
         return self.counters[name][index]
 
+    def rise_levels(self, cfg):
+        """Rise of the averages that trips each cluster with its flag low, or NEVER where none can."""
+        key = (cfg.rise, list(cfg.rise), [bool(b) for b in self.blank])
+        cached = self.levels
+        if cached is None or cached[0] is not key[0] or cached[1] != key[1] or cached[2] != key[2]:
+            levels = [256 * rise if rise and not key[2][k // 4] else NEVER for k, rise in enumerate(cfg.rise)]
+            self.levels = cached = key + (levels,)
+        return cached[3]
+
     def step(self, rates, cfg, cross, level, clears=()):
         """Advance one cycle.
 
@@ -209,19 +223,23 @@ class WarnUnit:
         counters whose WC write has its access phase in this cycle.
         """
         # Statistics stage on the trips and crossings of three cycles ago
-        quiet_stats = not (any(self.trip) or any(self.cross) or any(self.window))
-        if quiet_stats:
-            trip_evt = hit_evt = unwarned_evt = [0] * NCLUSTER
-        else:
-            trip_evt = [0] * NCLUSTER
+        trip = self.trip
+        if any(trip) or any(self.cross) or any(self.window):
+            trip_evt = list(trip)
             hit_evt = [0] * NCLUSTER
             unwarned_evt = [0] * NCLUSTER
+            window = self.window
+            credit = self.credit
+            crossed = self.cross
             for k in range(NCLUSTER):
-                self.window[k], self.credit[k], hit, unwarned = stats_next(
-                    self.window[k], self.credit[k], self.trip[k], self.cross[k], cfg.window)
-                trip_evt[k] = self.trip[k]
+                # A cluster with no trip, no crossing and no window open keeps its state
+                if not (trip[k] or crossed[k] or window[k]):
+                    continue
+                window[k], credit[k], hit, unwarned = stats_next(window[k], credit[k], trip[k], crossed[k], cfg.window)
                 hit_evt[k] = int(hit)
                 unwarned_evt[k] = int(unwarned)
+        else:
+            trip_evt = hit_evt = unwarned_evt = [0] * NCLUSTER
 
         # Counters take the pulses of this cycle after a clear
         irq_set = any(self.pulses[0])
@@ -239,11 +257,32 @@ class WarnUnit:
         # Flags on the averages of W2 and the blanking counts of this cycle
         trip_now = [0] * NCLUSTER
         if cfg.enable:
-            for k in range(NCLUSTER):
-                d = self.fast[k] - self.slow[k]
-                self.flag[k], self.hold[k], tripped = flag_next(
-                    self.flag[k], self.hold[k], d, cfg.rise[k], cfg.rearm[k], self.blank[k // 4] != 0, cfg.hold)
-                trip_now[k] = int(tripped)
+            # Leave the flags as they are while every flag is low and no rise reaches its code
+            if any(self.flag) or any(self.hold) or any(
+                    map(operator.ge, map(operator.sub, self.fast, self.slow), self.rise_levels(cfg))):
+                flag = self.flag
+                hold = self.hold
+                blank = self.blank
+                fast = self.fast
+                slow = self.slow
+                for k in range(NCLUSTER):
+                    rise = cfg.rise[k]
+                    if not rise:
+                        flag[k] = 0
+                        hold[k] = 0
+                    elif not flag[k]:
+                        # The first two rows of flag_next, for a cluster whose flag is low
+                        if not blank[k // 4] and fast[k] - slow[k] >= 256 * rise:
+                            flag[k] = 1
+                            hold[k] = cfg.hold
+                            trip_now[k] = 1
+                        else:
+                            flag[k] = 0
+                            hold[k] = 0
+                    else:
+                        flag[k], hold[k], tripped = flag_next(
+                            1, hold[k], fast[k] - slow[k], rise, cfg.rearm[k], blank[k // 4] != 0, cfg.hold)
+                        trip_now[k] = int(tripped)
         elif any(self.flag) or any(self.hold):
             self.flag = [0] * NCLUSTER
             self.hold = [0] * NCLUSTER
@@ -266,8 +305,20 @@ class WarnUnit:
         elif self.loaded:
             fast_shift = cfg.fast_shift
             slow_shift = slow_shift_effective(fast_shift, cfg.slow_shift)
-            self.fast = [average_next(a, r, fast_shift) for a, r in zip(self.fast, self.rate)]
-            self.slow = [average_next(a, r, slow_shift) for a, r in zip(self.slow, self.rate)]
+            rate = self.rate
+
+            # Averages that the last cycle left unchanged stay so while the rates and shifts do
+            fixed = self.fixed
+            if not (fixed and fixed[0] is self.fast and fixed[1] is self.slow and fixed[2] == fast_shift
+                    and fixed[3] == slow_shift and fixed[4] == rate):
+                fast_up = 8 - fast_shift
+                slow_up = 8 - slow_shift
+                fast = [a - (a >> fast_shift) + (r << fast_up) for a, r in zip(self.fast, rate)]
+                slow = [a - (a >> slow_shift) + (r << slow_up) for a, r in zip(self.slow, rate)]
+                unchanged = fast == self.fast and slow == self.slow
+                self.fast = fast
+                self.slow = slow
+                self.fixed = (fast, slow, fast_shift, slow_shift, rate) if unchanged else None
 
         # W1 takes this cycle's sample
         self.rate = list(rates)

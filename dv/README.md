@@ -618,8 +618,17 @@ the ports are predicted with the warning floor, and it checks the reads and
 refusals of the warning page, `DRP_GROUP_LEVEL` and
 `IRQ_STATUS.WARN_TRIP`, and the port latency of every warning and droop
 that raises a group (see Epoch-loop reference model, Droop model and early
-warning). Use it as a post script. It skips cycles in which nothing can
-change, so long runs replay quickly.
+warning). Use it as a post script.
+
+To replay long runs quickly, the model skips cycles in which nothing can
+change. In the other cycles it reuses the front end's outputs while the codes
+and settings stay those of a cycle that changed no front-end state, takes the
+crossings and severities of each group's scope once per sample, and keeps
+warning averages that the last cycle left unchanged while the rates and
+shifts stay the same. On the bench log of `long_run` (rail, seed 31, 10^7
+cycles, without coverage) it took 339 CPU s, against 915 CPU s before these
+shortcuts, on a shared machine, and printed the same lines. The bench took
+614 CPU s for that run.
 
 `make formal` also proves the droop path from the detector codes to the core
 ports against a model written from the same sections of the specification,
