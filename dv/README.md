@@ -626,9 +626,10 @@ and settings stay those of a cycle that changed no front-end state, takes the
 crossings and severities of each group's scope once per sample, and keeps
 warning averages that the last cycle left unchanged while the rates and
 shifts stay the same. On the bench log of `long_run` (rail, seed 31, 10^7
-cycles, without coverage) it took 339 CPU s, against 915 CPU s before these
-shortcuts, on a shared machine, and printed the same lines. The bench took
-614 CPU s for that run.
+cycles, without coverage) it took 300 CPU s, against 826 CPU s before these
+shortcuts in a run beside it on a shared machine, and printed the same lines.
+The bench took 614 CPU s for that run, about 57 percent of it in the clocked
+blocks of the design and the bench top and a quarter in the bench's classes.
 
 `make formal` also proves the droop path from the detector codes to the core
 ports against a model written from the same sections of the specification,
