@@ -88,8 +88,8 @@ module lat_alloc_ivr
     $error("lat_alloc_ivr phases end %0d cycles after the start, past the publish", RUN_CYCLES);
   end
 
-  if (NA % NV != 0 || BEATS < 2) begin : g_bad_domains
-    $error("lat_alloc_ivr needs whole domains per regulator and two beats per pass");
+  if (NA % NV != 0 || BEATS < 3) begin : g_bad_domains
+    $error("lat_alloc_ivr needs whole domains per regulator and three beats per pass");
   end
 
   // Run control
@@ -123,6 +123,9 @@ module lat_alloc_ivr
   logic                                         ptab_rotate_r;
   gb_level_t     [  GB_LEVELS-1:0]              ptab_level;
   price_t        [    NPSTATE-1:0]              row_price;
+  /* verilator lint_off UNUSEDSIGNAL */
+  price_t        [  GB_LEVELS-1:0][NPSTATE-1:0] ptab_rows;
+  /* verilator lint_on UNUSEDSIGNAL */
   gb_level_t                                    row_gb_level;
   domain_price_t [            0:0][NPSTATE-1:0] own_price;
   logic                                         check;
@@ -275,23 +278,26 @@ module lat_alloc_ivr
       .i_row_level(ptab_level),
       .i_rotate   (ptab_rotate_r),
       .o_done     (ptab_done),
-      .o_price    (row_price)
+      .o_price    (ptab_rows)
   );
 
-  // Step the table to the next level after the last row of every pass, from a flop set a cycle
-  // ahead, because the step fans out to every entry of the table
-  // The quantization passes and the check passes both visit the levels in order, so the table
-  // is back at level 0 when each of them ends.
+  // Step the table to the next level after the last row of every pass
+  // The table registers the request, and the request leaves a flop, so it is set two cycles
+  // ahead. The quantization passes and the check passes both visit the levels in order, so the
+  // table is back at level 0 when each of them ends.
   assign row_gb_level = check ? gb_level_t'(check_beat_r >> ROW_W) : pass_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ptab_rotate_r <= 1'b0;
     end else begin
-      ptab_rotate_r <= ((phase_r == PH_QUANT) && (cnt_r == QUANT_BEATS - 1'b1))
-          || (check && check_beat_r < CHECK_BEATS && row_t'(check_beat_r) == row_t'(BEATS - 2));
+      ptab_rotate_r <= ((phase_r == PH_QUANT) && (cnt_r == QUANT_BEATS - cnt_t'(2)))
+          || (check && check_beat_r < CHECK_BEATS && row_t'(check_beat_r) == row_t'(BEATS - 3));
     end
   end
+
+  // Read the front row only, which the steps keep at the pass level
+  assign row_price = ptab_rows[0];
 
   always_comb begin
     for (int q = 0; q < NPSTATE; q++) begin

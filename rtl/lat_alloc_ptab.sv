@@ -13,12 +13,12 @@ module lat_alloc_ptab
     input gb_vsq_tab_t                              i_gb_vsq,
     input gb_level_t   [GB_LEVELS-1:0]              i_row_level,
 
-    // Step to the next row at the end of this cycle, once the table is done (a flop of the front)
+    // Step to the next row at the end of the next cycle, once the table is done
     input logic i_rotate,
 
-    // Per-core price P(q, q) of the front row, held until the next start or step
-    output logic                 o_done,
-    output price_t [NPSTATE-1:0] o_price
+    // Per-core price P(q, q) of every row, the front row first, held until the next start or step
+    output logic                                o_done,
+    output price_t [GB_LEVELS-1:0][NPSTATE-1:0] o_price
 );
 
   localparam int PRODUCT_W = 2 * PRICE_W;
@@ -50,10 +50,6 @@ module lat_alloc_ptab
   logic                                     step_r;
   logic                                     hold_r;
   logic                                     step_next;
-  logic                                     step;
-  logic                                     hold;
-  logic        [  NPSTATE-1:0]              back_step;
-  logic        [  NPSTATE-1:0]              back_hold;
 
   price_t                                   pcoef_r;
   price_t                                   vsq_r;
@@ -136,8 +132,9 @@ module lat_alloc_ptab
 
   // Plan the store and the row step of the next cycle
   // A new row starts in the back row, and the rows step towards the front as each later row
-  // starts, so the first row computed ends at the front.
-  assign step_next = issue_r[0] && !row_sel_r[0];
+  // starts, so the first row computed ends at the front. A reader steps the rows after each row
+  // it has used.
+  assign step_next = (issue_r[0] && !row_sel_r[0]) || (!busy_r && i_rotate);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -157,30 +154,25 @@ module lat_alloc_ptab
     end
   end
 
-  // Add the front's steps, which come only while the stream is idle
-  assign step      = step_r || i_rotate;
-  assign hold      = hold_r && !i_rotate;
-  assign back_step = back_step_r | {NPSTATE{i_rotate}};
-  assign back_hold = back_hold_r & ~{NPSTATE{i_rotate}};
-
   // Store into the back row and step the rows towards the front
-  // Each entry takes one AND-OR gate, because its controls come from separate flops. The table
-  // has no reset, because a run stores every entry by o_done and the allocator reads it only
-  // after its level search.
+  // Each entry takes one AND-OR gate, because its controls are one-hot flops. The table has no
+  // reset, because a run stores every entry by o_done and the allocator reads it only after its
+  // level search.
   always_ff @(posedge i_clk) begin
     for (int r = 0; r < ROWS - 1; r++) begin
       for (int q = 0; q < NPSTATE; q++) begin
-        price_r[r][q] <= (price_r[r+1][q] & {PRICE_W{step}}) | (price_r[r][q] & {PRICE_W{hold}});
+        price_r[r][q] <= (price_r[r+1][q] & {PRICE_W{step_r}})
+            | (price_r[r][q] & {PRICE_W{hold_r}});
       end
     end
     for (int q = 0; q < NPSTATE; q++) begin
       price_r[ROWS-1][q] <= (product_r & {PRICE_W{store_r[q]}})
-          | (price_r[0][q] & {PRICE_W{back_step[q]}})
-          | (price_r[ROWS-1][q] & {PRICE_W{back_hold[q]}});
+          | (price_r[0][q] & {PRICE_W{back_step_r[q]}})
+          | (price_r[ROWS-1][q] & {PRICE_W{back_hold_r[q]}});
     end
   end
 
-  assign o_price = price_r[0];
+  assign o_price = price_r;
 
   if (ROWS < 2 || NPSTATE < 2) begin : g_bad_rows
     $error("lat_alloc_ptab needs two rows and two P-states at least");
@@ -234,7 +226,7 @@ module lat_alloc_ptab
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rotate |-> !busy_r);
 
   a_price_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_r == '0 && !step |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_r == '0 && !step_r |=> $stable(
       price_r
   ));
 `endif

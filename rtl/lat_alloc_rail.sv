@@ -132,7 +132,7 @@ module lat_alloc_rail
   logic          [   NCLUSTER-1:0][       15:0] alloc;
   alloc_sum_t                                   level_floor_sum;
   logic                                         ptab_done;
-  logic                                         ptab_rotate_r;
+  price_t        [      NRAIL-1:0][NPSTATE-1:0] rail_rows;
   price_t        [    NPSTATE-1:0]              row_price;
   domain_price_t [      CORES-1:0][NPSTATE-1:0] own_price;
   vsq_levels_t                                  vsq_levels;
@@ -284,23 +284,14 @@ module lat_alloc_rail
       .i_vsq      (i_cfg.vsq),
       .i_gb_vsq   (i_gb_vsq),
       .i_row_level(gb_level_r),
-      .i_rotate   (ptab_rotate_r),
+      .i_rotate   (1'b0),
       .o_done     (ptab_done),
-      .o_price    (row_price)
+      .o_price    (rail_rows)
   );
 
-  // Step the table to the next rail after the last beat of each rail, from a flop set a cycle
-  // ahead, because the step fans out to every entry of the table
-  always_ff @(posedge i_clk) begin
-    int next_beat;
-    next_beat = (phase_r == PH_LEVEL) ? 0 : int'(cnt_r) + 1;
-    if (!i_rst_n) begin
-      ptab_rotate_r <= 1'b0;
-    end else begin
-      ptab_rotate_r <= ((phase_r == PH_LEVEL && level_done) || (quant_fire && cnt_r != LAST_BEAT))
-          && ((next_beat + 1) * QUANT_LANES % PER_RAIL == 0);
-    end
-  end
+  // Select the row of the beat's rail
+  assign row_price = rail_rows[int'(quant_row)*QUANT_LANES/PER_RAIL];
+
 
   // Scale the row to one to four cores
   always_comb begin
