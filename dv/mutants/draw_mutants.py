@@ -38,6 +38,7 @@ UNITS = {
     "lat_droop_fe": "droop",
     "lat_droop_seq": "droop",
     "lat_droop_warn": "droop_warn",
+    "lat_guardband": "guardband",
     "lat_cur_therm": "droop",
     "lat_thr_tree": "thr_tree",
     "lat_tlm_tree": "tlm_tree",
@@ -112,6 +113,14 @@ def test_of(stem, unit, variant, text):
         return "droop:all"
     if unit == "droop_warn":
         return "droop_warn:all"
+    if unit == "guardband":
+        return "guardband:all"
+    if unit in ("estimator", "alloc", "dvfs") and re.search(r"gb_|level|scale|offset", lower):
+        return {
+            "estimator": "estimator:gb_random",
+            "alloc": "alloc:levels",
+            "dvfs": f"dvfs:{variant}_levels",
+        }[unit]
     if stem == "lat_alloc_promote":
         return "promote:random_n16" if variant == "rail" else "promote:random_n64"
     if unit in ("cap_ctrl", "estimator", "alloc"):
