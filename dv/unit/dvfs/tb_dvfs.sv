@@ -1536,6 +1536,77 @@ module tb_dvfs;
     if (level_starts == 0) fail("no level-only move");
   endtask
 
+  // Recovery of regulator 0 after an error that came before any move
+  // The acknowledge is held high from reset by the main sequence, so the engine times out twice in
+  // Low and the domain fails with no move started. Its recovery then carries level 0.
+  task automatic run_level_reset_error();
+    int step;
+    int limit;
+    int want;
+    step  = int'(gb_step);
+    limit = 4 * timeout_of(0) + 2 * gap_len() + 1500;
+    if (step == 0) fail("GB_STEP 0 cannot tell level 0 from the level target");
+
+    // Wait for the error with no request raised
+    $display("[%0d] step: regulator 0 error from an acknowledge held since reset", cyc);
+    wait_for(0, 1'b1, limit, "regulator error before any move");
+    if (!vreg_err[0]) return;
+    if (rises[0] != 0 || acks[0] != 0) begin
+      fail($sformatf("error after %0d rises and %0d acknowledges, expected none", rises[0], acks[0]
+           ));
+    end
+
+    // Load a level target above 0 while in error
+    set_domain(0, 6, GB_LEVELS - 2);
+    load_targets();
+    wait_cycles(50);
+    if (vreg_req[0] || !vreg_err[0]) fail("regulator left error without a clear");
+
+    // Drop the acknowledge, then clear
+    hold_until[0] = cyc;
+    while (ack_sync_all[0]) @(negedge clk);
+    clear_errors(1'b1);
+    if (vreg_err[0]) fail("error flag still high after the clear");
+
+    // Recovery at the low bound and level 0
+    $display("[%0d] step: recovery with no move since reset", cyc);
+    limit = gap_len() + 2 * timeout_of(0) + 200;
+    while (rises[0] < 1 && limit > 0) begin
+      @(negedge clk);
+      limit--;
+    end
+    if (rises[0] < 1) begin
+      fail("no recovery request after the clear");
+      return;
+    end
+    want = guard_code(vlb_b[0], 0);
+    if (want == guard_code(
+            vlb_b[0], GB_LEVELS - 2
+        ) || want == guard_code(
+            vlb_b[0], GB_LEVELS - 1
+        )) begin
+      fail("recovery code cannot tell level 0 from the other levels");
+    end
+    expect_rise("recovery", 0, 1, -1, want);
+    $display("[%0d] recovery: P%0d code %0h, expected P%0d level 0 code %0h", cyc, move_q[0],
+             code_q[0], vlb_b[0], want);
+    while (vreg_req[0]) @(negedge clk);
+    wait_cycles(2);
+    if (int'(vidx[0]) != vlb_b[0] || int'(vlevel[0]) != 0) begin
+      fail($sformatf(
+           "recovery: acknowledged P%0d level %0d, expected P%0d level 0",
+           vidx[0],
+           vlevel[0],
+           vlb_b[0]
+           ));
+    end
+
+    // Move to the loaded target and level
+    while (rises[0] < 2) @(negedge clk);
+    expect_rise("move after the recovery", 0, 2, -1, guard_code(6, GB_LEVELS - 2));
+    settle(3, "move after the recovery");
+  endtask
+
   task automatic settle_wait(int epochs);
     repeat (epochs) wait_epoch_cycle(1023);
   endtask
@@ -1604,6 +1675,9 @@ module tb_dvfs;
     end
     for (int k = 0; k < NA; k++) target_b[k] = rand_range(0, NPSTATE - 1);
 
+    // Regulator 0 acknowledge held from reset until the test drops it
+    if (test == "level_reset_error") hold_until[0] = 64'd1 << 40;
+
     // Stale acknowledges held through the first reset
     if (test == "random") begin
       for (int p = 0; p < NP; p++) begin
@@ -1624,6 +1698,8 @@ module tb_dvfs;
       run_faults();
     end else if (test == "levels") begin
       run_levels();
+    end else if (test == "level_reset_error") begin
+      run_level_reset_error();
     end else begin
       fail({"unknown test ", test});
     end

@@ -752,6 +752,7 @@ The tests of the other unit benches are these.
 | `dvfs:rail_random`, `rail_random_s41`, `ivr_random` | 40 or 30 epochs of random targets with faults, heals and clears, disabled stretches, spurious acknowledges and a reset with acknowledges held through it |
 | `dvfs:rail_random_boot2`, `ivr_random_boot2` | Boot P-state 2 with the devices anywhere at or above it and no reset during the run |
 | `dvfs:rail_faults`, `ivr_faults` | Directed faults on regulator 0 and its first PLL: two timeouts, acknowledges after withdrawals, stuck high, a PLL lock timeout, a spurious acknowledge, one voltage change per epoch and a reset mid-handshake |
+| `dvfs:rail_level_reset_error`, `ivr_level_reset_error` | Regulator 0 holds its acknowledge high from reset, so it fails in Low with no move started. A level target of 2 is loaded while it is in error with `GB_STEP` 5 or 7, and after the clear the recovery must request the low bound at level 0 (`vf[0].vcode`), be acknowledged at level 0 and then move to the loaded target and level |
 | `dvfs_fdom:command_and_retry`, `boot_low`, `boot_fits` | A P-state command with its retry, and boot P-state 8 with the ceiling at the P0 and at the P8 frequency |
 | `estimator:random`, `random_seed2`, `vchange`, `max`, `reset` | Random tables, counts and voltage reports, a voltage change in every domain, every input at its maximum, and a reset in epoch 2 |
 | `estimator:gb_random`, `gb_random_seed2`, `gb_change`, `gb_max`, `gb_level0` | Random guardband levels and scale tables with duplicate beats at the window edges, a change of level inside the epoch in every domain (half of them at the same index), scales and weights at 4095 at level 3 with a full-count beat in every cycle of the epoch outside the slots (a sum above `2^39`), and level-0 pairs under scale tables that never hold 1.0. The other modes keep every level at 0 under random scale tables. Every epoch's `dyn_acc` is also compared by hierarchical name in epoch cycle 290, and in the guardband modes `dyn_scale` is drawn from the expected sum so that the result stays below saturation |
