@@ -145,8 +145,7 @@ class DvfsChecker:
               f"unexpected acknowledges replayed through the handshake engines", flush=True)
 
         # Bounds and modes, with every code resolved to its P-state
-        self.vstate = [dv.Domain(e, self.table, 0, 0, min, partial(self.regulator_wanted, d))
-                       for d, e in enumerate(self.vreg)]
+        self.vstate = [self.regulator_domain(d, e) for d, e in enumerate(self.vreg)]
         self.fstate = [dv.Domain(e, self.table, 1, 0xFF, max, partial(self.pll_wanted, f))
                        for f, e in enumerate(self.pll)]
         for domain in self.vstate + self.fstate:
@@ -157,6 +156,10 @@ class DvfsChecker:
         self.count("shared_starts", sum(shared.values()))
         print(f"dvfs_check: {shared['regulator']} regulator and {shared['PLL']} PLL starts on a "
               f"code that several P-states share, resolved through the start rules", flush=True)
+
+    def regulator_domain(self, d, engine):
+        """Index, bound and mode of regulator d, replayed from its engine."""
+        return dv.Domain(engine, self.table, 0, 0, min, partial(self.regulator_wanted, d))
 
     # P-state landings at the core ports
 
@@ -306,6 +309,14 @@ class DvfsChecker:
             return {min(t, held) for t in self.choices(f, cycle)}
         return set(self.choices(f, cycle))
 
+    def level_move(self, d, start):
+        """A start of regulator d that keeps its index to change its level (guardband checks)."""
+        return False
+
+    def level_wanted(self, d, cycle):
+        """Regulator d wants a move at its held index for a new level (guardband checks)."""
+        return False
+
     def start_index(self, where, domain, table, start, code, field):
         """P-state of a start, or None once the failure is reported."""
         q = domain.starts[start]
@@ -334,7 +345,7 @@ class DvfsChecker:
                 if m == "boot":
                     if any(self.fstate[f][2].at(start) == "boot" for f in plls):
                         self.fail(f"{where}: a PLL of the regulator is still in boot mode")
-                elif m == "normal" and q == index.at(start):
+                elif m == "normal" and q == index.at(start) and not self.level_move(d, start):
                     self.fail(f"{where}: requests P{q}, which it already holds")
                 side = ""
                 if m == "normal":
@@ -519,7 +530,7 @@ class DvfsChecker:
                     want = bound.at(cycle)
                 else:
                     want = max(boot if option is None else option[f] for f in plls)
-                    if want == index.at(cycle):
+                    if want == index.at(cycle) and not self.level_wanted(d, cycle):
                         return False
                 if any(self.fstate[f][1].at(cycle) > table[want][1] for f in plls):
                     return False

@@ -292,11 +292,20 @@ class Domain:
     takes the P-state of the request it answers. A code that no rule
     decides is reported in problems and left out of the tracks.
 
+    With a guard (a regulator under the guardband) every start carries the
+    level that guard.start_level gives, its code is guard.code of its
+    P-state at that level, and a normal-mode start may keep the held index
+    when its level differs from the acknowledged one. The acknowledged level
+    is kept in level and the level of every start in start_levels.
+
     The domain unpacks as (index, bound, mode).
     """
 
-    def __init__(self, engine, table_at, field, reset_bound, widen, wanted):
+    def __init__(self, engine, table_at, field, reset_bound, widen, wanted, guard=None):
         self.field = field
+        self.guard = guard
+        self.level = Track(0)
+        self.start_levels = {}
         self.index = Track(0)
         self.bound = Track(reset_bound)
         self.mode = Track("boot")
@@ -322,9 +331,12 @@ class Domain:
                    if state == UNKNOWN]
         events.sort(key=lambda event: event[:3])
         held = 0
+        held_level = 0
+        move_level = 0
         mode = "boot"
         pending = None
         lowest = 0xFF
+        guard = self.guard
         for effective, kind, at, code in events:
             if kind == 2:
                 mode = "fresh"
@@ -334,7 +346,19 @@ class Domain:
                 pending = None
                 continue
             table = table_at(at)
-            options = matches(table, code, self.field)
+            level = 0
+            if guard is None:
+                options = matches(table, code, self.field)
+            elif kind == 0:
+                level = guard.start_level(at, mode, move_level)
+                options = [q for q in range(NPSTATE) if guard.code(table, q, level, at) == code]
+                if not options:
+                    self.problems.append(
+                        f"{engine.name} start in cycle {at} ({mode} mode): code {code:#04x} is "
+                        f"no P-state's code at level {level}, the level of this start")
+            else:
+                options = [q for q in range(NPSTATE)
+                           if guard.code(table, q, move_level, at) == code]
 
             # start: the start rules pick one of the P-states that share the code
             if kind == 0:
@@ -342,7 +366,7 @@ class Domain:
                 if len(options) > 1:
                     self.shared += 1
                     allowed = set(wanted(at, mode, held, current))
-                    if mode == "normal":
+                    if mode == "normal" and level == held_level:
                         allowed.discard(held)
                     hits = [p for p in options if p in allowed]
                     if len(hits) == 1:
@@ -353,6 +377,8 @@ class Domain:
                             f"{code:#04x} is shared by {_names(options)}, and the start "
                             f"rules allow {_names(sorted(allowed)) or 'none'}")
                 self.starts[at] = q
+                self.start_levels[at] = level
+                move_level = level
                 pending = q
                 if q is not None:
                     if self.field == 0:
@@ -363,7 +389,9 @@ class Domain:
                 continue
 
             # acknowledge: the P-state of the request it answers
-            if pending is not None and table[pending][self.field] == code:
+            answers = (guard.code(table, pending, move_level, at) if guard is not None
+                       else table[pending][self.field]) if pending is not None else None
+            if pending is not None and answers == code:
                 q = pending
             elif len(options) == 1:
                 q = options[0]
@@ -378,10 +406,12 @@ class Domain:
             if q is None:
                 continue
             held = q
+            held_level = move_level
             mode = "normal"
             current = self.value(table, q)
             lowest = 0xFF
             self.index.set(effective, q)
+            self.level.set(effective, held_level)
             self.mode.set(effective, mode)
             self.bound.set(effective, current)
             self.pending.set(effective, lowest)

@@ -284,6 +284,10 @@ class Checker:
 
     # Allocator
 
+    def alloc_levels(self, epoch):
+        """Price level of every voltage domain in the grant cycle, None for level 0."""
+        return None
+
     def check_alloc(self):
         alloc = ref.Allocator(self.variant)
         seen_cases = {"floor_limit": 0, "gated": 0, "manual": 0, "promoted": 0,
@@ -300,7 +304,7 @@ class Checker:
             budget = self.result(epoch, "CAP_GRANT_MW")
             if budget is None:
                 continue
-            info = alloc.run(budget, present, ep_log.alloc_cfg(regs))
+            info = alloc.run(budget, present, ep_log.alloc_cfg(regs), self.alloc_levels(epoch))
             self.alloc_runs[epoch] = (info, present, regs)
             self.floor_limits[epoch] = int(alloc.floor_limit)
             last = epoch
@@ -636,6 +640,12 @@ class Checker:
               f"raises early in an epoch {early[:4]}", flush=True)
         return early
 
+    def request_index(self, d, cycle, code):
+        """P-state of a regulator request that rises in a cycle with a code."""
+        table = ep_log.vf_table(self.regs.at(cycle))
+        index = [q for q in range(ref.NPSTATE) if table[q][0] == code]
+        return index[0] if index else 0
+
     def check_dvfs_bounds(self):
         """No PLL request above the table frequency of its regulator's low bound."""
         f_per_v = self.na // self.nv
@@ -646,9 +656,7 @@ class Checker:
             for (cycle, (level, code)), before in zip(
                     list(zip(req.cycles, req.values))[1:], req.values[:-1]):
                 if level == 1 and before[0] == 0:
-                    table = ep_log.vf_table(self.regs.at(cycle))
-                    index = [q for q in range(ref.NPSTATE) if table[q][0] == code]
-                    events.append((cycle, 0, index[0] if index else 0))
+                    events.append((cycle, 0, self.request_index(d, cycle, code)))
             for cycle, value in zip(self.vidx[d].cycles[1:], self.vidx[d].values[1:]):
                 events.append((cycle, 1, value))
             bound = ep_log.Timeline(0)

@@ -346,9 +346,13 @@ def est_cfg(regs):
               for q in range(16)]
     leak = [[regs["EST_LEAK"][8 * r + c] & 0xFFFF for c in range(8)]
             for r in range(16)]
-    return {"weight": weight, "leak": leak,
-            "dyn_scale": regs["EST_DYN_SCALE"][0] & 0xFFFF,
-            "leak_scale": regs["EST_LEAK_SCALE"][0] & 0xFFFF}
+    cfg = {"weight": weight, "leak": leak,
+           "dyn_scale": regs["EST_DYN_SCALE"][0] & 0xFFFF,
+           "leak_scale": regs["EST_LEAK_SCALE"][0] & 0xFFFF}
+    if "GB_EST_SCALE" in regs:
+        cfg["gb_scale"] = [[regs["GB_EST_SCALE"][16 * (level - 1) + q] & 0xFFF
+                            for q in range(16)] for level in range(1, ref.GB_LEVELS)]
+    return cfg
 
 
 def cap_cfg(regs):
@@ -371,8 +375,16 @@ def alloc_cfg(regs):
             "floor_mw": [v & 0xFFFF for v in regs["ALLOC_FLOOR_MW"]],
             "ceil_mw": [v & 0xFFFF for v in regs["ALLOC_CEIL_MW"]],
             "pcoef": [v & 0xFFFF for v in regs["ALLOC_PCOEF"]],
-            "vsq": [v & 0xFFFF for v in regs["ALLOC_VSQ"]]}
+            "vsq": [v & 0xFFFF for v in regs["ALLOC_VSQ"]],
+            "vsq_gb": ([[regs["ALLOC_VSQ_GB"][16 * (level - 1) + q] & 0xFFFF
+                         for q in range(16)] for level in range(1, ref.GB_LEVELS)]
+                       if "ALLOC_VSQ_GB" in regs else None)}
 
 
 def vf_table(regs):
     return [((w >> 8) & 0xFF, w & 0xFF) for w in regs["DVFS_VF"]]
+
+
+def gb_step(regs):
+    """GB_STEP in force, 0 in a map without the guardband page."""
+    return regs["GB_STEP"][0] & 0x1F if "GB_STEP" in regs else 0

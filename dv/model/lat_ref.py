@@ -20,6 +20,10 @@ HEADROOM_MIN = -(1 << 23)
 CAP_FRAC = 12
 BIND_NONE = 31
 
+# Guardband levels, level 0 at scale 1.0 with 10 fractional bits
+GB_LEVELS = 4
+GB_UNIT = 1024
+
 
 def build_sizes(variant):
     """Return (NF, NV, NA) for a build."""
@@ -53,11 +57,22 @@ def slot_of_cycle(cycle):
 # Power estimator
 
 
-def blend_weight(weight, old_idx, new_idx, n_old):
-    """Blended 12-bit weight row (8 events) for one voltage report."""
+def gb_scale_of(gb_scale, level, row):
+    """Weight scale of a P-state row at a guardband level."""
+    if level == 0 or gb_scale is None:
+        return GB_UNIT
+    return int(gb_scale[level - 1][row]) & 0xFFF
+
+
+def blend_weight(weight, old_idx, new_idx, n_old, old_scale=GB_UNIT, new_scale=GB_UNIT):
+    """Blended weight row (8 events) for one voltage report.
+
+    Each row is first scaled at its own (index, level) pair, so with both
+    scales at 1.0 this is the plain blend of the 12-bit rows.
+    """
     n_old = min(int(n_old), EPOCH_CYCLES)
-    w_old = np.asarray(weight[old_idx], dtype=np.int64)
-    w_new = np.asarray(weight[new_idx], dtype=np.int64)
+    w_old = (np.asarray(weight[old_idx], dtype=np.int64) * int(old_scale)) >> 10
+    w_new = (np.asarray(weight[new_idx], dtype=np.int64) * int(new_scale)) >> 10
     return (w_old * n_old + w_new * (EPOCH_CYCLES - n_old)) >> 10
 
 
@@ -80,7 +95,8 @@ def estimate(variant, counts, vrep, present, therm, est_cfg):
     """Epoch power of one counted epoch.
 
     counts: (64, 8) event counts as delivered (zero for absent or missing).
-    vrep: per voltage domain dict with old_idx, new_idx, n_old, vcode.
+    vrep: per voltage domain dict with old_idx, new_idx, n_old, vcode, and
+    optionally old_level and new_level (0 when left out).
     present: 64 booleans, core not gated at the snapshot.
     therm: 16 thermal codes from the snapshot.
     Returns dict with total_mw, dyn_mw, leak_mw and the raw sums.
@@ -89,11 +105,15 @@ def estimate(variant, counts, vrep, present, therm, est_cfg):
     cores_per_v = NCORE // nv
     weight = est_cfg["weight"]
     leak = est_cfg["leak"]
+    gb_scale = est_cfg.get("gb_scale")
     dyn_acc = 0
     leak_sum = 0
     for core in range(NCORE):
         rep = vrep[core // cores_per_v]
-        w = blend_weight(weight, rep["old_idx"], rep["new_idx"], rep["n_old"])
+        old_scale = gb_scale_of(gb_scale, rep.get("old_level", 0), rep["old_idx"])
+        new_scale = gb_scale_of(gb_scale, rep.get("new_level", 0), rep["new_idx"])
+        w = blend_weight(weight, rep["old_idx"], rep["new_idx"], rep["n_old"],
+                         old_scale, new_scale)
         dyn_acc += int(np.dot(np.asarray(counts[core], dtype=np.int64), w))
         if present[core]:
             leak_sum += leak_core(leak, rep["vcode"], therm[core >> 2])
@@ -269,6 +289,23 @@ def price_table(pcoef, vsq):
             for q in range(NPSTATE)]
 
 
+def vsq_row(cfg, level):
+    """Voltage-squared row of a guardband level, ALLOC_VSQ itself at level 0."""
+    if level == 0 or cfg.get("vsq_gb") is None:
+        return cfg["vsq"]
+    return cfg["vsq_gb"][level - 1]
+
+
+def price_levels(cfg):
+    """Price table of every guardband level."""
+    return [price_table(cfg["pcoef"], vsq_row(cfg, level)) for level in range(GB_LEVELS)]
+
+
+def price_level(decided, acknowledged):
+    """Level at which the allocator prices a voltage domain in the grant cycle."""
+    return [max(int(a), int(b)) for a, b in zip(decided, acknowledged)]
+
+
 def rail_cost(q, n, rail, price):
     """Rail voltage and rail-priced cost of the four clusters of a rail."""
     members = [k for k in range(4 * rail, 4 * rail + 4) if n[k] > 0]
@@ -294,14 +331,22 @@ class Allocator:
         self.floor_sum = 0
         self.floor_limit = False
 
-    def run(self, budget, present, cfg):
+    def run(self, budget, present, cfg, levels=None):
+        """One run. levels gives the price level of every voltage domain (0 when None)."""
         na = self.na
         n = domain_cores(self.variant, present)
         live = [k for k in range(na) if n[k] > 0]
         weights = cfg["weight"]
         floors = cfg["floor_mw"]
         ceils = cfg["ceil_mw"]
-        price = price_table(cfg["pcoef"], cfg["vsq"])
+        _, nv, _ = build_sizes(self.variant)
+        per_v = na // nv
+        if levels is None:
+            levels = [0] * nv
+        tables = price_levels(cfg)
+        # price of domain k, and of rail g in the rail build, at its voltage domain's level
+        price_of = [tables[levels[k // per_v]] for k in range(na)]
+        rail_price = [tables[levels[g]] for g in range(NRAIL)] if self.variant == "rail" else None
         pointer = self.pointer
         self.pointer = (self.pointer + 1) % na
 
@@ -310,7 +355,7 @@ class Allocator:
         self.floor_sum = min(floor_total, MW_MAX)
         self.floor_limit = floor_limit
         info = {"pointer": pointer, "floor_total": floor_total,
-                "floor_limit": floor_limit}
+                "floor_limit": floor_limit, "levels": list(levels)}
 
         if cfg["manual"]:
             self.target = [cfg["manual_target"][k] if n[k] else 0
@@ -324,13 +369,13 @@ class Allocator:
         q = [0] * na
         for k in live:
             for cand in range(NPSTATE):
-                if n[k] * price[cand][cand] <= alloc[k]:
+                if n[k] * price_of[k][cand][cand] <= alloc[k]:
                     q[k] = cand
         info.update(level=level, alloc=alloc, quant=list(q))
         effective = floor_total if floor_limit else budget
 
         if self.variant == "rail":
-            total = sum(rail_cost(q, n, g, price)[1] for g in range(NRAIL))
+            total = sum(rail_cost(q, n, g, rail_price[g])[1] for g in range(NRAIL))
             for _ in range(15):
                 top = max((q[k] for k in live), default=0)
                 if total <= effective or top == 0:
@@ -338,10 +383,10 @@ class Allocator:
                 for k in live:
                     if q[k] == top:
                         q[k] -= 1
-                total = sum(rail_cost(q, n, g, price)[1]
+                total = sum(rail_cost(q, n, g, rail_price[g])[1]
                             for g in range(NRAIL))
         else:
-            total = sum(n[k] * price[q[k]][q[k]] for k in live)
+            total = sum(n[k] * price_of[k][q[k]][q[k]] for k in live)
         info.update(lowered=list(q), total=total, effective=effective)
 
         promoted = [0] * na
@@ -353,6 +398,7 @@ class Allocator:
             eff_ceil = [max(floors[k], ceils[k]) for k in range(na)]
             if self.variant == "rail":
                 for g in range(NRAIL):
+                    price = rail_price[g]
                     members = list(range(4 * g, 4 * g + 4))
                     members.sort(key=lambda k: (k - pointer) % na)
                     s = list(q)
@@ -376,6 +422,7 @@ class Allocator:
             else:
                 for k in live:
                     if q[k] < 15:
+                        price = price_of[k]
                         up = n[k] * price[q[k] + 1][q[k] + 1]
                         if up <= eff_ceil[k]:
                             cand[k] = True
@@ -393,9 +440,9 @@ class Allocator:
         self.target = [q[k] + promoted[k] if n[k] else 0 for k in range(na)]
         info["target"] = list(self.target)
         if self.variant == "rail":
-            info["final_total"] = sum(rail_cost(self.target, n, g, price)[1]
+            info["final_total"] = sum(rail_cost(self.target, n, g, rail_price[g])[1]
                                       for g in range(NRAIL))
         else:
-            info["final_total"] = sum(n[k] * price[self.target[k]][self.target[k]]
+            info["final_total"] = sum(n[k] * price_of[k][self.target[k]][self.target[k]]
                                       for k in live)
         return info

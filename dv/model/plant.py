@@ -140,3 +140,29 @@ def calibration(plant):
     assert max(vsq) <= 0xFFFF and max(pcoef) <= 0xFFFF, "price table overflow"
     return {"weight": weight, "leak": leak, "dyn_scale": dyn_scale,
             "leak_scale": leak_scale, "pcoef": pcoef, "vsq": vsq}
+
+
+def gb_calibration(plant, step):
+    """GB_EST_SCALE and ALLOC_VSQ_GB rows for the codes that each level requests.
+
+    A level raises row q's code to min(255, vcode + L * step), so the
+    estimator scale is the square of that voltage over the table voltage in
+    Q2.10 and the allocator row is its square in Q2.14, as ALLOC_VSQ is.
+    Level 0 is the table itself.
+    """
+    bench = plant.bench
+    scale = []
+    vsq = []
+    for level in range(ref.GB_LEVELS):
+        scale_row = []
+        vsq_row = []
+        for q in range(ref.NPSTATE):
+            code = min(255, plant.vf[q][0] + level * step)
+            volts = bench["volt_base"] + bench["volt_step"] * code
+            ratio = volts / plant.volts(q)
+            scale_row.append(min(round(ratio * ratio * ref.GB_UNIT), 0xFFF))
+            vsq_row.append(round(volts * volts * (1 << 14)))
+        scale.append(scale_row)
+        vsq.append(vsq_row)
+    assert max(max(row) for row in vsq) <= 0xFFFF, "guardband price table overflow"
+    return {"scale": scale, "vsq": vsq}

@@ -5,6 +5,7 @@ import sys
 
 import numpy as np
 
+import dvfs_gb_ref as gbd
 import dvfs_ref as dv
 import lat_ref as ref
 
@@ -528,6 +529,143 @@ def ep_check_every_reset_segment():
     assert [len(c.failures) for c in checkers[:2]] == [0, 0]
     assert checkers[2].failures == [f"segment 2: epoch 1 CAP_GRANT_MW: expected {grant}, "
                                     f"seen {grant + 1}"], checkers[2].failures
+
+
+# Guardband levels in the epoch loop
+
+
+@check
+def gb_blend_scaled():
+    weight = np.zeros((16, 8), dtype=np.int64)
+    weight[3, :] = 1000
+    weight[5, :] = 2000
+    # 1000 at 1.25 is 1250, 2000 * 1100 >> 10 is 2148, and half of each is 1699
+    assert list(ref.blend_weight(weight, 3, 5, 512, 1280, 1100)) == [1699] * 8
+    # level 0 is exactly 1.0, whatever the table holds
+    scale = [[700] * 16, [1280] * 16, [4095] * 16]
+    assert ref.gb_scale_of(scale, 0, 3) == 1024
+    assert ref.gb_scale_of(scale, 2, 3) == 1280
+    assert ref.gb_scale_of(None, 3, 3) == 1024
+
+
+@check
+def gb_estimator_levels():
+    est = {"weight": np.zeros((16, 8), dtype=np.int64),
+           "leak": np.zeros((16, 8), dtype=np.int64),
+           "dyn_scale": 1 << 8, "leak_scale": 1 << 16,
+           "gb_scale": [[2048] * 16, [1536] * 16, [1024] * 16]}
+    est["weight"][2, :] = 100
+    counts = np.zeros((64, 8), dtype=np.int64)
+    counts[0, 0] = 1 << 16
+    present = [False] * 64
+    flat = [{"old_idx": 2, "new_idx": 2, "n_old": 1024, "vcode": 0} for _ in range(4)]
+    base = ref.estimate("rail", counts, flat, present, [0] * 16, est)
+    # 2^16 counts at weight 100, dyn_scale 2^8, >> 24 gives 100 mW
+    assert base["dyn_mw"] == 100
+    # a level-only change from 0 to 1 at cycle 256 of the epoch: 256 * 100 + 768 * 200
+    moved = [dict(r) for r in flat]
+    moved[0].update(old_level=0, new_level=1, n_old=256)
+    assert ref.estimate("rail", counts, moved, present, [0] * 16, est)["dyn_mw"] == 175
+    # the other domains' levels do not reach core 0
+    others = [dict(r, old_level=1, new_level=1) for r in flat]
+    others[0] = dict(flat[0])
+    assert ref.estimate("rail", counts, others, present, [0] * 16, est)["dyn_mw"] == 100
+
+
+@check
+def gb_alloc_price_levels():
+    assert ref.price_level([1, 0, 3], [0, 2, 3]) == [1, 2, 3]
+    # level 1 prices a core at 1.5 times the level-0 price, 1500 + 150 q
+    cfg = alloc_cfg(64, vsq_gb=[[49152] * 16, [65535] * 16, [65535] * 16])
+    levels = [1] + [0] * 63
+    info = ref.Allocator("ivr").run(64 * 1300 + 250, [True] * 64, cfg, levels)
+    # domain 0 fits no P-state at 1303 mW, so it stays at P0 priced 1500, and its
+    # increment of 150 is above the remainder of 50 where the walk starts
+    assert info["quant"][0] == 0 and info["quant"][1:] == [3] * 63
+    assert info["total"] == 63 * 1300 + 1500 and info["remainder"] == 50
+    assert info["target"] == [0] + [3] * 63
+
+
+@check
+def gb_alloc_rail_level():
+    present = [c < 16 for c in range(64)]
+    # level 2 prices the first rail at 200 (r + 1) per core against 100 (r + 1) at level 0
+    cfg = alloc_cfg(16, weight=[0] * 16, floor_mw=[6400, 800, 800, 800] + [0] * 12,
+                    pcoef=[32768] * 16, vsq=[200 * (r + 1) for r in range(16)],
+                    vsq_gb=[[0] * 16, [400 * (r + 1) for r in range(16)], [0] * 16])
+    info = ref.Allocator("rail").run(9000, present, cfg, [2, 0, 0, 0])
+    assert info["quant"][:4] == [7, 0, 0, 0]
+    # lowering in six rounds to the rail at P1, 16 cores at 400 mW
+    assert info["lowered"][:4] == [1, 0, 0, 0] and info["total"] == 6400
+    # cluster 0 raises the rail to P2 at a cost of 3200 over the remainder of 2600
+    assert info["increment"][:4] == [3200, 0, 0, 0]
+    assert info["target"][:4] == [1, 0, 0, 0]
+    # another rail's level changes nothing here
+    again = ref.Allocator("rail").run(9000, present, cfg, [2, 3, 3, 3])
+    assert again["target"] == info["target"]
+
+
+@check
+def gb_codes_and_targets():
+    table = [(80 + 8 * q, 64 + 12 * q) for q in range(16)]
+    assert gbd.gb_code(table, 3, 2, 5) == 114
+    table[15] = (250, 244)
+    assert gbd.gb_code(table, 15, 1, 31) == 255 and gbd.gb_code(table, 15, 0, 31) == 250
+    # with GB_STEP 31 every level above 0 of P15 saturates at 255, and P11 to P14 at level 3
+    assert gbd.pairs_of(table, 255, 31) == [(15, 1), (15, 2)] + [(q, 3) for q in range(11, 16)]
+    assert gbd.pairs_of(table, 114, 5) == [(3, 2)]
+    levels = [0, 1, 0, 0, 3, 0, 0, 0] + [2] * 8
+    assert gbd.domain_levels("rail", levels) == [1, 3, 2, 2]
+    assert gbd.domain_levels("ivr", levels)[4:8] == [1] * 4
+    assert gbd.cluster_levels(0xE4) == [0, 1, 2, 3] + [0] * 12
+    # levels decided at boundary n are loaded in epoch cycle 645 and used from 646
+    targets = gbd.LevelTargets({1: [2] * 4, 3: [1] * 4})
+    assert targets.at(0, 1024 + 645) == 0 and targets.at(0, 1024 + 646) == 2
+    assert targets.at(0, 3 * 1024 + 100) == 2 and targets.at(0, 3 * 1024 + 646) == 1
+
+
+class FakeEngine:
+    def __init__(self, starts, acks, errors):
+        self.name = "regulator 0"
+        self.starts = starts
+        self.acks = acks
+        self.errors = errors
+        self.states = []
+
+
+@check
+def gb_domain_levels():
+    table = [(80 + 8 * q, 64 + 12 * q) for q in range(16)]
+    targets = gbd.LevelTargets({1: [2] * 4, 2: [1] * 4, 3: [1] * 4, 4: [0] * 4})
+    guard = gbd.Guard(0, targets, lambda cycle: 5)
+
+    def domain(engine):
+        return dv.Domain(engine, lambda cycle: table, 0, 0, min,
+                         lambda cycle, mode, held, bound: {3}, guard)
+
+    boot = 1024 + 700
+    level_only = 2 * 1024 + 700
+    engine = FakeEngine([(boot, 114), (level_only, 109)],
+                        [(boot + 80, 114, "start"), (level_only + 40, 109, "start")], [])
+    moves = domain(engine)
+    assert not moves.problems, moves.problems
+    assert moves.starts == {boot: 3, level_only: 3}
+    assert moves.start_levels == {boot: 2, level_only: 1}
+    assert moves.level.at(boot + 80) == 0 and moves.level.at(boot + 81) == 2
+    assert moves.level.at(level_only + 41) == 1 and moves.index.at(level_only + 41) == 3
+    # a start that carries level 2 where the target is 1 names no P-state
+    wrong = domain(FakeEngine([(level_only, 114)], [], []))
+    assert wrong.starts == {level_only: None} and len(wrong.problems) == 1
+    # the recovery after an error keeps the level of the failed move, here 1 against target 0
+    failed = 3 * 1024 + 700
+    fresh = 5 * 1024 + 200
+    engine = FakeEngine([(boot, 114), (failed, 117), (fresh, 117)],
+                        [(boot + 80, 114, "start"), (fresh + 60, 117, "start")],
+                        [[failed + 1300, fresh - 120]])
+    recovered = domain(engine)
+    assert not recovered.problems, recovered.problems
+    assert recovered.start_levels[fresh] == 1 and recovered.mode.at(fresh) == "fresh"
+    assert recovered.level.at(fresh + 61) == 1 and recovered.index.at(fresh + 61) == 4
 
 
 def main():

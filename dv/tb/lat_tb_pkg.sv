@@ -427,6 +427,10 @@ package lat_tb_pkg;
     bit current_primed;
     int current_depth[NCLUSTER];
 
+    // Voltage margin above the table code of the acknowledged P-state
+    real volt_gain = 0.0;
+    int volt_term[NCLUSTER];
+
     function new(longint unsigned seed);
       rng = new(seed ^ 64'hD7);
       forces = new();
@@ -435,6 +439,7 @@ package lat_tb_pkg;
         noise[k] = 0;
         noise_timer[k] = 0;
         forced[k] = 0;
+        volt_term[k] = 0;
         code[k] = 6'd48;
         last_logged[k] = 6'h3f;
       end
@@ -551,7 +556,7 @@ package lat_tb_pkg;
         value = shape(active[i], tick - active[i].start);
         for (int k = 0; k < NCLUSTER; k++) if (active[i].clusters[k]) sum[k] += value;
       end
-      foreach (sum[k]) sum[k] += current_depth[k];
+      foreach (sum[k]) sum[k] += current_depth[k] - volt_term[k];
       common_noise = 0;
       if (noise_common) begin
         if (noise_timer[0] == 0) begin
@@ -1053,6 +1058,15 @@ package lat_tb_pkg;
     bit therm_enable = 1;
     bit check_epoch = 1;
 
+    // Acknowledged regulator codes and their P-states, for the detector margin
+    int gb_step;
+    int vack_code[NV];
+    int vack_index[NV];
+    bit vack_known[NV];
+    longint unsigned margin_acks;
+    longint unsigned margin_ambiguous;
+    longint unsigned margin_unresolved;
+
     // Test hooks and throttle expectations
     lat_hook hooks[$];
     thr_expect_t thr_expect[$];
@@ -1132,7 +1146,11 @@ package lat_tb_pkg;
                  ));
         log_event_read(apb.last_setup_tick, xfer.addr, xfer.data, xfer.slverr);
       end
-      if (!xfer.write || xfer.slverr || xfer.strb != 4'hf) return;
+      if (!xfer.write || xfer.slverr) return;
+      index = reg_index("GB_STEP");
+      if (index >= 0 && xfer.addr == reg_info(index).addr && xfer.strb[0])
+        gb_step = int'(xfer.data[4:0]);
+      if (xfer.strb != 4'hf) return;
       index = reg_index("DVFS_VF");
       if (index < 0) return;
       info = reg_info(index);
@@ -1236,6 +1254,7 @@ package lat_tb_pkg;
           if (!in_reset) begin
             log.line($sformatf("RST %0d 0", tick));
             load_vf_reset();
+            forget_acks();
           end
           in_reset = 1;
         end else begin
@@ -1385,6 +1404,7 @@ package lat_tb_pkg;
         end
         detector.follow_current(current, in_reset);
       end
+      update_margin();
       detector.step(tick);
       text = "";
       for (int k = 0; k < NCLUSTER; k++) begin
@@ -1409,6 +1429,8 @@ package lat_tb_pkg;
       end
       vreg.step(vreq, vcodes, in_reset);
       pll.step(freq, fcodes, in_reset);
+      for (int d = 0; d < NV; d++)
+      if (!in_reset && vreq[d] && vreg.ack[d] && !vack_before[d]) note_ack(d, int'(vcodes[d]));
       for (int d = 0; d < NV; d++) vif.vreg_ack[d] = vreg.ack[d];
       for (int f = 0; f < NF; f++) vif.pll_ack[f] = pll.ack[f];
       log_plant_changes(vreq, vcodes, vack_before, freq, fcodes, fack_before);
@@ -1653,6 +1675,76 @@ package lat_tb_pkg;
                     "DVFS safety: PLL %0d may run at code %0d above %0d allowed at voltage code %0d",
                     f, freq, fmax, safety_volt[f/F_PER_V]));
         end
+      end
+    endfunction
+
+    // Drop the acknowledged codes at reset, because the register block restarts at GB_STEP 0
+    function void forget_acks();
+      gb_step = 0;
+      foreach (vack_known[d]) vack_known[d] = 0;
+    endfunction
+
+    // Take the P-state of an acknowledged code from the table and GB_STEP in force
+    // The code is min(255, vcode + L * GB_STEP) for a level L of 0 to 3. When several P-states
+    // give the code, the one acknowledged before is kept if it is among them, else the one
+    // with the smallest margin, and the choice is counted.
+    function void note_ack(int d, int code);
+      int found;
+      int best;
+      bit keep;
+      found = 0;
+      best = -1;
+      keep = 0;
+      for (int q = 0; q < NPSTATE; q++) begin
+        bit hit;
+        hit = 0;
+        for (int level = 0; level < 4; level++) begin
+          int value;
+          value = int'(safety.vf[q].vcode) + level * gb_step;
+          if (value > 255) value = 255;
+          if (value == code) hit = 1;
+        end
+        if (!hit) continue;
+        found++;
+        if (vack_known[d] && vack_index[d] == q) keep = 1;
+        if (best < 0 || safety.vf[q].vcode > safety.vf[best].vcode) best = q;
+      end
+      margin_acks++;
+      if (found == 0) begin
+        margin_unresolved++;
+        if (detector.volt_gain != 0.0)
+          log.error(tick, $sformatf(
+                    "regulator %0d acknowledged code 0x%02x, which no P-state gives at GB_STEP %0d",
+                    d, code, gb_step));
+        vack_known[d] = 0;
+        return;
+      end
+      if (found > 1) margin_ambiguous++;
+      vack_code[d] = code;
+      vack_index[d] = keep ? vack_index[d] : best;
+      vack_known[d] = 1;
+    endfunction
+
+    // Margin of a voltage domain in codes above its acknowledged P-state's table code
+    function int margin_of(int d);
+      if (!vack_known[d]) return 0;
+      return vack_code[d] - int'(safety.vf[vack_index[d]].vcode);
+    endfunction
+
+    // Detector term of every cluster, from its rail or the smallest margin of its cores
+    function void update_margin();
+      int margin;
+      for (int k = 0; k < NCLUSTER; k++) begin
+        if (in_reset || detector.volt_gain == 0.0) begin
+          detector.volt_term[k] = 0;
+          continue;
+        end
+        if (NV == NRAIL) margin = margin_of(k / 4);
+        else begin
+          margin = margin_of(4 * k);
+          for (int d = 4 * k + 1; d < 4 * k + 4; d++) if (margin_of(d) < margin) margin = margin_of(d);
+        end
+        detector.volt_term[k] = int'($floor(detector.volt_gain * real'(margin)));
       end
     endfunction
 

@@ -207,6 +207,21 @@ virtual class test_ep_loop_base extends lat_test_base;
     if (word.len() > 0) fields.push_back(word);
   endfunction
 
+  // Start a droop of one code a cycle on the clusters of a mask from the next tick
+  function void add_droop(int mask, int depth, int hold);
+    droop_t droop;
+    droop.start = env.tick + 1;
+    droop.clusters = NCLUSTER'(mask);
+    droop.depth = depth;
+    droop.slope = 1;
+    droop.hold = hold;
+    droop.recover = 8;
+    droop.ring_amp = 0;
+    droop.ring_period = 2;
+    droop.ring_count = 0;
+    env.detector.add_droop(droop);
+  endfunction
+
   // Run one program line: "<cycle> <command> <arguments>"
   task run_line(string text);
     string fields[$];
@@ -255,6 +270,9 @@ virtual class test_ep_loop_base extends lat_test_base;
         env.pll.fault_extra[a] = c;
       end
       "READ_AT": read_at(14'(fields[2].atohex()), longint'(fields[3].atoi()));
+      "LOG": read_log(fields[2], b);
+      "VGAIN": env.detector.volt_gain = real'(a) / 1000.0;
+      "DROOP": add_droop(fields[2].atohex(), b, c);
       "RESULTS": read_results(longint'(a));
       "STATUS": read_status();
       "PROBE": read_probe();
