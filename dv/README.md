@@ -317,7 +317,7 @@ cycle, or the response has X.
 
 | Model | Knobs |
 |---|---|
-| `detector` | `nominal[k]` (48), `noise_amp` (1), `noise_hold` (16), `noise_common`, `force_at(tick, k, code)` (code -1 releases), `add_droop(droop_t)`, `random_droop(start, clusters, max_depth)`, `current_gain` (0, off), `current_fast_tau` (16), `current_slow_tau` (128) |
+| `detector` | `nominal[k]` (48), `noise_amp` (1), `noise_hold` (16), `noise_common`, `force_at(tick, k, code)` (code -1 releases), `add_droop(droop_t)`, `random_droop(start, clusters, max_depth)`, `current_gain` (0, off), `current_fast_tau` (16), `current_slow_tau` (128), `volt_gain` (0.0, off) |
 | `cores` | `activity[c]` (permille, 500, counted every cycle), `gated[c]`, `skip_beat[c][b]` (one-shot missing beat), `env.schedule_oos_beat(c, tick)`, `emit_enable`, `log_beats`, thermal constants, `rate_enable` (1), `rate_forced[c]` (-1), `rate_lag` (2), `set_cluster_activity(k, value)`, `force_cluster_rate(k, value)` (value -1 releases) |
 | `vreg` | `slew_cycles` (4 cycles a code, taken by each move when its request rises), `ack_latency` (8), `drop_latency` (3), `boot_vcode` (voltage code of entry 0 of the reset table), `fault[d]`, `fault_extra[d]`, `volt_code[d]` (plant voltage, kept through reset and raised to `boot_vcode` while reset is low) |
 | `pll` | `lock_cycles` (20), `drop_latency` (2), `fault[f]`, `fault_extra[f]`, `freq_code[f]` |
@@ -365,6 +365,24 @@ reset. The droop depth in code units is `current_gain * (fast - slow) / 60`
 rounded down, 0 when the current falls, and it is subtracted from the
 nominal code like a droop event. The detector codes of every existing test
 are unchanged, because the default gain is 0.
+
+With `volt_gain` above 0 the detector code of a cluster measures its
+voltage margin. The bench adds `volt_gain` times the margin, rounded down,
+to the code. The margin of a voltage domain is its acknowledged regulator
+code minus the table code of the acknowledged P-state. A cluster takes the
+margin of its rail in the rail build and the smallest margin of its four
+cores in the ivr build. The bench finds the P-state when the regulator
+acknowledges, from the VF table and the last `GB_STEP` written without
+`PSLVERR` (0 from every reset): it is the P-state whose code at a level of
+0 to 3 gives the acknowledged code. Where several do, the P-state
+acknowledged before is kept if it is one of them, else the one with the
+smallest margin, and the choice is counted. A code that no P-state gives
+is an error while the gain is on. The margin is the same at every
+P-state and rises only with the guardband, so a P-state move alone leaves
+the code where it was. With `GB_STEP` at 0 every margin is 0, and the
+default gain of 0 leaves the codes of every existing test unchanged. The
+core power already follows the square of the regulator voltage, which
+settles at the acknowledged code and so carries the guardband.
 
 A step-workload test should set `current_gain` to 36. A step of a cluster
 from 250 to 1,000 permille raises its current from 12 to 60, and with that
@@ -602,6 +620,48 @@ re-arm the flag as soon as its hold count has run out.
 | `warn_raise_escalation` | A warning raise and a severity escalation with no new crossing in one cycle, for floor and severity 2 and 5, 4 and 3, and 3 and 3: the larger level at t + 7 with t + 6 unchanged, then the ramps |
 | `warn_write_on_load` | `WARN_HOLD`, `WARN_BLANK` and `WARN_WINDOW` each written with the access phase in the cycle their count loads, which loads the old value, and one cycle earlier, which loads the new one |
 | `warn_trip_cross_credit` | A trip at t0, then a trip and a crossing in one sample at t0 + 40 (a hit, not unwarned) and a crossing at t0 + 60 (a second hit, because the new trip has its own credit): `WARN_COUNT` 2, `WARN_HIT` 2, `DRP_UNWARNED` 0 |
+
+## Guardband epoch-loop tests
+
+These tests are listed in `dv/tests/top/gb_epoch.tests` and run in both
+builds. `dv/model/gb_program.py` writes their programs, the class
+`gb_loop` runs them with the DVFS commands of `dvfs_traffic`, and
+`dv/model/gb_check.py` checks the log. Every test writes the calibrated
+estimator and allocator tables with `GB_EST_SCALE` and `ALLOC_VSQ_GB`
+calibrated for the codes that the table and `GB_STEP` request, saturation
+at 255 included, and writes `GB_STEP` (5 unless stated) before it enables
+the sequencer. With the reset table and a step of 5, no two (index, level)
+pairs share a code.
+
+The levels decided at a boundary are read from `GB_LEVELS` in epoch cycle
+12, and the domain levels are taken from them (the largest of a rail's
+clusters, or a core's own cluster). As in the other epoch-loop tests, the
+models of the later units are fed these results of the guardband unit. The
+level targets of the sequencer are the levels of boundary n from epoch
+cycle 646 of epoch n. The post script replays every regulator request
+through the handshake engine and checks that every new move carries the
+level target in force in its start cycle, that the recovery after an error
+clear carries the level of the failed move, and that every retry keeps the
+code of its move. It resolves each acknowledged code to its (index,
+level) pair and checks every estimate bit for bit against the model with
+the scaled weight rows of both pairs, and every allocator run with each
+voltage domain priced at the larger of its decided level and the level it
+had acknowledged in the grant cycle. Where the adaptation is off, every
+cluster must read the `GB_MAX` in force in the boundary cycle. The
+`GB_VLEVELS` reads are compared with the acknowledged levels of the model
+where no level changes within 3 cycles of the setup phase. The sequencer
+checks of `dvfs_traffic` run as well, with a normal-mode start that keeps
+its index allowed when the level differs.
+
+| Test | Checks |
+|---|---|
+| `gb_closed_loop` | The activity step of `ep_closed_loop` with the adaptation on (period 2, high 2, calm 1, `GB_MAX` 3) and the detector margin at gain 0.25. Clusters 0 to 3 droop three times an epoch throughout and clusters 4 to 7 in bursts of six epochs, so at least one boundary must hold three different cluster levels. The long window must settle within 2% of the limit inside 40 epochs and the fast window stay at most 5% over |
+| `gb_estimator` | Levels moved by `GB_MAX` with the adaptation off at every boundary, some with no P-state change, and fast-limit and activity changes. The estimator is compared on every epoch, and the run must have voltage reports whose level alone changed inside the counted epoch and reports whose index and level changed |
+| `gb_dvfs_faults` | Pinned budgets and a new level at every boundary. Regulator 0 answers its move of epoch 5 past the timeout and is repaired during the first attempt, with a request gap of 500, so the retry rises after the next level target is loaded. Its move of epoch 9 is never answered, the retry times out too, and after the repair and the clear of epoch 11 the recovery must carry the level of the failed move. Epochs 13 and 16 repeat both cases, the second on the last regulator. The run must have a retry and a recovery whose level differs from the target in force, counted apart from the new moves |
+| `gb_detector_traffic` | 40 epochs of pinned budgets swinging between low and high, activity changes and levels 1 to 3, with the detector margin at gain 0.25 and no droop. No throttle may rise at the core ports, `IRQ_STATUS.DRP_CROSS` and `DRP_EVENT_COUNT` must read 0 at the end, and the margin term must have risen above 0 |
+| `gb_level_only` | Fixed manual targets and levels moved between 0 and 3 at seven boundaries. The run must have raises and lowerings of the level at the held index, each started at the cycle the start rules give |
+| `gb_fixed` | A fixed guardband (`GB_CTRL` 0, `GB_MAX` 3) under the automatic loop with fast-limit and activity changes. Every level must read 3, and the estimator and allocator are compared on every epoch |
+| `gb_step_saturation` | `GB_STEP` 31 with P14 at code 220 and P15 at 250, manual targets at P14 and P15, and levels 1, 2, 3 and 0. Codes saturate at 255, where several P-states share the code and the allocator targets decide the index. The run must request code 255 |
 
 ## Droop model
 

@@ -32,6 +32,15 @@ results with it on every epoch.
 | `spec_cap_reset_program.py`, `spec_cap_reset_check.py` | Pre and post scripts of `spec_cap_reset_run`, which reset the block during a capping run and in its result cycle and check every segment and the reads placed around the first grant after each reset |
 | `table_check.py` | Post script of `table_random`, which replays the register writes, commits, locks and resets of the log through its own map of the estimator and allocator tables, written from the register tables of the specification and compared with the software header, and checks every read and `PSLVERR` |
 | `build_id.py` | Pre script of `build_id`, packs the `BUILD_ID` fields from the model's domain counts |
+| `dvfs_gb_ref.py` | Guardband rules of the sequencer: the code of an (index, level) pair, the level targets loaded in epoch cycle 646, the level of every move and the acknowledged pairs replayed from the regulator ports |
+| `gb_program.py`, `gb_check.py` | Pre and post scripts of the `gb_` epoch-loop tests (see the verification guide) |
+
+The estimator scales each weight row at the (index, level) pair of the
+report, as `w * GB_EST_SCALE[L][q] >> 10` with level 0 at exactly 1.0,
+before the blend. The allocator takes a price level per voltage domain and
+prices every domain on it, and in the rail build every rail, from the
+`ALLOC_VSQ_GB` row of that level (`ALLOC_VSQ` at level 0). With every level
+at 0 both are the model of release 1.1.
 
 Run the self-tests with `python3 dv/model/test_lat_ref.py` and
 `python3 dv/model/test_warn_ref.py`. The pre script of every epoch-loop test
@@ -108,6 +117,9 @@ earlier than its cycle.
 | `RESET <cycles> <FIXED, GRANT or PUBLISH>` | Reset at the line's cycle for `cycles` cycles, moved by the difference between the seen and the planned grant or publish cycle when placed from one of them (`ep_alloc_reset`, and `FIXED` in `spec_cap_reset_run`) |
 | `WATCH <GRANT or PUBLISH> <cycle>` | Take the grant or publish cycle from the next rise of `o_irq`, planned at epoch cycle `cycle` (`ep_alloc_reset`) |
 | `TARGETS` | Read every `ALLOC_TARGET` entry (`ep_alloc_reset`) |
+| `LOG <name> <element>` | Read a register and log it as a `RES` line of the current epoch |
+| `VGAIN <milli>` | Detector margin gain in thousandths (`gb_` tests) |
+| `DROOP <mask> <depth> <hold>` | A droop of one code a cycle down to `depth` on the clusters of a hexadecimal mask, held for `hold` cycles and recovered over 8 |
 | `READS <name>[:<element>] ...` | Read the registers back to back, the first setup phase in the line's cycle and each next one two cycles later, logged as `RAT <setup cycle> <name> <element> <value> <pslverr>` (`spec_cap_reset_run`) |
 
 ### Log lines
