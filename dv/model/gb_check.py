@@ -160,11 +160,11 @@ class GbDvfsChecker(dvfs_check.DvfsChecker):
     """
 
     def __init__(self, log, chain, hdr, variant, case, lines=None):
-        self.targets = chain.targets
+        self.level_targets = chain.targets
         super().__init__(log, chain, hdr, variant, case, lines)
 
     def regulator_domain(self, d, engine):
-        guard = gbd.Guard(d, self.targets, self.chain.step_at)
+        guard = gbd.Guard(d, self.level_targets, self.chain.step_at)
         return dv.Domain(engine, self.table, 0, 0, min, lambda cycle, mode, held, bound,
                          d=d: self.regulator_wanted(d, cycle, mode, held, bound), guard)
 
@@ -173,7 +173,7 @@ class GbDvfsChecker(dvfs_check.DvfsChecker):
         return domain.start_levels.get(start, 0) != domain.level.at(start)
 
     def level_wanted(self, d, cycle):
-        return self.targets.at(d, cycle) != self.vstate[d].level.at(cycle)
+        return self.level_targets.at(d, cycle) != self.vstate[d].level.at(cycle)
 
     def start_index(self, where, domain, table, start, code, field):
         if field == 0:
@@ -196,7 +196,7 @@ class GbDvfsChecker(dvfs_check.DvfsChecker):
                 held_level = domain.level.at(start)
                 if mode == "fresh":
                     counts["fresh"] += 1
-                    counts["fresh_kept_level"] += int(level != self.targets.at(d, start))
+                    counts["fresh_kept_level"] += int(level != self.level_targets.at(d, start))
                     continue
                 counts["new"] += 1
                 counts["level_changes"] += int(level != held_level)
@@ -214,7 +214,7 @@ class GbDvfsChecker(dvfs_check.DvfsChecker):
                 kind = engine.predicted.get(rise, (None, None, None))[2]
                 if kind == "retry":
                     counts["retries"] += 1
-                    counts["retry_level_pending"] += int(last_level != self.targets.at(d, rise))
+                    counts["retry_level_pending"] += int(last_level != self.level_targets.at(d, rise))
         print(f"gb_check: regulator moves by kind {counts}", flush=True)
         return counts
 
