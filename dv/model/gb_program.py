@@ -128,7 +128,7 @@ def prog_closed_loop(prog):
 
     run_gb_epochs(prog, 1, last, hook)
     prog.meta["check"] = {"chain": True, "closed_loop": True, "gb": True,
-                          "distinct_levels": True}
+                          "distinct_levels": True, "droop_model": True}
     prog.meta["step_epoch"] = step
 
 
@@ -238,7 +238,7 @@ def prog_detector_traffic(prog):
     prog.add("LOG IRQ_STATUS 0", 3)
     prog.add("LOG DRP_EVENT_COUNT 0", 3)
     prog.meta["check"] = {"chain": True, "gb": True, "fixed": True, "dvfs": True,
-                          "no_crossing": True}
+                          "no_crossing": True, "droop_model": True}
 
 
 def prog_level_only(prog):

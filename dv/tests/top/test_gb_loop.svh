@@ -18,8 +18,10 @@ endclass
 class test_gb_loop extends test_dvfs_traffic;
   lat_margin_watch watch;
 
+  // Log the detector codes, so that the droop model can replay the front end
   virtual function void configure();
     super.configure();
+    env.log_codes = 1;
     watch = new();
     env.hooks.push_back(watch);
   endfunction
