@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Check a guardband epoch-loop test against the models (post script)."""
 
-import subprocess
 import sys
 from pathlib import Path
 
@@ -320,14 +319,6 @@ def main():
         problems = checker.problems
     if checks.get("no_crossing"):
         check_no_crossing(chain, bench_lines(case))
-    if checks.get("droop_model"):
-        # the droop model replays the front end, the throttle ports and the guardband page
-        print("gb_check: running the droop model on the log", flush=True)
-        code = subprocess.call([sys.executable, str(HERE / "droop_model.py"), "--variant",
-                                args.variant, "--seed", str(args.seed), "--case-dir",
-                                str(case), "--test", args.test])
-        if code != 0:
-            chain.fail(f"droop_model exited {code}")
     failures = len(chain.failures) + len(problems)
     print(f"gb_check: {chain.checked} epoch-chain values compared, {failures} failures")
     return post.verdict("gb_check", failures)

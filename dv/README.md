@@ -652,9 +652,7 @@ cluster must read the `GB_MAX` in force in the boundary cycle. The
 where no level changes within 3 cycles of the setup phase. The sequencer
 checks of `dvfs_traffic` run as well, with a normal-mode start that keeps
 its index allowed when the level differs. The class logs the detector
-codes, and the two tests with droops or the detector margin also run the
-droop model on the log, which checks every throttle change at the ports
-and the reads of the guardband page.
+codes for a reader of the log.
 
 | Test | Checks |
 |---|---|
