@@ -129,8 +129,8 @@ class GbChain(ep_check.Checker):
             want = [regs["GB_MAX"][0] & 3] * ref.NCLUSTER
             self.compare(f"epoch {epoch} GB_LEVELS with GB_CTRL 0", self.clusters[epoch], want)
             compared += 1
-        print(f"gb_check: {compared} boundaries with the adaptation off, every level at "
-              f"GB_MAX", flush=True)
+        print(f"gb_check: {compared} boundaries with the adaptation off, every level "
+              f"compared with GB_MAX", flush=True)
         if compared == 0:
             self.fail("no boundary ran with the adaptation off")
 
