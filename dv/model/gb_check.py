@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Check a guardband epoch-loop test against the models (post script)."""
 
+import re
 import sys
 from pathlib import Path
 
@@ -273,6 +274,16 @@ def check_no_crossing(chain, lines):
             chain.fail(f"{name} reads {reads[-1]:#x} at the end, a droop crossed")
 
 
+def show_kinds(failures):
+    """Count the failures by their text with the numbers left out, first one of each shown."""
+    kinds = {}
+    for text in failures:
+        key = re.sub(r"0x[0-9a-f]+|\d+", "#", text)
+        kinds.setdefault(key, [0, text])[0] += 1
+    for key, (count, first) in sorted(kinds.items(), key=lambda item: -item[1][0]):
+        print(f"gb_check: {count} failures like: {first}", flush=True)
+
+
 def main():
     args, case, meta, hdr = ep_check.post_args("gb_check", __doc__)
     log = ep_log.BenchLog(case / "bench.log", args.variant)
@@ -320,6 +331,7 @@ def main():
     if checks.get("no_crossing"):
         check_no_crossing(chain, bench_lines(case))
     failures = len(chain.failures) + len(problems)
+    show_kinds(chain.failures + list(problems))
     print(f"gb_check: {chain.checked} epoch-chain values compared, {failures} failures")
     return post.verdict("gb_check", failures)
 

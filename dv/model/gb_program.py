@@ -44,9 +44,13 @@ def gb_setup(prog, step=STEP, table=None, extra=None, settings=None, gain=0):
     """Calibrated tables, the guardband tables and settings, GB_STEP, then the sequencer on.
 
     GB_STEP and a new VF table are written while the sequencer is still
-    disabled, after its start-up gap, as their write rule requires.
+    disabled, after its start-up gap, as their write rule requires. Only
+    the DVFS_ERR interrupt is enabled, as the sequencer checks of o_irq
+    need.
     """
     table = table or plant_model.vf_reset(prog.hdr)
+    prog.at(4)
+    prog.write("IRQ_ENABLE", dvfs_program.IRQ_DVFS_ERR)
     merged = dict(extra or {})
     merged.update(gb_tables(prog, table, step))
 
@@ -171,11 +175,10 @@ def prog_dvfs_faults(prog):
     """
     levels = [1, 2, 3, 1, 2, 0, 3, 0, 1, 2, 3, 1, 0, 2, 3, 1, 2, 0, 1]
     plan = {3 + number: level for number, level in enumerate(levels)}
-    prog.at(4)
+    prog.at(10)
     prog.write("DVFS_VREG_TIMEOUT", dvfs_program.VREG_TIMEOUT)
     prog.write("DVFS_PLL_TIMEOUT", dvfs_program.PLL_TIMEOUT)
     prog.write("DVFS_REQ_GAP", FAULT_GAP)
-    prog.write("IRQ_ENABLE", dvfs_program.IRQ_DVFS_ERR)
     gb_setup(prog, extra={"LIM_FAST_MW": 0xFFFFF}, settings={"GB_CTRL": 0, "GB_MAX": 0})
     rng = prog.rng
     write_level = fixed_levels(prog, plan)
