@@ -215,7 +215,8 @@ class GbDvfsChecker(dvfs_check.DvfsChecker):
                 kind = engine.predicted.get(rise, (None, None, None))[2]
                 if kind == "retry":
                     counts["retries"] += 1
-                    counts["retry_level_pending"] += int(last_level != self.level_targets.at(d, rise))
+                    pending = last_level != self.level_targets.at(d, rise)
+                    counts["retry_level_pending"] += int(pending)
         print(f"gb_check: regulator moves by kind {counts}", flush=True)
         return counts
 
