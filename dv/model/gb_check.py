@@ -113,10 +113,16 @@ class GbChain(ep_check.Checker):
         return ref.price_level(decided, acknowledged)
 
     def request_index(self, d, cycle, code):
+        """P-state of a request from its code at the level target in force, the allocator
+        targets deciding a code that several P-states share, and the lowest of them, which
+        gives the strictest ceiling, when they do not."""
         pairs = gbd.pairs_of(self.table_at(cycle), code, self.step_at(cycle))
         want = [q for q, level in pairs if level == self.targets.at(d, cycle - 1)]
-        options = want or [q for q, _ in pairs]
-        return options[0] if len(set(options)) == 1 else 0
+        options = sorted(set(want or [q for q, _ in pairs]))
+        if len(options) > 1:
+            named = [q for q in self.index_hint(d, cycle - 1) if q in options]
+            return named[0] if named else options[0]
+        return options[0] if options else 0
 
     # Guardband unit with the adaptation off
 
