@@ -661,7 +661,7 @@ codes for a reader of the log.
 | `gb_estimator` | Levels moved by `GB_MAX` with the adaptation off at every boundary, some with no P-state change, and fast-limit and activity changes. The estimator is compared on every epoch, and the run must have voltage reports whose level alone changed inside the counted epoch and reports whose index and level changed |
 | `gb_dvfs_faults` | Pinned budgets and a new level at every boundary. Regulator 0 answers its move of epoch 5 past the timeout and is repaired during the first attempt, with a request gap of 500, so the retry rises after the next level target is loaded. Its move of epoch 9 is never answered, the retry times out too, and after the repair and the clear of epoch 11 the recovery must carry the level of the failed move. Epochs 13 and 16 repeat both cases, the second on the last regulator. The run must have a retry and a recovery whose level differs from the target in force, counted apart from the new moves |
 | `gb_detector_traffic` | 40 epochs of pinned budgets swinging between low and high, activity changes and levels 1 to 3, with the detector margin at gain 0.25 and no droop. No throttle may rise at the core ports, `IRQ_STATUS.DRP_CROSS` and `DRP_EVENT_COUNT` must read 0 at the end, and the margin term must have risen above 0 |
-| `gb_level_only` | Fixed manual targets and levels moved between 0 and 3 at seven boundaries. The run must have raises and lowerings of the level at the held index, each started at the cycle the start rules give |
+| `gb_level_only` | Fixed manual targets and levels moved between 0 and 3 at eight boundaries. The run must have raises and lowerings of the level at the held index, each started at the cycle the start rules give |
 | `gb_fixed` | A fixed guardband (`GB_CTRL` 0, `GB_MAX` 3) under the automatic loop with fast-limit and activity changes. Every level must read 3, and the estimator and allocator are compared on every epoch |
 | `gb_step_saturation` | `GB_STEP` 31 with P14 at code 220 and P15 at 250, manual targets at P14 and P15, and levels 1, 2, 3 and 0. Codes saturate at 255, where several P-states share the code and the allocator targets decide the index. The run must request code 255 |
 
