@@ -7,7 +7,9 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+import gb_ref as gr  # noqa: E402
 import post  # noqa: E402
+import test_gb_ref  # noqa: E402
 import test_warn_ref  # noqa: E402
 import warn_ref as wr  # noqa: E402
 from run_tests import parse_regs_header  # noqa: E402
@@ -34,7 +36,7 @@ EVENT_REGS = {
     "IRQ_ENABLE": 0x044,
 }
 EVT_OVERFLOW = 1 << 10
-IRQ_BITS = 0xFFF
+IRQ_BITS = 0x1FFF
 LOCK_ADDR = 0x00C
 GROUP_LEVEL_ADDR = 0xE84
 
@@ -307,7 +309,7 @@ def read_log(path):
         try:
             if kind == "END":
                 end_tick = int(fields[1])
-            elif kind in ("RST", "DRP", "WR", "CUR", "THR", "PS", "PLL", "EVR", "IRQ"):
+            elif kind in ("RST", "DRP", "WR", "CUR", "THR", "PS", "PLL", "VREG", "EVR", "IRQ"):
                 events.append((int(fields[1]), kind, fields[2:]))
             elif kind == "IR":
                 if len(fields) != 3 or len(fields[2]) != NCORE:
@@ -320,7 +322,7 @@ def read_log(path):
             elif kind == "RD":
                 addr, data, prot, err = int(fields[2], 16), int(fields[3], 16), int(fields[4]), int(fields[5])
                 events.append((int(fields[1]), kind, (addr, data, prot, err)))
-            elif kind in ("MARK", "ERROR", "EP", "VREG", "THM", "TLM", "ABORT"):
+            elif kind in ("MARK", "ERROR", "EP", "THM", "TLM", "ABORT"):
                 continue
             else:
                 raise ValueError(kind)
@@ -351,6 +353,9 @@ def main():
     ran, failures = test_warn_ref.run_checks(skip={"droop_model_warning_log"}, verbose=False)
     print(f"droop model: {ran - len(failures)} of {ran} warning model self-tests passed", flush=True)
     page_problems += failures
+    ran, failures = test_gb_ref.run_checks(verbose=False)
+    print(f"droop model: {ran - len(failures)} of {ran} guardband model self-tests passed", flush=True)
+    page_problems += failures
 
     # Group the inputs by tick, and the reads of the warning page and the group levels by setup phase
     by_tick = {}
@@ -359,7 +364,7 @@ def main():
     pll_events = []
     rate_lines = 0
     for tick, kind, fields in events:
-        if kind in ("EVR", "IRQ"):
+        if kind in ("EVR", "IRQ", "VREG"):
             continue
         if kind == "THR":
             observed[tick] = fields[0]
@@ -376,6 +381,7 @@ def main():
             by_tick.setdefault(tick, []).append((kind, fields))
 
     model = DroopPath()
+    guardband = gr.PageModel(args.variant, registers)
     codes = [48] * NCLUSTER
     rates = [0] * NCORE
     gated = 0
@@ -434,7 +440,9 @@ def main():
                     pending_writes.append((addr, data, strb))
                     if word == LOCK_ADDR and data & 1 and strb & 1:
                         lock_drp = 1
-                if word >= wr.PAGE_BASE:
+                if guardband.write(tick, tick - release_tick, word, data, strb, prot, err, setup_in_reset):
+                    pass
+                elif word >= wr.PAGE_BASE:
                     page_write(tick, word, data, strb, prot, err, setup_in_reset, lock_now, pending_warn, clears,
                                page, page_problems)
             elif kind == "CUR":
@@ -447,6 +455,7 @@ def main():
         if reset_now == 0:
             in_reset = True
             model.reset()
+            guardband.reset()
             cfg.reset()
             wcfg.reset()
             lock_drp = 0
@@ -457,16 +466,23 @@ def main():
             in_reset = False
             release_tick = tick
             model.reset()
+            guardband.reset()
             cfg.reset()
             wcfg.reset()
             lock_drp = 0
             last_ports = None
+        guardband.begin_cycle(tick - release_tick)
         for read in reads:
-            page_read(read, in_reset, lock_now, model, wcfg, page, page_problems)
+            if guardband.owns(read[1] & ~3):
+                guardband.read(read[0] - 1, read[1] & ~3, read[2], read[3], read[4], in_reset)
+            else:
+                page_read(read, in_reset, lock_now, model, wcfg, page, page_problems)
         if in_reset:
             tick = input_ticks[next_input] if next_input < len(input_ticks) else last_tick + 1
             continue
 
+        front = model.fe_pipe[0] or ([0] * NCLUSTER, [0] * NCLUSTER, [0] * NCLUSTER)
+        guardband.step(tick, tick - release_tick, *front[:3])
         ports, irq_set = model.step(codes, cfg, cur_sample, tick - release_tick, crates, wcfg, clears)
         if irq_set:
             warn_sets.add(tick)
@@ -490,8 +506,9 @@ def main():
 
         # Skip cycles in which nothing can change
         if (not pending_writes and not pending_warn and text == ZERO_PORTS and model.quiet(codes, cfg)
-                and model.warn.quiet(crates, wcfg)):
+                and model.warn.quiet(crates, wcfg) and guardband.quiet()):
             following = input_ticks[next_input] if next_input < len(input_ticks) else last_tick + 1
+            following = min(following, guardband.next_boundary(tick, tick - release_tick))
             tick = max(tick + 1, following)
         else:
             tick += 1
@@ -527,6 +544,14 @@ def main():
         print(text)
     if page_problems:
         print(f"droop model: {len(page_problems)} warning-page mismatches")
+
+    gb_problems = guardband.finish(events, last_tick)
+    print(f"droop model: {guardband.summary()}", flush=True)
+    for text in gb_problems[:MAX_REPORT]:
+        print(text)
+    if gb_problems:
+        print(f"droop model: {len(gb_problems)} guardband-page mismatches")
+    page_problems += gb_problems
 
     problems = check_pstates(args.variant, events, registers, last_tick)
     for text in problems[:MAX_REPORT]:
