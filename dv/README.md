@@ -603,6 +603,39 @@ re-arm the flag as soon as its hold count has run out.
 | `warn_write_on_load` | `WARN_HOLD`, `WARN_BLANK` and `WARN_WINDOW` each written with the access phase in the cycle their count loads, which loads the old value, and one cycle earlier, which loads the new one |
 | `warn_trip_cross_credit` | A trip at t0, then a trip and a crossing in one sample at t0 + 40 (a hit, not unwarned) and a crossing at t0 + 60 (a second hit, because the new trip has its own credit): `WARN_COUNT` 2, `WARN_HIT` 2, `DRP_UNWARNED` 0 |
 
+## Voltage-guardband tests
+
+These tests are listed in `dv/tests/top/gb.tests` and run in both builds
+with the droop model as their post script, so every read of the guardband
+page, `IRQ_STATUS.GB_MAX_RAISE` and `o_irq` is compared with `gb_ref.py`,
+and every throttle change at the ports with the droop model. Each test also
+checks its own cases at the cycles of the Voltage-guardband adaptation
+section of the interface specification: a crossing of sample `t` counted in
+cycle `t + 2`, a flag visible from the cycle after it is set, the levels,
+counts, flags and period counter of a boundary `b` from a read set up in
+`b + 1`, and the counters and `GB_MAX_RAISE` from `b + 2`. Crossings are
+forced on the detector codes, one every other sample, with the filter off
+and no noise. The tests run the unit only, with `GB_STEP` at 0 except in
+`gb_step_rule` and the DVFS sequencer disabled except in `gb_reset_values`
+and `gb_step_rule`.
+
+| Test | Checks |
+|---|---|
+| `gb_raise_count` | Three, four and 300 crossings in one epoch with `GB_HIGH` 4: the count saturates at 255, the clusters at 4 and above rise by one and the one at 3 keeps its count. Raises up to `GB_MAX` 3, then a raise requested at it: the level holds, the count clears, `GB_RAISES` does not move, `IRQ_STATUS.GB_MAX_RAISE` reads 1 from `b + 2` and `o_irq` rises in `b + 2` and falls after the clear. `GB_HIGH` 0 raises every cluster below `GB_MAX` |
+| `gb_severe` | Severities 4 and 3 against `GB_SEVERE` 4, the flag from the cycle after the trip, a flag set by a tripped cycle after a shallow crossing, the raise of every flagged cluster to `GB_MAX`, `GB_SEVERE` written to 0 still flagging until the next boundary, a severe raise at `GB_MAX` setting `GB_MAX_RAISE`, and severity 7 with the rule off |
+| `gb_severe_deepening` | Codes 45, 43, 41, 37, 33 and 30, four samples each, under a trip code of 45 and depths 5 to 15 with `GB_SEVERE` 7: one crossing at severity 1, the flag from the first code 30 sample plus three cycles, `GB_MAX` at the next boundary. The same droop stopping at 33 leaves the flag clear and the level at 0 |
+| `gb_calm_lower` | 17 boundaries with a period of 2 and `GB_CALM` 2 from every level at 3: a calm cluster, one with `GB_LOW` crossings a period, one with a busy period and one raised inside a period, each lowered every second calm period down to 0, the lower rule at level 0 holding the level with no pulse, and the calm counts after every boundary |
+| `gb_limits` | `GB_MAX` 0 after reset, raises up to `GB_MAX` 2, `GB_MAX` lowered below a level, `GB_MIN` 2 above `GB_MAX` 1, `GB_MAX` raised under `GB_MIN`, a raise between the limits, both limits at 3 and at 0 with no pulse from any limit, and a fixed guardband of `GB_MAX` 2 with the adaptation off |
+| `gb_enable_off` | The enable cleared with its access phase in the cycle before a boundary (every level at `GB_MAX`, counts, flags, calm counts and period counter at 0, a crossing in the boundary cycle not counted, no pulse), nothing counted while off, `GB_MAX` still applied, the enable set in a boundary cycle (used from the next one, which loads the period and ends none), and the enable cleared in a boundary cycle |
+| `gb_reset_values` | Every setting and output at its reset value, four epochs of severity 7 crossings on every cluster that change no level, count or flag, DVFS moves that request only VF-table codes, and `GB_VLEVELS` at 0 |
+| `gb_settings_boundary` | Every unit setting written with its access phase in the cycle before a boundary, where it is used, and in a boundary cycle, where the old value is used and the new one from the next boundary: `GB_CTRL`, `GB_HIGH`, `GB_MAX`, `GB_PERIOD` at two period ends, `GB_MIN`, `GB_LOW` and `GB_CALM` at period ends, and `GB_SEVERE` for the trips after the boundary |
+| `gb_boundary_events` | A crossing counted in the boundary cycle (toward the next decision, also after a raise and after a period end) and in the cycle before (in this decision), a raise at a period end that starts the next period clean against one inside a period that is not calm, and a severe trip in the boundary cycle |
+| `gb_period_edges` | Period 1, where every boundary after the first ends a period, so a raise and a lowering alternate, and period 0, which loads 256 at a period end, counts down over 256 boundaries and lowers at its end |
+| `gb_step_rule` | `GB_STEP` refused in the start-up gap, taken with the sequencer disabled and idle, refused unprivileged, refused with the sequencer enabled, refused while the boot handshakes run after it is disabled (PLL lock of 400 cycles), taken once every port has been low for 300 cycles, and refused under `LOCK.DVFS` with the settings while the counters and `GB_EST_SCALE` stay writable |
+| `gb_reset_access` | A reset in mid-period with reads set up from cycle 0 (levels, count, period counter, counter, settings), crossings after it not counted before the first enabled boundary, a write and a read with their access phase in cycle 0 (`PSLVERR`, nothing changed), and one-cycle resets in the boundary cycle and in the pulse cycle of a raise at `GB_MAX`, which lose the decision, the counter and `GB_MAX_RAISE` |
+| `gb_counter_clear` | 40 boundaries of period 1 in which every cluster rises and falls in turn, with `GB_RAISES` and `GB_LOWERS` cleared in the boundary cycle and in the pulse cycle (both read 1) and one cycle after it (0), and the final counts of all 32 counters |
+| `gb_page_map` | Every word from 0x1400 to 0x17FC read after reset, written with all ones and read again against the page of the specification and the header: settings read back their bits, counters clear, read-only words and every unmapped word answer `PSLVERR` (`GB_VLEVELS` words 1 to 3 unmapped in the rail build), and the table parts read their active copy until a commit and the boundary after it. Unprivileged writes, `IRQ_ENABLE.GB_MAX_RAISE`, `LOCK.EST` and `LOCK.ALLOC` |
+
 ## Droop model
 
 `dv/model/droop_model.py` replays a `bench.log` through a cycle model of the
@@ -618,7 +651,10 @@ the ports are predicted with the warning floor, and it checks the reads and
 refusals of the warning page, `DRP_GROUP_LEVEL` and
 `IRQ_STATUS.WARN_TRIP`, and the port latency of every warning and droop
 that raises a group (see Epoch-loop reference model, Droop model and early
-warning). Use it as a post script. It skips cycles in which nothing can
+warning). It runs the guardband unit on the front end's crossings and
+trips and checks every read of the guardband page and
+`IRQ_STATUS.GB_MAX_RAISE` (see Epoch-loop reference model, Voltage
+guardband). Use it as a post script. It skips cycles in which nothing can
 change, so long runs replay quickly.
 
 `make formal` also proves the droop path from the detector codes to the core

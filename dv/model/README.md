@@ -21,6 +21,8 @@ results with it on every epoch.
 | `droop_model.py` | Droop path model, kept with the bench, with the early warning and its register page |
 | `warn_ref.py` | Early droop warning: cluster rates, averages, flags, blanking, statistics and counters, the sequencer's channel update with the warning floor, and the warning page with its refusals |
 | `test_warn_ref.py` | Self-tests of `warn_ref.py` on hand-worked cases, and a hand-worked bench log that `droop_model.py` must pass and on which it must report each of six altered lines |
+| `gb_ref.py` | Voltage guardband: the unit's counts, severe flags, boundary decision, period counter, limits and pulses, the raise and lower counters, and the guardband page with its refusals, table commits and `IRQ_STATUS.GB_MAX_RAISE` |
+| `test_gb_ref.py` | Self-tests of `gb_ref.py` on hand-worked cases of the rules and one-cycle outcomes of the voltage-guardband adaptation, and two page replays that must pass and must each report one altered read |
 | `dvfs_ref.py` | Sequencer rules of the DVFS tests: the handshake engine, the safe bounds and the domain modes, with every code resolved to its P-state |
 | `post.py` | Arguments and closing verdict of the post scripts, and the stretches of a bench log with the direct registers and error clears that the DVFS checks replay |
 | `dvfs_program.py`, `dvfs_check.py` | Pre and post scripts of `dvfs_traffic`, and the pre script of `dvfs_devices` |
@@ -33,11 +35,12 @@ results with it on every epoch.
 | `table_check.py` | Post script of `table_random`, which replays the register writes, commits, locks and resets of the log through its own map of the estimator and allocator tables, written from the register tables of the specification and compared with the software header, and checks every read and `PSLVERR` |
 | `build_id.py` | Pre script of `build_id`, packs the `BUILD_ID` fields from the model's domain counts |
 
-Run the self-tests with `python3 dv/model/test_lat_ref.py` and
-`python3 dv/model/test_warn_ref.py`. The pre script of every epoch-loop test
+Run the self-tests with `python3 dv/model/test_lat_ref.py`,
+`python3 dv/model/test_warn_ref.py` and `python3 dv/model/test_gb_ref.py`. The pre script of every epoch-loop test
 runs those of `test_lat_ref.py` first and refuses to write a program if one
 fails. `droop_model.py` runs those of `test_warn_ref.py` first, all but the
-bench log that runs `droop_model.py` itself, and fails when one fails.
+bench log that runs `droop_model.py` itself, and those of `test_gb_ref.py`,
+and fails when one fails.
 
 ## Epoch-loop tests
 
@@ -246,3 +249,49 @@ The summary prints both counts and the number of raises timed.
 The model skips a cycle only when every group level, flag, hold, blanking
 and window count is 0, no pulse is in flight and both averages of every
 cluster sit where the update leaves them unchanged at the present rate.
+
+## Voltage guardband
+
+`droop_model.py` also runs the guardband unit of `gb_ref.py` in every cycle
+from each reset release. The unit counts the crossings and severe trips that
+the front-end model shows in the same cycle, so a crossing of sample `t` is
+counted in cycle `t + 2`, and it decides in every cycle whose timebase is a
+multiple of 1,024. A served write of a setting is in force from the next
+tick, and the unit copies the settings at every boundary, as the
+specification states. The model follows `LOCK`, `DVFS_CTRL`,
+`DVFS_REQ_GAP`, `LIM_COMMIT`, `IRQ_STATUS` and `IRQ_ENABLE` from the writes
+that the log shows served.
+
+A read of the page is checked in its setup cycle.
+
+| Read | Expected |
+|---|---|
+| A setting, `GB_STEP` | The value written, merged by its strobes |
+| `GB_PERIOD_LEFT`, `GB_SEVERE_FLAGS`, `GB_LEVELS`, `GB_COUNT(k)`, `GB_CALM_COUNT(k)` | The unit's registers in the setup cycle |
+| `GB_RAISES(k)`, `GB_LOWERS(k)` | The counter after the pulses of earlier cycles, a clear in the access phase applied before that cycle's pulse |
+| `GB_EST_SCALE(i)`, `ALLOC_VSQ_GB(i)` | The active copy, loaded from the shadow copy at the end of an epoch boundary with the epoch group pending |
+| `GB_VLEVELS(w)` | 0 while no level has been above 0 or `DVFS_CTRL.ENABLE` has not been set since the reset, and otherwise not compared |
+| `IRQ_STATUS` (`EVR` line) | Bit 12, set at the end of a cycle with the max pulse, a clear in the same cycle losing to it |
+| Unmapped word of the page, a setup phase in reset | `PSLVERR` with zero data |
+
+A write must answer `PSLVERR` when it is unprivileged, to a read-only word,
+to a setting or `GB_STEP` under `LOCK.DVFS`, to `GB_EST_SCALE` under
+`LOCK.EST` or to `ALLOC_VSQ_GB` under `LOCK.ALLOC`, to a table part while
+the epoch group is pending, or to `GB_STEP` while `DVFS_CTRL.ENABLE` is set.
+A `GB_STEP` write that none of these refuses is judged from the regulator
+and PLL ports as `table_check.py` judges a `DVFS_VF` write: busy up to cycle
+`DVFS_REQ_GAP` and while a request or acknowledge is high, idle once every
+port has been low for NF + 8 cycles, and between the two the design's
+answer is taken and counted apart. Domain errors are not followed. `o_irq`
+is compared at every logged change while `GB_MAX_RAISE` is the only enabled
+source.
+
+A header without the page is read as a build of release 1.1, in which the
+page's words are unmapped and the warning model checks them.
+
+| Summary line | Contents |
+|---|---|
+| `guardband: ...` | Boundaries, enabled boundaries, period ends, level changes, pulses and severe flags set, page reads compared (those of `GB_LEVELS`, and the number of boundaries whose levels were read back), refusals, served writes, counter clears, `GB_STEP` writes judged and left to the sequencer, `GB_VLEVELS` reads not predicted, `GB_MAX_RAISE` sets and `IRQ_STATUS` reads compared |
+
+A skip never passes a boundary, a pulse or a write that the unit has not
+taken yet.
