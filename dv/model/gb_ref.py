@@ -575,7 +575,7 @@ class PageModel:
         totals = self.unit.totals
         stats = self.stats
         if not self.present:
-            return "guardband: the page is not in the header, so its words are checked as unmapped with the warning page"
+            return "guardband: no page in the header, so its words are checked as unmapped with the warning page"
         return (f"guardband: {totals['boundaries']} boundaries ({totals['enabled boundaries']} enabled, "
                 f"{totals['period ends']} period ends), {totals['level changes']} level changes, "
                 f"{totals['raise pulses']} raise, {totals['lower pulses']} lower and {totals['max pulses']} max "

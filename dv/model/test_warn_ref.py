@@ -408,7 +408,7 @@ def droop_model_log(replace=None):
         "RD 24 e84 00000000 1 0", "RD 25 e84 00002222 1 0",
         "RD 25 1100 00000000 1 0", "RD 26 1100 00000001 1 0",
         "EVR 24 040 00000000 0", "EVR 25 040 00000800 0",
-        "RD 26 1400 00000000 1 1", "WR 27 1080 ffffffff f 1 1", "RD 27 10bc 00000000 1 1",
+        "RD 26 1800 00000000 1 1", "WR 27 1080 ffffffff f 1 1", "RD 27 10bc 00000000 1 1",
         # seven cycles from the sample to the ports
         "THR 27 " + "2" * 64,
         # enable 0 in force from 21 drops the flag in 22, the ramp steps at 22 and 23

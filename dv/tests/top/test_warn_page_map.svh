@@ -3,6 +3,9 @@ class test_warn_page_map extends test_warn_base;
 
   localparam int PAGE = 'h1000;
   localparam int PAGE_END = 'h1400;
+
+  // The guardband page follows at 0x1400, and the space above it is unmapped
+  localparam int SPACE = 'h1800;
   localparam int SPACE_END = 'h4000;
   localparam int CLUSTER = 10;
 
@@ -145,15 +148,15 @@ class test_warn_page_map extends test_warn_base;
     read_page();
   endtask
 
-  // Every 16th word from 0x1400 up and 64 random words, read and written
+  // Every 16th word from 0x1800 up and 64 random words, read and written
   task unmapped_space();
     logic [31:0] value;
     bit slverr;
     int unsigned addrs[$];
-    note("a sample of 0x1400 to 0x3FFC answers PSLVERR");
-    for (int unsigned addr = PAGE_END; addr < SPACE_END; addr += 'h40) addrs.push_back(addr);
+    note("a sample of 0x1800 to 0x3FFC answers PSLVERR");
+    for (int unsigned addr = SPACE; addr < SPACE_END; addr += 'h40) addrs.push_back(addr);
     addrs.push_back(SPACE_END - 4);
-    repeat (64) addrs.push_back(4 * env.rng.range(PAGE_END / 4, SPACE_END / 4 - 1));
+    repeat (64) addrs.push_back(4 * env.rng.range(SPACE / 4, SPACE_END / 4 - 1));
     foreach (addrs[i]) begin
       env.apb.read(14'(addrs[i]), value, slverr);
       if (!slverr) error($sformatf("read of 0x%04x did not answer PSLVERR", addrs[i]));

@@ -594,7 +594,7 @@ re-arm the flag as soon as its hold count has run out.
 | `warn_settings_writes` | `WARN_SHIFT` written during a step, with every `WARN_AVG` read compared with the averages of the specification's update. `WARN_LEVEL` raised and lowered, `WARN_SCOPE` set and cleared, `WARN_HOLD`, `WARN_BLANK` and `WARN_WINDOW` written while their counts run, `WARN_CTRL.ENABLE` cleared while a flag holds and set during a rise, and a re-arm code raised while the flag waits on it, each at the cycle the specification gives |
 | `warn_reset_access` | A reset in mid-warning with reads set up from cycle 0 (flags, group level, averages of sample 0, counters, settings), a write and a read whose access phase is cycle 0 (`PSLVERR`, nothing changed), and an enable set up in cycle 0 with a step on sample 1, which reaches the ports in cycle 8 |
 | `warn_counter_saturation` | 1,000 trips each followed by a hitting crossing, then up to 65,534, 65,535 and beyond for `WARN_COUNT` and `WARN_HIT`, and for `DRP_UNWARNED` with a window of 0. A clear in the cycle of a pulse reads 1, a clear one cycle later reads 0 |
-| `warn_page_map` | Every word from 0x1000 to 0x13FC read after reset, written with all ones and read again, against the register table of the specification and the header. Every 16th word from 0x1400 to 0x3FFC (0x40 apart), the last word and 64 random words answer `PSLVERR` to reads and writes. `IRQ_STATUS.WARN_TRIP` reads 0 in t + 4 and 1 in t + 5, `o_irq` follows it and falls after the clear, and another enable leaves it low. `LOCK.CT` leaves the page writable, `LOCK.DRP` refuses every warning setting and not the counters |
+| `warn_page_map` | Every word from 0x1000 to 0x13FC read after reset, written with all ones and read again, against the register table of the specification and the header. Every 16th word from 0x1800 to 0x3FFC (0x40 apart), the last word and 64 random words answer `PSLVERR` to reads and writes, and `gb_page_map` covers the guardband page from 0x1400 to 0x17FC. `IRQ_STATUS.WARN_TRIP` reads 0 in t + 4 and 1 in t + 5, `o_irq` follows it and falls after the clear, and another enable leaves it low. `LOCK.CT` leaves the page writable, `LOCK.DRP` refuses every warning setting and not the counters |
 | `warn_shift_blank_hold` | `WARN_SHIFT` written while a flag is high, once in its hold and once after the hold has run out: the averages read two and four cycles after the write follow the new shift from the cycle after it, and the re-arm falls on its computed cycle, seen as the start of the ramp at the ports. `WARN_BLANK` written while a flag is high: a droop ramp loads the new count, a second decrease while it runs loads it again, and a rise is blanked up to the last blanked cycle and trips one cycle later |
 | `warn_reset_cycles` | `WARN_AVG` read with setup in cycles 0, 1, 2 and 3 after reset: 0, 0, then the averages of sample 0. A one-cycle reset in the pulse cycle of a trip and a crossing leaves every counter, `WARN_TRIPPED` and `IRQ_STATUS.WARN_TRIP` at 0, and a one-cycle reset in a blanking-load cycle leaves a rise of sample 1 at the ports in cycle 8 |
 | `warn_irq_set_clear` | A W1C clear of `IRQ_STATUS.WARN_TRIP` with its access phase one cycle before, in and one cycle after the trip's set cycle, with the bit set or clear before it. The set wins in its own cycle, and `o_irq` is checked in every cycle around it |

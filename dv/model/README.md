@@ -226,7 +226,7 @@ A read is checked in its setup cycle, the tick before its `RD` line.
 | `WARN_COUNT(k)`, `WARN_HIT(k)`, `DRP_UNWARNED(k)` | The counter after the pulses of earlier cycles |
 | `DRP_GROUP_LEVEL` | The sequencer's `o_level` in the setup cycle |
 | `IRQ_STATUS` (`EVR` line) | Bits 10 and 11 compared, bit 11 set at the end of a cycle with a trip pulse |
-| Unlisted word of the page, any address from 0x1400, a setup phase in reset | `PSLVERR` with zero data |
+| Unlisted word of the page, any address from 0x1800 (from 0x1400 with a header of release 1.1), a setup phase in reset | `PSLVERR` with zero data |
 
 A write to `WARN_TRIPPED` or `WARN_AVG`, an unprivileged write of the page
 and a settings write under `LOCK.DRP` must answer `PSLVERR`. `o_irq` is
