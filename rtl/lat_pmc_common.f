@@ -18,6 +18,7 @@ rtl/lat_dvfs_hs.sv
 rtl/lat_dvfs_vdom.sv
 rtl/lat_estimator.sv
 rtl/lat_evt_log.sv
+rtl/lat_guardband.sv
 rtl/lat_limit_avg.sv
 rtl/lat_regmap_pkg.sv
 rtl/lat_regs.sv
@@ -32,6 +33,7 @@ rtl/lat_regs_alloc_bound.sv
 rtl/lat_regs_alloc_price.sv
 rtl/lat_regs_tables.sv
 rtl/lat_regs_warn.sv
+rtl/lat_regs_gb.sv
 rtl/lat_sync.sv
 rtl/lat_thr_tree.sv
 rtl/lat_timebase.sv

@@ -6,7 +6,7 @@
 
 # Units the same in both builds, laid out from the rail build
 SHARED_PARTS = timebase droop_fe droop_seq droop_warn evt_log cur_therm tlm_tree limit_avg \
-  cap_ctrl regs_est_weight regs_est_leak regs_limits regs_warn
+  cap_ctrl regs_est_weight regs_est_leak regs_limits regs_warn guardband
 PART_MODULE_timebase = lat_timebase
 PART_INST_timebase = u_timebase
 PART_MODULE_droop_fe = lat_droop_fe
@@ -25,10 +25,12 @@ PART_MODULE_limit_avg = lat_limit_avg
 PART_INST_limit_avg = u_limit_avg
 PART_MODULE_cap_ctrl = lat_cap_ctrl
 PART_INST_cap_ctrl = u_cap_ctrl
+PART_MODULE_guardband = lat_guardband
+PART_INST_guardband = u_guardband
 
 # Units whose ports or tables follow the build's domain counts
 BUILD_PARTS = sync_vreg sync_pll thr_tree estimator regs regs_tables regs_direct regs_evt \
-  regs_alloc_domain regs_alloc_bound regs_alloc_price
+  regs_alloc_domain regs_alloc_bound regs_alloc_price regs_gb
 PART_MODULE_sync_vreg = lat_sync
 PART_INST_sync_vreg = u_sync_vreg
 PART_MODULE_sync_pll = lat_sync
@@ -40,8 +42,8 @@ PART_INST_estimator = u_estimator
 PART_MODULE_regs = lat_regs
 PART_INST_regs = u_regs
 # The register block's settings outputs need more edge than its cells give,
-# so its five sub-blocks are laid out apart from its APB decode and status
-PART_CUT_regs = u_tables u_limits u_direct u_evt u_warn
+# so its six sub-blocks are laid out apart from its APB decode and status
+PART_CUT_regs = u_tables u_limits u_direct u_evt u_warn u_gb
 # The table block keeps only the join of its five table sub-blocks
 PART_MODULE_regs_tables = lat_regs_tables
 PART_INST_regs_tables = u_regs.u_tables
@@ -64,6 +66,9 @@ PART_MODULE_regs_evt = lat_regs_evt
 PART_INST_regs_evt = u_regs.u_evt
 PART_MODULE_regs_warn = lat_regs_warn
 PART_INST_regs_warn = u_regs.u_warn
+# The guardband page follows NV in its level words and error flags
+PART_MODULE_regs_gb = lat_regs_gb
+PART_INST_regs_gb = u_regs.u_gb
 
 # Allocator and DVFS sequencer of each build
 # The quantizer lanes are small and stay in the allocator partition

@@ -3,10 +3,9 @@ class test_warn_page_map extends test_warn_base;
 
   localparam int PAGE = 'h1000;
   localparam int PAGE_END = 'h1400;
-
-  // The guardband page follows at 0x1400, and the space above it is unmapped
-  localparam int SPACE = 'h1800;
   localparam int SPACE_END = 'h4000;
+  // First address above the guardband page, which follows this one
+  localparam int UNMAPPED = 'h1800;
   localparam int CLUSTER = 10;
 
   typedef struct {
@@ -154,9 +153,9 @@ class test_warn_page_map extends test_warn_base;
     bit slverr;
     int unsigned addrs[$];
     note("a sample of 0x1800 to 0x3FFC answers PSLVERR");
-    for (int unsigned addr = SPACE; addr < SPACE_END; addr += 'h40) addrs.push_back(addr);
+    for (int unsigned addr = UNMAPPED; addr < SPACE_END; addr += 'h40) addrs.push_back(addr);
     addrs.push_back(SPACE_END - 4);
-    repeat (64) addrs.push_back(4 * env.rng.range(SPACE / 4, SPACE_END / 4 - 1));
+    repeat (64) addrs.push_back(4 * env.rng.range(UNMAPPED / 4, SPACE_END / 4 - 1));
     foreach (addrs[i]) begin
       env.apb.read(14'(addrs[i]), value, slverr);
       if (!slverr) error($sformatf("read of 0x%04x did not answer PSLVERR", addrs[i]));
