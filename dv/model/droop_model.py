@@ -353,7 +353,7 @@ def main():
     ran, failures = test_warn_ref.run_checks(skip={"droop_model_warning_log"}, verbose=False)
     print(f"droop model: {ran - len(failures)} of {ran} warning model self-tests passed", flush=True)
     page_problems += failures
-    ran, failures = test_gb_ref.run_checks(verbose=False)
+    ran, failures = test_gb_ref.run_checks(skip={"droop_model_guardband_log"}, verbose=False)
     print(f"droop model: {ran - len(failures)} of {ran} guardband model self-tests passed", flush=True)
     page_problems += failures
 

@@ -472,6 +472,56 @@ def table_commit_with_the_epoch_group():
     assert len(problems) == 1 and "epoch group pending" in problems[0], problems
 
 
+def droop_model_log(replace=None):
+    """Run the droop model on a hand-worked bench log, with one line replaced, and give its exit code and output."""
+    import subprocess
+    import tempfile
+    from pathlib import Path
+
+    zeros = "0" * 64
+    lines = [
+        "RST 1 0", "RST 10 1",
+        "DRP 10 " + " ".join(f"{k}:48" for k in range(16)),
+        f"IR 10 {zeros}", "PG 10 0000000000000000", f"THR 10 {zeros}", "IRQ 10 0",
+        # enable, GB_HIGH 0 and GB_MAX 2 in force from cycle 3, 5 and 7, and the max interrupt enabled
+        "WR 12 1400 00000001 f 1 0", "WR 14 1408 00000000 f 1 0", "WR 16 141c 00000002 f 1 0",
+        "WR 18 044 00001000 f 1 0",
+        # GB_HIGH 0 raises every cluster at boundary 1 (tick 1034), seen from 1035, counted at the end of 1035
+        "RD 1035 142c 00000000 1 0", "RD 1037 142c 55555555 1 0", "RD 1039 1424 00000010 1 0",
+        "RD 1041 14c0 00000001 1 0",
+        "RD 2060 142c aaaaaaaa 1 0",
+        # the raise at GB_MAX of boundary 3 (tick 3082) pulses in 3083 and sets bit 12 at its end
+        "EVR 3083 040 00000000 0", "IRQ 3084 1", "EVR 3085 040 00001000 0", "RD 3087 14c0 00000002 1 0",
+        # rail has one word of acknowledged levels, and a read-only word refuses writes
+        "RD 3089 1434 00000000 1 1", "WR 3091 1424 ffffffff f 1 1", "RD 3093 1430 00000000 1 0",
+        "WR 3095 040 00001000 f 1 0", "IRQ 3096 0",
+        "END 3200",
+    ]
+    if replace:
+        lines = [replace[1] if line == replace[0] else line for line in lines]
+    with tempfile.TemporaryDirectory() as folder:
+        Path(folder, "bench.log").write_text("\n".join(lines) + "\n")
+        done = subprocess.run([sys.executable, str(Path(__file__).with_name("droop_model.py")), "--variant", "rail",
+                               "--case-dir", folder], capture_output=True, text=True)
+    return done.returncode, done.stdout + done.stderr
+
+
+@check
+def droop_model_guardband_log():
+    code, text = droop_model_log()
+    assert code == 0, text
+    assert "page 7 reads compared" in text and "1 reads and 1 writes refused" in text, text
+    assert "1 GB_MAX_RAISE sets, 2 IRQ_STATUS reads compared" in text, text
+    # a level one cycle early, a counter one pulse short, bit 12 clear, a served unmapped word, o_irq late
+    for old, new, message in (("RD 1035 142c 00000000 1 0", "RD 1035 142c 55555555 1 0", "GB_LEVELS set up"),
+                              ("RD 3087 14c0 00000002 1 0", "RD 3087 14c0 00000001 1 0", "GB_RAISES(0) set up"),
+                              ("EVR 3085 040 00001000 0", "EVR 3085 040 00000000 0", "GB_MAX_RAISE 0, expected 1"),
+                              ("RD 3089 1434 00000000 1 1", "RD 3089 1434 00000000 1 0", "expected PSLVERR"),
+                              ("IRQ 3084 1", "IRQ 3085 1", "o_irq 0 with only GB_MAX_RAISE enabled")):
+        code, text = droop_model_log((old, new))
+        assert code == 1 and message in text, (old, text)
+
+
 def run_checks(skip=(), verbose=True):
     """Run every self-test not named in skip, and give the number run and the failures."""
     failures = []

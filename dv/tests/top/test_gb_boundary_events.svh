@@ -39,7 +39,7 @@ class test_gb_boundary_events extends test_gb_base;
     old_levels = levels_word();
     expected_level[IN_CYCLE] = 1;
     expect_levels("raise at a period end", b, old_levels, 1);
-    expect_at("period end of boundary 3", b + 3, '{"GB_COUNT", "GB_COUNT", "GB_CALM_COUNT", "GB_RAISES",
+    expect_at("period end of boundary 3", b + 4, '{"GB_COUNT", "GB_COUNT", "GB_CALM_COUNT", "GB_RAISES",
               "GB_LOWERS", "GB_COUNT"}, '{IN_CYCLE, AFTER_RAISE, 5, IN_CYCLE, BEFORE, AFTER_END},
               '{0, 0, 0, 1, 0, 1});
 
@@ -51,7 +51,7 @@ class test_gb_boundary_events extends test_gb_base;
     expected_level[BEFORE] = 0;
     expected_level[AFTER_RAISE] = 0;
     expect_levels("calm periods", b, old_levels, 0);
-    expect_at("lower pulses", b + 4, '{"GB_LOWERS", "GB_LOWERS", "GB_LOWERS", "GB_CALM_COUNT", "GB_COUNT"},
+    expect_at("lower pulses", b + 5, '{"GB_LOWERS", "GB_LOWERS", "GB_LOWERS", "GB_CALM_COUNT", "GB_COUNT"},
               '{IN_CYCLE, BEFORE, AFTER_RAISE, AFTER_END, AFTER_END}, '{1, 1, 1, 0, 0});
 
     // A severe trip in the boundary cycle that loads GB_SEVERE flags for the next decision
@@ -61,7 +61,7 @@ class test_gb_boundary_events extends test_gb_base;
     crossing_in(b, SEVERE_IN_CYCLE, DEEP_CODE);
     expect_pair_at("flag of a trip in the boundary cycle", "GB_SEVERE_FLAGS", 0, b - 1, 0,
                    32'h1 << SEVERE_IN_CYCLE);
-    expect_read_at("no raise at boundary 6", "GB_LEVELS", 0, b + 3, levels_word());
+    expect_read_at("no raise at boundary 6", "GB_LEVELS", 0, b + 4, levels_word());
     b = boundary(7);
     old_levels = levels_word();
     expected_level[SEVERE_IN_CYCLE] = 3;

@@ -52,7 +52,7 @@ class test_gb_counter_clear extends test_gb_base;
         cleared[clears[i].cluster] = n;
       end
     end
-    env.wait_cycles(10);
+    env.wait_tick(boundary(LAST) + 10);
 
     // Raises at boundaries 2 to 40, lowerings at 3 to 41
     note("final counts");

@@ -39,7 +39,7 @@ class test_gb_enable_off extends test_gb_base;
     write_in("GB_CTRL", 0, b - 1);
     set_all(1);
     expect_read_at("every level at GB_MAX", "GB_LEVELS", 0, b + 1, levels_word());
-    expect_at("cleared by the enable", b + 3, '{"GB_COUNT", "GB_COUNT", "GB_SEVERE_FLAGS", "GB_PERIOD_LEFT",
+    expect_at("cleared by the enable", b + 4, '{"GB_COUNT", "GB_COUNT", "GB_SEVERE_FLAGS", "GB_PERIOD_LEFT",
               "GB_LOWERS", "GB_RAISES", "GB_CALM_COUNT"}, '{COUNTED, LATE, 0, 0, RAISED, FLAGGED, 0},
               '{0, 0, 0, 0, 0, 0, 0});
 
@@ -84,7 +84,7 @@ class test_gb_enable_off extends test_gb_base;
     old_levels = levels_word();
     set_all(2);
     expect_levels("disabled at the next boundary", b, old_levels, 1);
-    expect_at("no lower pulse", b + 3, '{"GB_LOWERS", "GB_LOWERS", "GB_PERIOD_LEFT"}, '{RAISED, COUNTED, 0},
+    expect_at("no lower pulse", b + 4, '{"GB_LOWERS", "GB_LOWERS", "GB_PERIOD_LEFT"}, '{RAISED, COUNTED, 0},
               '{0, 0, 0});
     env.wait_cycles(20);
   endtask

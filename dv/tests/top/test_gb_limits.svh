@@ -74,7 +74,7 @@ class test_gb_limits extends test_gb_base;
     old_levels = levels_word();
     set_all(0);
     expect_levels("both limits 0", b, old_levels, 1);
-    expect_at("limits moved no counter", b + 3, '{"GB_LOWERS", "GB_LOWERS", "GB_RAISES", "GB_RAISES"},
+    expect_at("limits moved no counter", b + 4, '{"GB_LOWERS", "GB_LOWERS", "GB_RAISES", "GB_RAISES"},
               '{FIRST, SECOND, FIRST, SECOND}, '{0, 0, 2, 1});
 
     // A fixed guardband: GB_MAX 2 with the adaptation off, crossings not counted

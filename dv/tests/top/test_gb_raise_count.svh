@@ -33,7 +33,7 @@ class test_gb_raise_count extends test_gb_base;
     expected_level[FAST] = 1;
     expected_level[FULL] = 1;
     expect_levels("count at GB_HIGH", b, old_levels, 1);
-    expect_at("after the first raise", b + 3, '{"GB_COUNT", "GB_COUNT", "GB_COUNT", "GB_RAISES", "GB_RAISES",
+    expect_at("after the first raise", b + 4, '{"GB_COUNT", "GB_COUNT", "GB_COUNT", "GB_RAISES", "GB_RAISES",
               "GB_PERIOD_LEFT"}, '{SLOW, FAST, FULL, FAST, SLOW, 0}, '{HIGH - 1, 0, 0, 1, 0, 15});
 
     // One more crossing takes the slow cluster to GB_HIGH, the fast one rises again
@@ -44,14 +44,14 @@ class test_gb_raise_count extends test_gb_base;
     expected_level[SLOW] = 1;
     expected_level[FAST] = 2;
     expect_levels("second raise", b, old_levels);
-    expect_at("second raise counted", b + 4, '{"GB_RAISES", "GB_RAISES"}, '{FAST, SLOW}, '{2, 1});
+    expect_at("second raise counted", b + 5, '{"GB_RAISES", "GB_RAISES"}, '{FAST, SLOW}, '{2, 1});
 
     // The raise pulse of b + 1 is counted at the end of that cycle
     crossings_at(b + 200, FAST, HIGH + 2);
     b = boundary(4);
     expected_level[FAST] = 3;
     expect_pair_at("raise counted at the end of b + 1", "GB_RAISES", FAST, b + 1, 2, 3);
-    expect_read_at("third raise", "GB_LEVELS", 0, b + 5, levels_word());
+    expect_read_at("third raise", "GB_LEVELS", 0, b + 6, levels_word());
 
     // A raise requested at GB_MAX holds the level, clears the count and sets GB_MAX_RAISE
     note("raise requested at GB_MAX");
@@ -59,8 +59,8 @@ class test_gb_raise_count extends test_gb_base;
     b = boundary(5);
     expect_read_at("count before the raise at GB_MAX", "GB_COUNT", FAST, b - 20, HIGH);
     expect_max_bit("cycle of the max pulse", b + 1, 0);
-    expect_max_bit("cycle after the max pulse", b + 3, 1);
-    expect_at("raise at GB_MAX", b + 5, '{"GB_LEVELS", "GB_COUNT", "GB_RAISES"}, '{0, FAST, FAST},
+    expect_max_bit("cycle after the max pulse", b + 4, 1);
+    expect_at("raise at GB_MAX", b + 7, '{"GB_LEVELS", "GB_COUNT", "GB_RAISES"}, '{0, FAST, FAST},
               '{levels_word(), 0, 3});
     expect_irq("max pulse", b + 1, 0);
     expect_irq("status set at the end of b + 1", b + 2, 1);
@@ -79,10 +79,10 @@ class test_gb_raise_count extends test_gb_base;
     old_levels = levels_word();
     for (int k = 0; k < NCLUSTER; k++) if (expected_level[k] < 3) expected_level[k]++;
     expect_pair_at("raise counted from b + 2", "GB_RAISES", 0, b, 0, 1);
-    expect_read_at("GB_HIGH 0", "GB_LEVELS", 0, b + 4, levels_word());
-    expect_at("raises of GB_HIGH 0", b + 6, '{"GB_RAISES", "GB_RAISES", "GB_RAISES"}, '{SLOW, FAST, FULL},
+    expect_read_at("GB_HIGH 0", "GB_LEVELS", 0, b + 5, levels_word());
+    expect_at("raises of GB_HIGH 0", b + 8, '{"GB_RAISES", "GB_RAISES", "GB_RAISES"}, '{SLOW, FAST, FULL},
               '{2, 3, 2});
-    expect_max_bit("max pulse of the cluster at GB_MAX", b + 13, 1);
+    expect_max_bit("max pulse of the cluster at GB_MAX", b + 15, 1);
     write("GB_CTRL", 0);
     env.wait_cycles(20);
   endtask

@@ -45,7 +45,7 @@ class test_gb_severe extends test_gb_base;
     expected_level[DEEP] = 3;
     expected_level[MAXED] = 3;
     expect_levels("severe raise", b, 0, 1);
-    expect_at("after the severe raise", b + 3, '{"GB_SEVERE_FLAGS", "GB_RAISES", "GB_RAISES", "GB_COUNT",
+    expect_at("after the severe raise", b + 4, '{"GB_SEVERE_FLAGS", "GB_RAISES", "GB_RAISES", "GB_COUNT",
               "GB_COUNT"}, '{0, DEEP, SHALLOW, SHALLOW, DEEP}, '{0, 1, 0, 1, 0});
 
     // GB_SEVERE written to 0 in an epoch still flags in it, and a flag at GB_MAX pulses max
@@ -61,7 +61,7 @@ class test_gb_severe extends test_gb_base;
     expected_level[HELD] = 3;
     expect_levels("second severe raise", b, old_levels);
     expect_max_bit("raise of a severe flag at GB_MAX", b + 5, 1);
-    expect_read_at("no raise pulse at GB_MAX", "GB_RAISES", DEEP, b + 7, 1);
+    expect_read_at("no raise pulse at GB_MAX", "GB_RAISES", DEEP, b + 8, 1);
 
     // With GB_SEVERE 0 in force no severity sets a flag
     note("GB_SEVERE 0");
@@ -71,7 +71,7 @@ class test_gb_severe extends test_gb_base;
     expect_read_at("severity 7 with the rule off", "GB_SEVERE_FLAGS", 0, c + 10, 0);
     b = boundary(4);
     expect_read_at("no raise with the rule off", "GB_LEVELS", 0, b + 1, levels_word());
-    expect_read_at("count of the crossing", "GB_COUNT", LATE, b + 3, 1);
+    expect_read_at("count of the crossing", "GB_COUNT", LATE, b + 4, 1);
     write("GB_CTRL", 0);
     env.wait_cycles(20);
   endtask

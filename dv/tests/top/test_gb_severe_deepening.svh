@@ -42,7 +42,7 @@ class test_gb_severe_deepening extends test_gb_base;
     b = boundary(2);
     expected_level[DEEPENS] = 3;
     expect_levels("level after the deepening droop", b, 0, 1);
-    expect_at("after the boundary", b + 3, '{"GB_SEVERE_FLAGS", "GB_COUNT", "GB_COUNT", "GB_RAISES"},
+    expect_at("after the boundary", b + 4, '{"GB_SEVERE_FLAGS", "GB_COUNT", "GB_COUNT", "GB_RAISES"},
               '{0, DEEPENS, STOPS, DEEPENS}, '{0, 0, 1, 1});
     write("GB_CTRL", 0);
     env.wait_cycles(20);

@@ -22,7 +22,7 @@ results with it on every epoch.
 | `warn_ref.py` | Early droop warning: cluster rates, averages, flags, blanking, statistics and counters, the sequencer's channel update with the warning floor, and the warning page with its refusals |
 | `test_warn_ref.py` | Self-tests of `warn_ref.py` on hand-worked cases, and a hand-worked bench log that `droop_model.py` must pass and on which it must report each of six altered lines |
 | `gb_ref.py` | Voltage guardband: the unit's counts, severe flags, boundary decision, period counter, limits and pulses, the raise and lower counters, and the guardband page with its refusals, table commits and `IRQ_STATUS.GB_MAX_RAISE` |
-| `test_gb_ref.py` | Self-tests of `gb_ref.py` on hand-worked cases of the rules and one-cycle outcomes of the voltage-guardband adaptation, and two page replays that must pass and must each report one altered read |
+| `test_gb_ref.py` | Self-tests of `gb_ref.py` on hand-worked cases of the rules and one-cycle outcomes of the voltage-guardband adaptation, two page replays that must pass and must each report one altered read, and a hand-worked bench log that `droop_model.py` must pass and on which it must report each of five altered lines |
 | `dvfs_ref.py` | Sequencer rules of the DVFS tests: the handshake engine, the safe bounds and the domain modes, with every code resolved to its P-state |
 | `post.py` | Arguments and closing verdict of the post scripts, and the stretches of a bench log with the direct registers and error clears that the DVFS checks replay |
 | `dvfs_program.py`, `dvfs_check.py` | Pre and post scripts of `dvfs_traffic`, and the pre script of `dvfs_devices` |
@@ -39,8 +39,8 @@ Run the self-tests with `python3 dv/model/test_lat_ref.py`,
 `python3 dv/model/test_warn_ref.py` and `python3 dv/model/test_gb_ref.py`. The pre script of every epoch-loop test
 runs those of `test_lat_ref.py` first and refuses to write a program if one
 fails. `droop_model.py` runs those of `test_warn_ref.py` first, all but the
-bench log that runs `droop_model.py` itself, and those of `test_gb_ref.py`,
-and fails when one fails.
+bench log that runs `droop_model.py` itself, and those of `test_gb_ref.py`
+in the same way, and fails when one fails.
 
 ## Epoch-loop tests
 
