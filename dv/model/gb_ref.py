@@ -587,4 +587,5 @@ class PageModel:
                 f"{stats['step writes left to the sequencer']} left to the sequencer, "
                 f"{stats['acknowledged-level reads']} GB_VLEVELS reads "
                 f"({stats['acknowledged-level reads not predicted']} not predicted), {stats['irq sets']} "
-                f"GB_MAX_RAISE sets, {stats['irq reads compared']} IRQ_STATUS reads compared")
+                f"GB_MAX_RAISE sets, {stats['irq reads compared']} IRQ_STATUS reads compared, o_irq compared over "
+                f"{stats['irq cycles compared']} cycles")

@@ -291,7 +291,7 @@ page's words are unmapped and the warning model checks them.
 
 | Summary line | Contents |
 |---|---|
-| `guardband: ...` | Boundaries, enabled boundaries, period ends, level changes, pulses and severe flags set, page reads compared (those of `GB_LEVELS`, and the number of boundaries whose levels were read back), refusals, served writes, counter clears, `GB_STEP` writes judged and left to the sequencer, `GB_VLEVELS` reads not predicted, `GB_MAX_RAISE` sets and `IRQ_STATUS` reads compared |
+| `guardband: ...` | Boundaries, enabled boundaries, period ends, level changes, pulses and severe flags set, page reads compared (those of `GB_LEVELS`, and the number of boundaries whose levels were read back), refusals, served writes, counter clears, `GB_STEP` writes judged and left to the sequencer, `GB_VLEVELS` reads not predicted, `GB_MAX_RAISE` sets, `IRQ_STATUS` reads compared and the cycles over which `o_irq` was compared |
 
 A skip never passes a boundary, a pulse or a write that the unit has not
 taken yet.
