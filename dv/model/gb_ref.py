@@ -3,7 +3,6 @@
 from collections import namedtuple
 
 NCLUSTER = 16
-CLUSTERS_PER_RAIL = 4
 EPOCH = 1024
 COUNT_MAX = 255
 CALM_MAX = 15
@@ -128,13 +127,6 @@ def boundary_cluster(level, count, calm, severe, raised, period_end, cfg):
     new_level = min(max(target, lo), hi)
     lower_evt = lower_rule and new_level < level
     return new_level, count, calm, severe, raised, raise_evt, lower_evt, max_evt
-
-
-def domain_levels(levels, variant):
-    """Level of every voltage domain from the cluster levels."""
-    if variant == "ivr":
-        return [levels[c // 4] for c in range(4 * NCLUSTER)]
-    return [max(levels[CLUSTERS_PER_RAIL * d:CLUSTERS_PER_RAIL * (d + 1)]) for d in range(4)]
 
 
 class GuardbandUnit:

@@ -361,14 +361,6 @@ def counters_saturate():
     assert unit.counters["GB_LOWERS"][2] == gr.STAT_MAX
 
 
-@check
-def domain_levels_of_both_builds():
-    levels = [0, 1, 0, 2, 3, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0]
-    assert gr.domain_levels(levels, "rail") == [2, 3, 1, 0]
-    ivr = gr.domain_levels(levels, "ivr")
-    assert len(ivr) == 64 and ivr[12:16] == [2] * 4 and ivr[16] == 3 and ivr[44:48] == [1] * 4
-
-
 def header(variant):
     registers = {}
     for name, (base, count, access, bits, reset) in gr.page_registers(variant).items():
