@@ -41,14 +41,18 @@ may be at. That voltage is kept as a table index. It is 0 at reset release,
 because a regulator holds at least `vf[0].vcode` then whatever boot P-state
 is written later. A request to a lower voltage counts from its rise, because
 the regulator may move before it acknowledges or stop part way, and any
-acknowledged request sets the index to its own.
+acknowledged request sets the index to its own. A regulator code carries the
+guardband of its move, so the index of a code is the highest table row at or
+below it (`min(15, code / 8)` with the fixed voltage codes below).
 
 | Assertion | Checks |
 |---|---|
 | `a_locked_fits` | While its regulator is in normal mode, the last locked code of a PLL is at most `vf[o_vidx].fcode` of that regulator |
 | `a_request_ceiling` | A PLL request carries a code at most the ceiling `vf[vlb].fcode` of its regulator |
 | `a_request_voltage`, `a_locked_voltage` | A PLL request and the last lock of a PLL are at most the table frequency of the lowest voltage its regulator may be at, boot requests included |
-| `a_vlow_record`, `a_vcode_record` | The low bound is at most the port record of the lowest voltage, and the regulator code is that of its requested index |
+| `a_vlow_record`, `a_vcode_record` | The low bound is at most the port record of the lowest voltage, and a requested or held regulator code is `8*q + L*GB_STEP` of its requested index `q` and level `L` |
+| `a_vhs_state`, `a_vhs_idle` | Each regulator engine's state is a used code, and it holds no request in Idle or Error |
+| guardband offsets | The core's registered offsets are the last `GB_STEP` times each level |
 | `a_mode_record`, `a_lock_record` | The port records match the domains' own registers |
 | `a_vreq_rise`, `a_pll_req_rise` | Each request port is high exactly while its handshake engine waits for the acknowledge |
 | table order | Every pair of held table entries is in order |
@@ -72,8 +76,9 @@ ceiling.
 
 The wrapper's `a_locked_fits` reads only the core's ports and the table. The
 other checks and the table rule below name registers inside the core (`fhb`,
-`ceiling`, `vlb_r`, `known_r`, `locked_once_r` and the engines' `state_r`), so
-renaming one of them breaks the proof.
+`ceiling`, `vlb_r`, `known_r`, `req_idx_r`, `req_level_r`, `gb_offset_r`,
+`locked_once_r` and the engines' `state_r` and `held_r`), so renaming one of
+them breaks the proof.
 
 ## Environment
 
@@ -82,7 +87,11 @@ position and table writes are free. The boot P-state is held in a register
 that resets to 0 and takes any value in any cycle after reset, as
 `DVFS_BOOT_PSTATE` does. The timeouts are 3 cycles (regulator) and 2 cycles
 (PLL), and the request gap is 2 cycles. The voltage codes are fixed at
-`8*q`.
+`8*q`. The guardband levels are free in every cycle, and `GB_STEP` takes any
+value from 0 to 31 but changes only in a cycle in which the enable is low
+and the core is not busy, which is its write rule. With the voltage codes at
+most 120 and a guardband of at most 93 codes, no code of this proof
+saturates. The ceiling proof covers saturation.
 
 A table write is taken only under the `DVFS_VF` rule: the enable is low, the
 core is not busy and no regulator or PLL error flag is set. A taken table
@@ -96,22 +105,25 @@ of the current voltage would break the property at once.
 
 `make formal` runs the proof as k-induction of depth 1 with smtbmc and
 bitwuzla, and the cover as a bounded search of depth 60 with smtbmc and
-yices. The times below were measured with sby on a shared machine whose load
-was between 10 and 20, so expect shorter runs on an idle one.
+yices. The times below were measured with
+`python3 dv/formal/run_formal.py --variant all --jobs 2` on a shared machine
+whose load was between 12 and 17, with the guardband levels and `GB_STEP`
+free, so expect shorter runs on an idle one.
 
 | Check | Engine | Depth | Result | Wall time | Process time |
 |---|---|---|---|---|---|
-| `dvfs_freq.sby rail` | smtbmc bitwuzla | k-induction, 1 | pass | 26 s | 26 s |
-| `dvfs_freq.sby ivr` | smtbmc bitwuzla | k-induction, 1 | pass | 32 s | 31 s |
-| `dvfs_freq_cover.sby rail` | smtbmc yices | cover, 60 | all 9 reached | 4 s | 4 s |
-| `dvfs_freq_cover.sby ivr` | smtbmc yices | cover, 60 | all 9 reached | 5 s | 5 s |
-| `dvfs_freq.sby rail_nvd2` | smtbmc bitwuzla | k-induction, 1 | pass | 41 s | 33 s |
-| `dvfs_freq.sby ivr_fpv2` | smtbmc bitwuzla | k-induction, 1 | pass | 39 s | 35 s |
-| `dvfs_freq_cover.sby rail_nvd2` | smtbmc yices | cover, 60 | all 17 reached | 29 s | 24 s |
-| `dvfs_freq_cover.sby ivr_fpv2` | smtbmc yices | cover, 60 | all 17 reached | 26 s | 23 s |
+| `dvfs_freq.sby rail` | smtbmc bitwuzla | k-induction, 1 | pass | 65 s | 57 s |
+| `dvfs_freq.sby ivr` | smtbmc bitwuzla | k-induction, 1 | pass | 74 s | 64 s |
+| `dvfs_freq_cover.sby rail` | smtbmc yices | cover, 60 | all 9 reached | 9 s | 7 s |
+| `dvfs_freq_cover.sby ivr` | smtbmc yices | cover, 60 | all 9 reached | 10 s | 8 s |
+| `dvfs_freq.sby rail_nvd2` | smtbmc bitwuzla | k-induction, 1 | pass | 132 s | 117 s |
+| `dvfs_freq.sby ivr_fpv2` | smtbmc bitwuzla | k-induction, 1 | pass | 136 s | 123 s |
+| `dvfs_freq_cover.sby rail_nvd2` | smtbmc yices | cover, 60 | all 17 reached | 39 s | 35 s |
+| `dvfs_freq_cover.sby ivr_fpv2` | smtbmc yices | cover, 60 | all 17 reached | 36 s | 33 s |
 
-The rows of the two-by-two shapes were measured in `make formal` with a
-machine load between 12 and 21. The boot covers are reached at step 6 in
+Before the guardband, the proof tasks took 26 s, 32 s, 41 s and 39 s in the
+same order, the two-by-two shapes in `make formal` with a machine load
+between 12 and 21. The boot covers are reached at step 6 in
 every shape. Before the boot P-state was freed, yices also proved the
 properties with k-induction of depth 1, in 313 s of process time (rail) and
 538 s (ivr), ten to thirty times the bitwuzla time, so bitwuzla is the
