@@ -616,9 +616,8 @@ cycle `t + 2`, a flag visible from the cycle after it is set, the levels,
 counts, flags and period counter of a boundary `b` from a read set up in
 `b + 1`, and the counters and `GB_MAX_RAISE` from `b + 2`. Crossings are
 forced on the detector codes, one every other sample, with the filter off
-and no noise. The tests run the unit only, with `GB_STEP` at 0 except in
-`gb_step_rule` and the DVFS sequencer disabled except in `gb_reset_values`
-and `gb_step_rule`.
+and no noise. The tests run the unit with `GB_STEP` at 0 and the DVFS sequencer disabled,
+except `gb_reset_values`, `gb_step_rule` and `gb_fixed_guardband`.
 
 | Test | Checks |
 |---|---|
@@ -635,6 +634,7 @@ and `gb_step_rule`.
 | `gb_step_rule` | `GB_STEP` refused in the start-up gap, taken with the sequencer disabled and idle, refused unprivileged, refused with the sequencer enabled, refused while the boot handshakes run after it is disabled (PLL lock of 400 cycles), taken once every port has been low for 300 cycles, and refused under `LOCK.DVFS` with the settings while the counters and `GB_EST_SCALE` stay writable |
 | `gb_reset_access` | A reset in mid-period with reads set up from cycle 0 (levels, count, period counter, counter, settings), crossings after it not counted before the first enabled boundary, a write and a read with their access phase in cycle 0 (`PSLVERR`, nothing changed), and one-cycle resets in the boundary cycle and in the pulse cycle of a raise at `GB_MAX`, which lose the decision, the counter and `GB_MAX_RAISE` |
 | `gb_counter_clear` | 40 boundaries of period 1 in which every cluster rises and falls in turn, with `GB_RAISES` and `GB_LOWERS` cleared in the boundary cycle and in the pulse cycle (both read 1) and one cycle after it (0), and the final counts of all 32 counters |
+| `gb_fixed_guardband` | `GB_STEP` 4 and `GB_MAX` 2 with the adaptation off, then manual targets at P-state 3 with the sequencer enabled: every cluster at level 2 from boundary 1, the last code each regulator acknowledges at the port equal to the table code of P-state 3 plus 8, and every domain at level 2 in `GB_VLEVELS` |
 | `gb_random` | Three segments of 20 epochs, the second and third after a reset placed in a boundary cycle, in the cycle after it or mid-epoch. Every epoch writes up to three random settings and one more with its access phase in the cycle before the boundary or in it, and drives up to six clusters with one to five crossings of random severity. `GB_LEVELS` is read in the first or second cycle after every boundary and a random view of the unit just after it, and counters, `IRQ_STATUS.GB_MAX_RAISE` and `IRQ_STATUS` reads come now and then, all compared by the droop model with `o_irq`. The test fails when fewer than 10 level reads differ from the read before or fewer than 20 show a level above 0. With seed 415 the rail build made 249 level changes, 79 raise, 54 lower and 16 max pulses |
 | `gb_page_map` | Every word from 0x1400 to 0x17FC read after reset, written with all ones and read again against the page of the specification and the header: settings read back their bits, counters clear, read-only words and every unmapped word answer `PSLVERR` (`GB_VLEVELS` words 1 to 3 unmapped in the rail build), and the table parts read their active copy until a commit and the boundary after it. Unprivileged writes, `IRQ_ENABLE.GB_MAX_RAISE`, `LOCK.EST` and `LOCK.ALLOC` |
 
