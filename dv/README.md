@@ -612,7 +612,7 @@ re-arm the flag as soon as its hold count has run out.
 | `warn_settings_writes` | `WARN_SHIFT` written during a step, with every `WARN_AVG` read compared with the averages of the specification's update. `WARN_LEVEL` raised and lowered, `WARN_SCOPE` set and cleared, `WARN_HOLD`, `WARN_BLANK` and `WARN_WINDOW` written while their counts run, `WARN_CTRL.ENABLE` cleared while a flag holds and set during a rise, and a re-arm code raised while the flag waits on it, each at the cycle the specification gives |
 | `warn_reset_access` | A reset in mid-warning with reads set up from cycle 0 (flags, group level, averages of sample 0, counters, settings), a write and a read whose access phase is cycle 0 (`PSLVERR`, nothing changed), and an enable set up in cycle 0 with a step on sample 1, which reaches the ports in cycle 8 |
 | `warn_counter_saturation` | 1,000 trips each followed by a hitting crossing, then up to 65,534, 65,535 and beyond for `WARN_COUNT` and `WARN_HIT`, and for `DRP_UNWARNED` with a window of 0. A clear in the cycle of a pulse reads 1, a clear one cycle later reads 0 |
-| `warn_page_map` | Every word from 0x1000 to 0x13FC read after reset, written with all ones and read again, against the register table of the specification and the header. Every 16th word from 0x1800 to 0x3FFC (0x40 apart), the last word and 64 random words answer `PSLVERR` to reads and writes. `IRQ_STATUS.WARN_TRIP` reads 0 in t + 4 and 1 in t + 5, `o_irq` follows it and falls after the clear, and another enable leaves it low. `LOCK.CT` leaves the page writable, `LOCK.DRP` refuses every warning setting and not the counters |
+| `warn_page_map` | Every word from 0x1000 to 0x13FC read after reset, written with all ones and read again, against the register table of the specification and the header. Every 16th word from 0x1800 to 0x3FFC (0x40 apart), the last word and 64 random words answer `PSLVERR` to reads and writes, and `gb_page_map` covers the guardband page from 0x1400 to 0x17FC. `IRQ_STATUS.WARN_TRIP` reads 0 in t + 4 and 1 in t + 5, `o_irq` follows it and falls after the clear, and another enable leaves it low. `LOCK.CT` leaves the page writable, `LOCK.DRP` refuses every warning setting and not the counters |
 | `warn_shift_blank_hold` | `WARN_SHIFT` written while a flag is high, once in its hold and once after the hold has run out: the averages read two and four cycles after the write follow the new shift from the cycle after it, and the re-arm falls on its computed cycle, seen as the start of the ramp at the ports. `WARN_BLANK` written while a flag is high: a droop ramp loads the new count, a second decrease while it runs loads it again, and a rise is blanked up to the last blanked cycle and trips one cycle later |
 | `warn_reset_cycles` | `WARN_AVG` read with setup in cycles 0, 1, 2 and 3 after reset: 0, 0, then the averages of sample 0. A one-cycle reset in the pulse cycle of a trip and a crossing leaves every counter, `WARN_TRIPPED` and `IRQ_STATUS.WARN_TRIP` at 0, and a one-cycle reset in a blanking-load cycle leaves a rise of sample 1 at the ports in cycle 8 |
 | `warn_irq_set_clear` | A W1C clear of `IRQ_STATUS.WARN_TRIP` with its access phase one cycle before, in and one cycle after the trip's set cycle, with the bit set or clear before it. The set wins in its own cycle, and `o_irq` is checked in every cycle around it |
@@ -663,6 +663,39 @@ codes for a reader of the log.
 | `gb_level_only` | Fixed manual targets and levels moved between 0 and 3 at eight boundaries. The run must have raises and lowerings of the level at the held index, each started at the cycle the start rules give |
 | `gb_fixed` | A fixed guardband (`GB_CTRL` 0, `GB_MAX` 3) under the automatic loop with fast-limit and activity changes. Every level must read 3, and the estimator and allocator are compared on every epoch |
 | `gb_step_saturation` | `GB_STEP` 31 with P14 at code 220 and P15 at 250, manual targets at P14 and P15, and levels 1, 2, 3 and 0. Codes saturate at 255, where several P-states share the code and the allocator targets decide the index. The run must request code 255 |
+## Voltage-guardband tests
+
+These tests are listed in `dv/tests/top/gb.tests` and run in both builds
+with the droop model as their post script, so every read of the guardband
+page, `IRQ_STATUS.GB_MAX_RAISE` and `o_irq` is compared with `gb_ref.py`,
+and every throttle change at the ports with the droop model. Each test also
+checks its own cases at the cycles of the Voltage-guardband adaptation
+section of the interface specification: a crossing of sample `t` counted in
+cycle `t + 2`, a flag visible from the cycle after it is set, the levels,
+counts, flags and period counter of a boundary `b` from a read set up in
+`b + 1`, and the counters and `GB_MAX_RAISE` from `b + 2`. Crossings are
+forced on the detector codes, one every other sample, with the filter off
+and no noise. The tests run the unit with `GB_STEP` at 0 and the DVFS sequencer disabled,
+except `gb_reset_values`, `gb_step_rule` and `gb_fixed_guardband`.
+
+| Test | Checks |
+|---|---|
+| `gb_raise_count` | Three, four and 300 crossings in one epoch with `GB_HIGH` 4: the count saturates at 255, the clusters at 4 and above rise by one and the one at 3 keeps its count. Raises up to `GB_MAX` 3, then a raise requested at it: the level holds, the count clears, `GB_RAISES` does not move, `IRQ_STATUS.GB_MAX_RAISE` reads 1 from `b + 2` and `o_irq` rises in `b + 2` and falls after the clear. `GB_HIGH` 0 raises every cluster below `GB_MAX` |
+| `gb_severe` | Severities 4 and 3 against `GB_SEVERE` 4, the flag from the cycle after the trip, a flag set by a tripped cycle after a shallow crossing, the raise of every flagged cluster to `GB_MAX`, `GB_SEVERE` written to 0 still flagging until the next boundary, a severe raise at `GB_MAX` setting `GB_MAX_RAISE`, and severity 7 with the rule off |
+| `gb_severe_deepening` | Codes 45, 43, 41, 37, 33 and 30, four samples each, under a trip code of 45 and depths 5 to 15 with `GB_SEVERE` 7: one crossing at severity 1, the flag from the first code 30 sample plus three cycles, `GB_MAX` at the next boundary. The same droop stopping at 33 leaves the flag clear and the level at 0 |
+| `gb_calm_lower` | 17 boundaries with a period of 2 and `GB_CALM` 2 from every level at 3: a calm cluster, one with `GB_LOW` crossings a period, one with a busy period and one raised inside a period, each lowered every second calm period down to 0, the lower rule at level 0 holding the level with no pulse, and the calm counts after every boundary |
+| `gb_limits` | `GB_MAX` 0 after reset, raises up to `GB_MAX` 2, `GB_MAX` lowered below a level, `GB_MIN` 2 above `GB_MAX` 1, `GB_MAX` raised under `GB_MIN`, a raise between the limits, both limits at 3 and at 0 with no pulse from any limit, and a fixed guardband of `GB_MAX` 2 with the adaptation off |
+| `gb_enable_off` | The enable cleared with its access phase in the cycle before a boundary (every level at `GB_MAX`, counts, flags, calm counts and period counter at 0, a crossing in the boundary cycle not counted, no pulse), nothing counted while off, `GB_MAX` still applied, the enable set in a boundary cycle (used from the next one, which loads the period and ends none), and the enable cleared in a boundary cycle |
+| `gb_reset_values` | Every setting and output at its reset value, four epochs of severity 7 crossings on every cluster that change no level, count or flag, DVFS moves that request only VF-table codes, and `GB_VLEVELS` at 0 |
+| `gb_settings_boundary` | Every unit setting written with its access phase in the cycle before a boundary, where it is used, and in a boundary cycle, where the old value is used and the new one from the next boundary: `GB_CTRL`, `GB_HIGH`, `GB_MAX`, `GB_PERIOD` at two period ends, `GB_MIN`, `GB_LOW` and `GB_CALM` at period ends, and `GB_SEVERE` for the trips after the boundary |
+| `gb_boundary_events` | A crossing counted in the boundary cycle (toward the next decision, also after a raise and after a period end) and in the cycle before (in this decision), a raise at a period end that starts the next period clean against one inside a period that is not calm, and a severe trip in the boundary cycle |
+| `gb_period_edges` | Period 1, where every boundary after the first ends a period, so a raise and a lowering alternate, and period 0, which loads 256 at a period end, counts down over 256 boundaries and lowers at its end |
+| `gb_step_rule` | `GB_STEP` refused in the start-up gap, taken with the sequencer disabled and idle, refused unprivileged, refused with the sequencer enabled, refused while the boot handshakes run after it is disabled (PLL lock of 400 cycles), taken once every port has been low for 300 cycles, and refused under `LOCK.DVFS` with the settings while the counters and `GB_EST_SCALE` stay writable |
+| `gb_reset_access` | A reset in mid-period with reads set up from cycle 0 (levels, count, period counter, counter, settings), crossings after it not counted before the first enabled boundary, a write and a read with their access phase in cycle 0 (`PSLVERR`, nothing changed), and one-cycle resets in the boundary cycle and in the pulse cycle of a raise at `GB_MAX`, which lose the decision, the counter and `GB_MAX_RAISE` |
+| `gb_counter_clear` | 40 boundaries of period 1 in which every cluster rises and falls in turn, with `GB_RAISES` and `GB_LOWERS` cleared in the boundary cycle and in the pulse cycle (both read 1) and one cycle after it (0), and the final counts of all 32 counters |
+| `gb_fixed_guardband` | `GB_STEP` 4 and `GB_MAX` 2 with the adaptation off, then manual targets at P-state 3 with the sequencer enabled: every cluster at level 2 from boundary 1, the last code each regulator acknowledges at the port equal to the table code of P-state 3 plus 8, and every domain at level 2 in `GB_VLEVELS` |
+| `gb_random` | Three segments of 20 epochs, the second and third after a reset placed in a boundary cycle, in the cycle after it or mid-epoch. Every epoch writes up to three random settings and one more with its access phase in the cycle before the boundary or in it, and drives up to six clusters with one to five crossings of random severity. `GB_LEVELS` is read in the first or second cycle after every boundary and a random view of the unit just after it, and counters, `IRQ_STATUS.GB_MAX_RAISE` and `IRQ_STATUS` reads come now and then, all compared by the droop model with `o_irq`. The test fails when fewer than 10 level reads differ from the read before or fewer than 20 show a level above 0. With seed 415 the rail build made 249 level changes, 79 raise, 54 lower and 16 max pulses |
+| `gb_page_map` | Every word from 0x1400 to 0x17FC read after reset, written with all ones and read again against the page of the specification and the header: settings read back their bits, counters clear, read-only words and every unmapped word answer `PSLVERR` (`GB_VLEVELS` words 1 to 3 unmapped in the rail build), and the table parts read their active copy until a commit and the boundary after it. Unprivileged writes, `IRQ_ENABLE.GB_MAX_RAISE`, `LOCK.EST` and `LOCK.ALLOC` |
 
 ## Droop model
 
@@ -691,6 +724,11 @@ cycles, without coverage) it took 300 CPU s, against 826 CPU s before these
 shortcuts in a run beside it on a shared machine, and printed the same lines.
 The bench took 614 CPU s for that run, about 57 percent of it in the clocked
 blocks of the design and the bench top and a quarter in the bench's classes.
+warning). It runs the guardband unit on the front end's crossings and
+trips and checks every read of the guardband page and
+`IRQ_STATUS.GB_MAX_RAISE` (see Epoch-loop reference model, Voltage
+guardband). Use it as a post script. It skips cycles in which nothing can
+change, so long runs replay quickly.
 
 `make formal` also proves the droop path from the detector codes to the core
 ports against a model written from the same sections of the specification,
