@@ -412,3 +412,69 @@ changed plan.
        and the run reports how many counted.
      - ``long_run``, whose post script counts only raising events and
        fails below 10,000 warnings. ``make formal``, ``warn_latency``
+
+Voltage-guardband adaptation
+----------------------------
+
+The voltage-guardband adaptation was planned as the second later feature.
+Its plan was reviewed in its first version, in which the guardband was any
+offset of 0 to 15 codes per cluster, by working concrete cases through it
+and recomputing its budgets. The five cases below changed the plan, and the
+specification follows the changed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - The allocator was priced at the largest guardband while the grant is
+       clamped at the fast limit. With long and fast limits both 250 W and
+       every cluster at guardband 0, allocations summing to 250 W draw about
+       213 W at full activity, and the long window settles 15 percent under
+       the limit with the integrator at its clamp.
+     - High
+     - Four levels. ``ALLOC_VSQ`` has one row per level, and each domain is
+       priced at the larger of its decided level and the level its voltage
+       domain had acknowledged in the grant cycle, in both builds, within the
+       allocator's latency and cell bounds.
+     - ``gb_closed_loop``, ``gb_fixed``, ``alloc:levels``,
+       ``alloc:levels_top``, ``alloc:levels_cheap``
+   * - G2
+     - One factor per guardband from one nominal voltage was off by 5 to 12
+       percent, charged a saturated code the full factor, and charged a late
+       raise to the whole epoch.
+     - High
+     - ``GB_EST_SCALE`` per level and row, applied to the weights of the
+       acknowledged (index, level) pair before and after the epoch's one
+       change and blended by its cycle.
+     - ``gb_estimator``, ``estimator:gb_change``, ``estimator:gb_max``,
+       ``estimator:gb_random``
+   * - G3
+     - A retry or a recovery keeps its move's code, so a latency target on
+       the first request after epoch cycle 646 fails at the first timeout.
+     - Medium
+     - The target is stated on new moves. Retries and recoveries keep their
+       code and are counted apart.
+     - ``gb_dvfs_faults``, ``dvfs:rail_levels``, ``dvfs:ivr_levels``,
+       ``dvfs:rail_level_reset_error``. The long run's level-latency count is
+       not yet built (``feature:guardband-closure``)
+   * - G4
+     - A detector model that follows the regulator voltage sees a P-state
+       move as a droop: cluster 5 moved from P7 to P3 trips with no droop.
+     - High
+     - The detector model adds its gain times the acknowledged code minus
+       the table code of the acknowledged index.
+     - ``gb_detector_traffic``
+   * - G5
+     - Severity read only at the crossing is the shallowest point of a
+       droop, so rare deep droops never set the severe flag and the level
+       steps down under them.
+     - Medium
+     - The severe flag is set in any tripped cycle at or above
+       ``GB_SEVERE``.
+     - ``gb_severe_deepening``, ``guardband:severe``, proof ``gb_level``

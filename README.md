@@ -10,7 +10,9 @@ every 1,024-cycle epoch the block estimates the chip's power from core event
 counts, averages it over three windows, runs a PI loop against three power
 limits, four rail-current limits and sixteen thermal limits, shares the
 granted budget out among the cores and moves their voltage and frequency in
-a safe order. It runs on one 400 MHz clock and is written in SystemVerilog.
+a safe order. A voltage guardband, adapted per cluster from its droop
+statistics, is added to every regulator request. It runs on one 400 MHz
+clock and is written in SystemVerilog.
 
 ```
   APB4 ---> lat_regs ------------------ settings to every unit --------------+
@@ -23,6 +25,7 @@ a safe order. It runs on one 400 MHz clock and is written in SystemVerilog.
   i_drp_code --> lat_droop_fe --> lat_droop_seq --> lat_thr_tree --> 64 core ports
                  (R1, R2)         (R3, 4 groups)    (S1, S2, S3)     throttle level,
   i_issue_rate -> lat_droop_warn ----^ (W1 to W3, a floor per group)
+  crossings ----> lat_guardband (levels per cluster, to lat_dvfs and lat_alloc)
   i_cur_sample -> lat_cur_therm --trip-^               ^             P-state, epoch
   i_therm_code ->       |                              | P-state commands
                         v                              |
@@ -43,6 +46,19 @@ mode after a VF table rewrite that the specification forbids, ends when the
 table is written back (`dvfs_boot_vf_rewrite` and `dvfs_boot_vf_restore`).
 Known issues lists every test that still fails and every weakness of the
 checks.
+
+Since release 1.1 the RTL has gained most of the voltage-guardband
+adaptation (`lat_guardband`, its register page at 0x1400, the levels in the
+DVFS sequencer, the estimator's guardband scale and the allocator's pricing
+at each domain's level, in both builds). It is not yet part of a release,
+and `BUILD_ID` still reads 1.1. With its registers at their reset values
+every level is 0 and the block behaves as release 1.1. What it still lacks
+before it can be released is listed in Known issues
+(`feature:guardband-closure`). The table below is the sign-off of release
+1.1. Its `make synth`, `make gls` and layout rows are of the RTL before the
+guardband, apart from the layouts of the Layout table that name it. The
+figures of the test, coverage, proof and mutant rows are those of release
+1.1, and the `.ci/run` of the present RTL is the test of record for it.
 
 The release was signed off with these commands on its RTL. The `make
 synth`, `make pnr` and `make gls` figures are those of the RTL of this
@@ -120,6 +136,17 @@ Only the allocator and the DVFS sequencer differ. Both build lists name
   an interrupt bit. The settings and counters are on their own register page
   at 0x1000, and the APB address is 14 bits, every address outside the map
   answering `PSLVERR`.
+- Voltage-guardband adaptation (`lat_guardband`), not yet released: per
+  cluster a crossing count, a severe flag set by any tripped cycle at or
+  above `GB_SEVERE`, a calm count and a level of 0 to 3, decided at every
+  epoch boundary (raise on a count at `GB_HIGH`, severe to `GB_MAX`, lower
+  after `GB_CALM` calm periods, limits and an enable that sets every level
+  to `GB_MAX`). The DVFS sequencer requests `min(255, vf[v].vcode + L *
+  GB_STEP)` and moves on a level change alone, the estimator scales each
+  weight by `GB_EST_SCALE` of the acknowledged index and level, and the
+  allocator prices each domain at the larger of its decided and acknowledged
+  level. The settings, levels, counts and counters are on the page at
+  0x1400, with interrupt bit 12.
 
 ## Running
 
@@ -317,11 +344,15 @@ and comments changed after their layout, which synthesis does not read.
 | `regs_direct` | rail | lat_regs_direct |  | 5,390 | 831 | 67.0 | 31.2 | 0.0 | 16.7 | 0 | 0 | clean, with the VF lock at its VF table, the write strobe at 45%, the write value at 50% and the error clears at 65%. Its worst path is the address to the read value (settling at 70%) |
 | `regs_limits` | both | lat_regs_limits |  | 6,767 | 990 | 61.0 | 42.6 | 0.0 | 17.5 | 0 | 0 | clean, laid out in each build with identical figures before it became a unit the same in both (write strobe and value settling at 75%, later than the present 45% and 50%) |
 | `regs_evt` | rail | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
+| `guardband` | both | lat_guardband |  | 4,095 | 470 | 60.5 | 218.8 | 0.0 | 16.4 | 0 | 0 | clean, on the present RTL |
+| `regs_gb` | rail | lat_regs_gb |  | 25,080 | 3,133 | 60.0 | 90.4 | 0.0 | 14.2 | 0 | 0 | clean, on the present RTL. Not yet laid out in the ivr build |
+| `est_leak` | rail | lat_est_leak |  | 19,028 | 1,951 | 60.4 | 231.4 | 0.0 | 19.6 | 0 | 0 | clean, on the present RTL (the estimator's leakage path, split off when the guardband scale took the ivr estimator past 40,000 cells). The estimator partition cut from it did not finish its run, and the ivr build is not yet laid out |
 | `regs_warn` | both | lat_regs_warn |  | 8,253 | 1,134 | 60.3 | 50.7 | 0.0 | 18.6 | 0 | 0 | clean on its second run, with its read value settling at 78%. The first run, with the read value at 70%, missed setup by 16.0 ps (TNS -27.1) on the address to the read value. Its worst path is still that one |
 | `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 20,280 | 2,531 | 38.2 | 20.2 | 0.0 | 17.6 | 0 | 0 | clean, laid out again after the promotion walk's staged last-beat flag, row and lane mask were given a reset |
 | `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 22,044 | 2,811 | 57.7 | 224.7 | 0.0 | 15.9 | 0 | 0 | clean, on the RTL before the running sum was given a reset, which the rail build never reads (one beat a pass) |
 | `alloc_ptab` | rail | lat_alloc_ptab | NMAX 4 | 4,899 | 736 | 47.1 | 123.4 | 0.0 | 16.0 | 0 | 0 | clean |
 | `alloc_rail_price` | rail | lat_alloc_rail_price |  | 36,977 | 4,374 | 55.9 | 214.3 | 0.0 | 16.5 | 0 | 0 | clean |
+| `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 24,608 | 2,818 | 56.2 | -48.0 | -1,292.2 | 15.2 | 0 | 0 | missed setup by 48.0 ps on its first run with the guardband levels (present RTL). The row below is of the RTL before the guardband |
 | `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 22,774 | 2,664 | 56.5 | 1.1 | 0.0 | 16.6 | 0 | 0 | clean, laid out again with the regulators' pending frequency code and boot fallback, with 1.1 ps of setup to spare |
 | `sync_vreg` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
