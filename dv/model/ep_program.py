@@ -787,22 +787,25 @@ def program_args(name, description, epochs=None):
     return args
 
 
-def main():
-    args = program_args("ep_program", __doc__)
+def run_programs(name, description, programs):
+    """Write the program of the test named on the command line, from one table of programs."""
+    args = program_args(name, description)
     if args is None:
         return 1
 
-    name = args.test
-    if name not in PROGRAMS:
-        print(f"ep_program: no program for test {name}")
+    if args.test not in programs:
+        print(f"{name}: no program for test {args.test}")
         return 1
     prog = Program(args.variant, args.seed)
-    prog.meta["test"] = name
-    PROGRAMS[name](prog)
+    prog.meta["test"] = args.test
+    programs[args.test](prog)
     prog.end()
     prog.save(args.case_dir)
     return 0
 
+
+def main():
+    return run_programs("ep_program", __doc__, PROGRAMS)
 
 if __name__ == "__main__":
     sys.exit(main())

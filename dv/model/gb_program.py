@@ -318,19 +318,7 @@ PROGRAMS = {
 
 
 def main():
-    args = ep_program.program_args("gb_program", __doc__)
-    if args is None:
-        return 1
-    if args.test not in PROGRAMS:
-        print(f"gb_program: no program for test {args.test}")
-        return 1
-    prog = ep_program.Program(args.variant, args.seed)
-    prog.meta["test"] = args.test
-    PROGRAMS[args.test](prog)
-    prog.end()
-    prog.save(args.case_dir)
-    return 0
-
+    return ep_program.run_programs("gb_program", __doc__, PROGRAMS)
 
 if __name__ == "__main__":
     sys.exit(main())

@@ -477,19 +477,7 @@ PROGRAMS = {
 
 
 def main():
-    args = ep.program_args("spec_ep_program", __doc__)
-    if args is None:
-        return 1
-    if args.test not in PROGRAMS:
-        print(f"spec_ep_program: no program for test {args.test}")
-        return 1
-    prog = ep.Program(args.variant, args.seed)
-    prog.meta["test"] = args.test
-    PROGRAMS[args.test](prog)
-    prog.end()
-    prog.save(args.case_dir)
-    return 0
-
+    return ep.run_programs("spec_ep_program", __doc__, PROGRAMS)
 
 if __name__ == "__main__":
     sys.exit(main())
