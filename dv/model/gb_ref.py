@@ -2,6 +2,8 @@
 
 from collections import namedtuple
 
+import warn_ref as wr
+
 NCLUSTER = 16
 EPOCH = 1024
 COUNT_MAX = 255
@@ -66,21 +68,10 @@ def page_words(variant):
 
 def header_mismatches(registers, variant):
     """Differences between the page of the specification and the register header."""
-    problems = []
-    for name, (base, count, access, bits, reset) in page_registers(variant).items():
-        entry = registers.get(name)
-        if entry is None:
-            problems.append(f"{name} is not in the header")
-            continue
-        seen = (entry["addr"], entry["count"], entry["access"], entry["bits"], entry["reset"])
-        wanted = (base, count, access, bits, [reset] * count)
-        if entry["count"] > 1 and entry["stride"] != 4 or seen != wanted:
-            problems.append(f"{name}: header {seen}, specification {wanted}")
-    return problems
+    return wr.header_mismatches(registers, page_registers(variant))
 
 
-def lane_mask(strb):
-    return sum(0xFF << (8 * lane) for lane in range(4) if strb >> lane & 1)
+lane_mask = wr.lane_mask
 
 
 def decode(values):

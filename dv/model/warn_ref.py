@@ -36,10 +36,10 @@ for _name, (_base, _count, _access, _bits, _reset) in REGISTERS.items():
         WORDS[_base + 4 * _index] = (_name, _index)
 
 
-def header_mismatches(registers):
-    """Differences between the warning page and the register header."""
+def header_mismatches(registers, page=None):
+    """Differences between a register page (the warning page unless given) and the register header."""
     problems = []
-    for name, (base, count, access, bits, reset) in REGISTERS.items():
+    for name, (base, count, access, bits, reset) in (REGISTERS if page is None else page).items():
         entry = registers.get(name)
         if entry is None:
             problems.append(f"{name} is not in the header")
