@@ -105,13 +105,7 @@ def pair_timeline(log, domain, table_at, step_at, targets, index_hint=None):
     code = Timeline(None)
     unresolved = []
     previous = 0
-    acks = log.vack[domain]
-    for cycle, value in zip(acks.cycles[1:], acks.values[1:]):
-        if value != 1:
-            continue
-        req, vcode = log.vreq[domain].at(cycle)
-        if req != 1 or log.vreq[domain].at(cycle + 2)[0] != 1:
-            continue
+    for cycle, vcode in log.completed_acks(domain):
         # the code holds while requested, so the entry in force began at the rise
         requests = log.vreq[domain]
         rise = requests.cycles[bisect.bisect_right(requests.cycles, cycle) - 1]

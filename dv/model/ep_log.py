@@ -219,6 +219,20 @@ class BenchLog:
                 counts[core][2 * beat + 1] = word >> 16
         return counts, absent, missing, oos
 
+    def completed_acks(self, domain):
+        """Cycle and code of every regulator handshake that an acknowledge completes.
+
+        An acknowledge that rises at the port in cycle p completes the
+        handshake when the request is high in p and still high in p + 2.
+        """
+        acks = self.vack[domain]
+        for cycle, value in zip(acks.cycles[1:], acks.values[1:]):
+            if value != 1:
+                continue
+            req, vcode = self.vreq[domain].at(cycle)
+            if req == 1 and self.vreq[domain].at(cycle + 2)[0] == 1:
+                yield cycle, vcode
+
     def voltage_timeline(self, domain, vf_at):
         """Acknowledged voltage index and code of a regulator, by cycle.
 
@@ -228,13 +242,7 @@ class BenchLog:
         """
         index = Timeline(0)
         code = Timeline(None)
-        acks = self.vack[domain]
-        for cycle, value in zip(acks.cycles[1:], acks.values[1:]):
-            if value != 1:
-                continue
-            req, vcode = self.vreq[domain].at(cycle)
-            if req != 1 or self.vreq[domain].at(cycle + 2)[0] != 1:
-                continue
+        for cycle, vcode in self.completed_acks(domain):
             table = vf_at(cycle)
             matches = [q for q in range(ref.NPSTATE) if table[q][0] == vcode]
             if not matches:
