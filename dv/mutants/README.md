@@ -88,7 +88,8 @@ M38 follows its statement through the registered read and refusal of the
 register block. The lock check moved to the setup phase, so M38 now makes
 its bitand-to-bitor change to `decode.lock & lock` in the setup-phase
 refusal. The other rows of the register files only moved to their new line
-numbers.
+numbers. M24 and M38 moved again, with their text unchanged, when the
+guardband page was decoded in `lat_regs.sv`.
 
 M83 resets the held shadow read of every table (`base_r` in
 `lat_regs_table`) to ones. The held read is the write base of the access
