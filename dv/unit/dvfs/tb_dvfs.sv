@@ -18,6 +18,14 @@ module tb_dvfs;
   localparam int FAULT_AFTER_WD = 4;
   localparam int FAULT_SKIP = 5;
 
+  // Regulator engine states
+  localparam int ENGINE_GAP = 0;
+  localparam int ENGINE_LOW = 1;
+  localparam int ENGINE_IDLE = 2;
+  localparam int ENGINE_RISE = 3;
+  localparam int ENGINE_FALL = 4;
+  localparam int ENGINE_ERROR = 5;
+
   // Clock, reset and timebase
   logic clk;
   logic rst_n;
@@ -143,6 +151,26 @@ module tb_dvfs;
   int ps_ptr;
   logic [NF-1:0] gnt_nxt;
   int clear_delay[NP];
+
+  // Regulator engine model and start prediction
+  int engine[NV];
+  int engine_count[NV];
+  bit engine_timed_out[NV];
+  bit engine_held[NV];
+  bit engine_started[NV];
+  longint start_tb[NV];
+  longint hold_end[NV];
+  bit starts[NV];
+  bit engine_lost[NV];
+
+  // Loop bound of the per-cycle regulator checks
+  // It is a variable so that Verilator does not unroll the 64 regulators of the ivr build into
+  // the clocked block.
+  int regulator_count = NV;
+  int predicted_starts;
+  int strobe_starts;
+  int saturated_acks;
+  int recovery_levels;
 
   // Run statistics
   int failures;
@@ -507,6 +535,14 @@ module tb_dvfs;
       move_code[d] = 0;
       rep_start_level[d] = 0;
       rep_prev_level[d] = 0;
+      engine[d] = ENGINE_GAP;
+      engine_count[d] = 0;
+      engine_timed_out[d] = 1'b0;
+      engine_held[d] = 1'b0;
+      engine_started[d] = 1'b0;
+      start_tb[d] = -1;
+      hold_end[d] = -1;
+      engine_lost[d] = 1'b0;
       vlb_b[d] = 0;
       v_known[d] = 1'b0;
       any_ack_v[d] = 1'b0;
@@ -618,36 +654,180 @@ module tb_dvfs;
     last_rise_tb[p] = tb;
   endtask
 
-  // Work out the index, level and code of a regulator start from the model
-  // The start is internal to the sequencer, so only its strobe is read from the core. It is taken
-  // before the ports of the same cycle update the model, as the design decides on its registers.
-  task automatic check_vstart(int d);
+  // Decide from the model whether regulator d starts a move in this cycle
+  // The decision reads the model before the ports of this cycle update it, as the design decides
+  // on its registers.
+  task automatic predict_start(int d, output bit start);
     int q;
     int level;
+    bit want;
+    bit fits;
     bit boot_fit;
+    bit strobe;
+    start = 1'b0;
+    if (engine_lost[d]) return;
+
+    // Choose the index and level by mode
     if (boot_b[d]) begin
       boot_fit = 1'b1;
+      want = 1'b1;
       for (int j = 0; j < F_PER_V; j++) begin
         if (fhb_b[d*F_PER_V+j] > int'(cfg.vf[cfg.boot_pstate].fcode)) boot_fit = 1'b0;
+        if (!f_booted[d*F_PER_V+j]) want = 1'b0;
       end
       q = boot_fit ? int'(cfg.boot_pstate) : 0;
       level = lt_b[d];
     end else if (fresh_b[d]) begin
       q = vlb_b[d];
       level = move_l[d];
+      want = 1'b1;
     end else begin
       q = vtarget_of(d);
       level = lt_b[d];
-      if (q == exp_idx[d] && level == vlevel_b[d]) begin
-        fail($sformatf("regulator %0d started with P%0d level %0d already acknowledged", d, q, level
-             ));
-      end
-      if (q == exp_idx[d]) level_starts++;
+      want = q != exp_idx[d] || level != vlevel_b[d];
     end
+
+    // Apply the fit, hold, enable and engine conditions
+    fits = 1'b1;
+    for (int j = 0; j < F_PER_V; j++) begin
+      if (fhb_b[d*F_PER_V+j] > int'(cfg.vf[q].fcode)) fits = 1'b0;
+    end
+    start = engine[d] == ENGINE_IDLE && cfg.enable && tb > hold_end[d] && want && fits;
+
+    // Read the start strobe where the acknowledge is high
+    // Such a start moves the engine to Low with the request held, so no port shows it until the
+    // acknowledge falls.
+    if (engine[d] == ENGINE_IDLE && ack_sync_all[d]) begin
+      strobe = u_dut.u_core.vstart[d];
+      if (strobe != start) begin
+        fail($sformatf(
+             "regulator %0d start strobe %0b with the acknowledge high, expected %0b (P%0d level %0d)",
+             d,
+             strobe,
+             start,
+             q,
+             level
+             ));
+        start = strobe;
+      end
+      if (start) strobe_starts++;
+    end
+    if (!start) return;
+
+    // Take the move
+    predicted_starts++;
+    if (fresh_b[d] && guard_code(q, level) != guard_code(q, lt_b[d])) recovery_levels++;
+    if (!boot_b[d] && !fresh_b[d] && q == exp_idx[d]) level_starts++;
     move_q[d] = q;
     move_l[d] = level;
     move_code[d] = guard_code(q, level);
     if (q < vlb_b[d]) vlb_b[d] = q;
+    start_tb[d] = tb;
+  endtask
+
+  // Compare the regulator request and error flag with the engine model
+  // The first difference is reported and the model of that regulator stops until the next reset,
+  // because it no longer knows the engine state.
+  task automatic check_engine(int d);
+    bit req;
+    bit err;
+    req = req_all[d];
+    err = err_all[d];
+    if (engine_lost[d]) return;
+    if (engine[d] == ENGINE_RISE && !req) begin
+      if (engine_started[d]) begin
+        fail($sformatf(
+             "regulator %0d did not start its move to P%0d level %0d in epoch cycle %0d",
+             d,
+             move_q[d],
+             move_l[d],
+             start_tb[d] % EPOCH_CYCLES
+             ));
+      end else begin
+        fail($sformatf("regulator %0d did not raise its retry", d));
+      end
+      engine_lost[d] = 1'b1;
+    end else if (engine[d] != ENGINE_RISE && req) begin
+      if (engine[d] == ENGINE_IDLE) begin
+        fail($sformatf(
+             "regulator %0d started in epoch cycle %0d, not expected (%s, P%0d level %0d, acknowledged P%0d level %0d, held to %0d, enable %0b)",
+             d,
+             (tb - 1) % EPOCH_CYCLES,
+             boot_b[d] ? "boot" : fresh_b[d] ? "fresh" : "normal",
+             vtarget_of(
+                 d
+             ),
+             lt_b[d],
+             exp_idx[d],
+             vlevel_b[d],
+             hold_end[d],
+             cfg.enable
+             ));
+      end else begin
+        fail($sformatf("regulator %0d request high in engine state %0d", d, engine[d]));
+      end
+      engine_lost[d] = 1'b1;
+    end else if (err != (engine[d] == ENGINE_ERROR)) begin
+      fail($sformatf("regulator %0d error flag %0b in engine state %0d", d, err, engine[d]));
+      engine_lost[d] = 1'b1;
+    end
+  endtask
+
+  // Step the engine model of regulator d over this cycle
+  task automatic step_engine(int d, bit start);
+    int spent;
+    int next;
+    bit ack;
+    bit timeout;
+    spent = engine_count[d] + 1;
+    next = engine[d];
+    ack = ack_sync_all[d];
+    timeout = 1'b0;
+    case (engine[d])
+      ENGINE_GAP: if (spent >= gap_len()) next = ENGINE_LOW;
+      ENGINE_LOW: begin
+        if (!ack) next = engine_held[d] ? ENGINE_RISE : ENGINE_IDLE;
+        else if (spent >= timeout_of(d)) timeout = 1'b1;
+      end
+      ENGINE_IDLE: begin
+        if (start) begin
+          engine_held[d] = 1'b1;
+          engine_started[d] = 1'b1;
+          next = ack ? ENGINE_LOW : ENGINE_RISE;
+        end
+      end
+      ENGINE_RISE: begin
+        if (ack) next = ENGINE_FALL;
+        else if (spent >= timeout_of(d)) timeout = 1'b1;
+      end
+      ENGINE_FALL: begin
+        if (!ack) next = ENGINE_IDLE;
+        else if (spent >= timeout_of(d)) timeout = 1'b1;
+      end
+      default: if (vreg_err_clr[d]) next = ENGINE_GAP;
+    endcase
+
+    // First timeout keeps the move for a retry, the second fails the domain
+    if (timeout) begin
+      next = engine_timed_out[d] ? ENGINE_ERROR : ENGINE_GAP;
+      engine_timed_out[d] = 1'b1;
+    end
+    if (next != ENGINE_LOW && next != ENGINE_RISE) engine_started[d] = 1'b0;
+    if (next == ENGINE_IDLE || next == ENGINE_ERROR || engine[d] == ENGINE_ERROR) begin
+      engine_held[d] = 1'b0;
+    end
+    if (next == ENGINE_IDLE || engine[d] == ENGINE_ERROR) engine_timed_out[d] = 1'b0;
+    engine_count[d] = (next == engine[d]) ? spent : 0;
+    engine[d] = next;
+  endtask
+
+  // Widen the PLL high bounds by the requests that rose in this cycle
+  // The bound widens at the start, one cycle before the rise, so the regulator decisions of this
+  // cycle already see it.
+  task automatic widen_pll_bounds();
+    for (int f = 0; f < NF; f++) begin
+      if (req_all[NV+f] && !req_q[NV+f]) fhb_b[f] = max_val(fhb_b[f], code_all[NV+f]);
+    end
   endtask
 
   // Check one port in one cycle
@@ -699,6 +879,8 @@ module tb_dvfs;
         v_known[p] = 1'b1;
         any_ack_v[p] = 1'b1;
         acked_vcode[p] = code_all[p];
+        hold_end[p] = ((tb + 1) / EPOCH_CYCLES + 1) * EPOCH_CYCLES - 1;
+        if (int'(cfg.vf[move_q[p]].vcode) + move_l[p] * int'(gb_step) > 255) saturated_acks++;
       end else begin
         int f;
         f = p - NV;
@@ -904,11 +1086,16 @@ module tb_dvfs;
       check_unexpected();
       check_plant();
       expect_next();
-      for (int d = 0; d < NV; d++) begin
-        if (u_dut.u_core.vstart[d]) check_vstart(d);
+      widen_pll_bounds();
+      for (int d = 0; d < regulator_count; d++) begin
+        check_engine(d);
+        predict_start(d, starts[d]);
       end
       for (int p = 0; p < NP; p++) begin
         check_port(p);
+      end
+      for (int d = 0; d < regulator_count; d++) begin
+        step_engine(d, starts[d]);
       end
 
       // Take the targets and levels loaded in this cycle, used from the next
@@ -1021,7 +1208,23 @@ module tb_dvfs;
     for (int d = 0; d < NV; d++) begin
       if ($urandom % 3 == 0) level_b[d] = rand_range(0, GB_LEVELS - 1);
     end
+    void'(levels_apart_from_errors());
   endtask
+
+  // Give every regulator in error a level target apart from its failed move
+  // The recovery repeats the failed move's level, so it then requests another code than the
+  // level target would give.
+  function automatic bit levels_apart_from_errors();
+    bit changed;
+    changed = 1'b0;
+    for (int d = 0; d < NV; d++) begin
+      if (vreg_err[d] && level_b[d] == move_l[d]) begin
+        level_b[d] = (move_l[d] + rand_range(1, GB_LEVELS - 1)) % GB_LEVELS;
+        changed = 1'b1;
+      end
+    end
+    return changed;
+  endfunction
 
   // Random run with faults, clears, enables and a reset under traffic
   task automatic run_random(int epochs);
@@ -1030,10 +1233,12 @@ module tb_dvfs;
     for (int e = 0; e < epochs; e++) begin
       wait_epoch_cycle(rand_range(100, 690));
 
-      // Inject a fault on a random port
+      // Inject a fault on a random port, half of them on a regulator when levels move
+      // A regulator error is what brings the recovery at the failed move's level.
       if ($urandom % 3 == 0) begin
         int p;
         p = rand_range(0, NP - 1);
+        if (levels_on && $urandom % 2 == 0) p = rand_range(0, NV - 1);
         dev_fault[p] = rand_range(FAULT_LATE, FAULT_AFTER_WD);
       end
 
@@ -1041,6 +1246,7 @@ module tb_dvfs;
       for (int p = 0; p < NP; p++) begin
         if (dev_fault[p] != FAULT_NONE && $urandom % 3 == 0) heal(p);
       end
+      if (levels_on && levels_apart_from_errors()) load_targets();
       clear_errors(1'b0);
 
       // Disable for a while
@@ -1090,14 +1296,16 @@ module tb_dvfs;
       if (levels_on) random_levels();
       load_targets();
       if (e % 8 == 0) begin
-        $display("[%0d] epoch %0d: %0d rises, %0d acknowledges, %0d errors, %0d unexpected", cyc,
-                 e, total_rises, total_acks, total_errors, total_unexpected);
+        $display(
+            "[%0d] epoch %0d: %0d rises, %0d acknowledges, %0d errors, %0d unexpected, %0d starts",
+            cyc, e, total_rises, total_acks, total_errors, total_unexpected, predicted_starts);
       end
     end
 
     // Heal everything and settle
     for (int p = 0; p < NP; p++) heal(p);
     wait_cycles(300);
+    if (levels_on && levels_apart_from_errors()) load_targets();
     clear_errors(1'b1);
     wait_cycles(2 * gap_len() + 2000);
     clear_errors(1'b1);
@@ -1638,6 +1846,10 @@ module tb_dvfs;
     gb_level = '0;
     gb_step = gb_step_t'(step);
     level_starts = 0;
+    predicted_starts = 0;
+    strobe_starts = 0;
+    saturated_acks = 0;
+    recovery_levels = 0;
     for (int d = 0; d < NV; d++) level_b[d] = 0;
     ps_ptr = 0;
     last_enable = 0;
@@ -1705,13 +1917,25 @@ module tb_dvfs;
     end
 
     if (total_acks == 0) fail("no handshake completed");
+
+    // Require the level cases of a random run
+    if (test == "random" && levels_on) begin
+      $display(
+          "%0d acknowledged moves saturated at 255, %0d recoveries at a level apart from the target",
+          saturated_acks, recovery_levels);
+      if (saturated_acks == 0) fail("no acknowledged move saturated at 255");
+      if (recovery_levels == 0)
+        fail("no recovery whose level gave another code than the target level");
+    end
     lat_unit_pkg::finish_test(failures, $sformatf(
-                              "%0d rises, %0d acknowledges, %0d errors, %0d unexpected, %0d P-state commands, %0d level-only moves",
+                              "%0d rises, %0d acknowledges, %0d errors, %0d unexpected, %0d P-state commands, %0d starts (%0d by strobe), %0d level-only moves",
                               total_rises,
                               total_acks,
                               total_errors,
                               total_unexpected,
                               total_ps,
+                              predicted_starts,
+                              strobe_starts,
                               level_starts
                               ));
   end

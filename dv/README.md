@@ -851,6 +851,8 @@ The tests of the other unit benches are these.
 | `dvfs:rail_random`, `rail_random_s41`, `ivr_random` | 40 or 30 epochs of random targets with faults, heals and clears, disabled stretches, spurious acknowledges and a reset with acknowledges held through it |
 | `dvfs:rail_random_boot2`, `ivr_random_boot2` | Boot P-state 2 with the devices anywhere at or above it and no reset during the run |
 | `dvfs:rail_faults`, `ivr_faults` | Directed faults on regulator 0 and its first PLL: two timeouts, acknowledges after withdrawals, stuck high, a PLL lock timeout, a spurious acknowledge, one voltage change per epoch and a reset mid-handshake |
+| `dvfs:rail_levels`, `ivr_levels` | Directed level cases on regulator 0 with `GB_STEP` 5 or 7: a level-only raise and lowering started in epoch cycle 646, a level and P-state change in one move, a level change during a move, in a retry and in error with the recovery after the clear, a raise and a lowering saturated at 255 with `GB_STEP` 31, and level-only moves with `GB_STEP` 0 |
+| `dvfs:rail_random_levels`, `ivr_random_levels` | The random run with a level target per regulator loaded with the targets, `GB_STEP` 25 or 31, half of the faults on regulators, and a level target apart from the failed move's level for every regulator in error |
 | `dvfs:rail_level_reset_error`, `ivr_level_reset_error` | Regulator 0 holds its acknowledge high from reset, so it fails in Low with no move started. A level target of 2 is loaded while it is in error with `GB_STEP` 5 or 7, and after the clear the recovery must request the low bound at level 0 (`vf[0].vcode`), be acknowledged at level 0 and then move to the loaded target and level |
 | `dvfs_fdom:command_and_retry`, `boot_low`, `boot_fits` | A P-state command with its retry, and boot P-state 8 with the ceiling at the P0 and at the P8 frequency |
 | `estimator:random`, `random_seed2`, `vchange`, `max`, `reset` | Random tables, counts and voltage reports, a voltage change in every domain, every input at its maximum, and a reset in epoch 2 |
@@ -991,6 +993,26 @@ register again, whole and in byte lane 0, before each boundary, and checks
 that every write is refused and that each group applies the values written
 before the lock. Because only a reset clears the lock and it also resets
 the shadows, a write refused by the lock alone cannot be seen in a shadow.
+
+The `dvfs` bench drives the sequencer of the build with regulator and PLL
+models that follow the device rules of the specification, and loads targets
+and level targets through `i_target_valid`. For every regulator its model
+keeps the handshake engine's state and cycle count, the mode, the low bound,
+the hold after an acknowledge and the level target. In every cycle the bench
+decides from the model whether a move starts and with which index and level,
+before the ports of that cycle update the model. A move started with the
+acknowledge low must raise the request in the next cycle with its guardband
+code. A request that rises from Idle with no move due, or a request, error
+flag or retry that differs from the engine model, fails the test in the cycle
+it shows. A start made with the acknowledge high moves the engine to Low with
+the request held, and no port shows it until the acknowledge falls, so only
+in that case does the bench compare its decision with `vstart` of
+`lat_dvfs_core`. The random tests with levels fail unless an acknowledged
+move saturated at 255 and a recovery repeated a level whose code differs from
+that of the level target. With a copy of `lat_dvfs_vdom` whose move ignores
+the level target, `rail_random_levels` fails at cycle 4,107, in the fifth of
+its 40 random epochs, where regulator 3 does not start a level-only move in
+epoch cycle 0.
 
 The `dvfs_fdom` bench drives one frequency domain with a PLL model and
 grants of its own timing, which the sequencer bench and the top level do
