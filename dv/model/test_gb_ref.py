@@ -4,15 +4,13 @@
 import sys
 
 import gb_ref as gr
+import selftest
 
-CHECKS = []
+SUITE = selftest.Suite("guardband")
+check = SUITE.check
+run_checks = SUITE.run
 ZERO = [0] * gr.NCLUSTER
 ON = gr.RESET_CONFIG._replace(enable=1, max_level=3)
-
-
-def check(func):
-    CHECKS.append(func)
-    return func
 
 
 def one(k, value=1):
@@ -466,10 +464,6 @@ def table_commit_with_the_epoch_group():
 
 def droop_model_log(replace=None):
     """Run the droop model on a hand-worked bench log, with one line replaced, and give its exit code and output."""
-    import subprocess
-    import tempfile
-    from pathlib import Path
-
     zeros = "0" * 64
     lines = [
         "RST 1 0", "RST 10 1",
@@ -489,13 +483,7 @@ def droop_model_log(replace=None):
         "WR 3095 040 00001000 f 1 0", "IRQ 3096 0",
         "END 3200",
     ]
-    if replace:
-        lines = [replace[1] if line == replace[0] else line for line in lines]
-    with tempfile.TemporaryDirectory() as folder:
-        Path(folder, "bench.log").write_text("\n".join(lines) + "\n")
-        done = subprocess.run([sys.executable, str(Path(__file__).with_name("droop_model.py")), "--variant", "rail",
-                               "--case-dir", folder], capture_output=True, text=True)
-    return done.returncode, done.stdout + done.stderr
+    return selftest.replay_log("droop_model.py", lines, replace)
 
 
 @check
@@ -514,29 +502,5 @@ def droop_model_guardband_log():
         assert code == 1 and message in text, (old, text)
 
 
-def run_checks(skip=(), verbose=True):
-    """Run every self-test not named in skip, and give the number run and the failures."""
-    failures = []
-    ran = 0
-    for func in CHECKS:
-        if func.__name__ in skip:
-            continue
-        ran += 1
-        try:
-            func()
-            if verbose:
-                print(f"guardband self-test {func.__name__}: pass", flush=True)
-        except AssertionError as err:
-            failures.append(f"guardband self-test {func.__name__}: FAIL {err}")
-            print(failures[-1], flush=True)
-    return ran, failures
-
-
-def main():
-    ran, failures = run_checks()
-    print(f"guardband self-tests: {ran - len(failures)} passed, {len(failures)} failed")
-    return 1 if failures else 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(SUITE.main())

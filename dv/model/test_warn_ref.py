@@ -3,16 +3,14 @@
 
 import sys
 
+import selftest
 import warn_ref as wr
 
-CHECKS = []
+SUITE = selftest.Suite("warning")
+check = SUITE.check
+run_checks = SUITE.run
 QUIET = [0] * wr.NCLUSTER
 LEVELS = [0] * wr.NGROUP
-
-
-def check(func):
-    CHECKS.append(func)
-    return func
 
 
 def settings(**fields):
@@ -389,10 +387,6 @@ def quiet_state():
 
 def droop_model_log(replace=None):
     """Run the droop model on a hand-worked bench log, with one line replaced, and give its exit code and output."""
-    import subprocess
-    import tempfile
-    from pathlib import Path
-
     zeros = "0" * 64
     lines = [
         "RST 1 0", "RST 10 1",
@@ -420,13 +414,7 @@ def droop_model_log(replace=None):
         "WR 46 1104 00000000 f 0 1", "RD 48 1000 00000000 0 0",
         "END 60",
     ]
-    if replace:
-        lines = [replace[1] if line == replace[0] else line for line in lines]
-    with tempfile.TemporaryDirectory() as folder:
-        Path(folder, "bench.log").write_text("\n".join(lines) + "\n")
-        done = subprocess.run([sys.executable, str(Path(__file__).with_name("droop_model.py")), "--variant", "rail",
-                               "--case-dir", folder], capture_output=True, text=True)
-    return done.returncode, done.stdout + done.stderr
+    return selftest.replay_log("droop_model.py", lines, replace)
 
 
 @check
@@ -449,29 +437,5 @@ def droop_model_warning_log():
         assert code == 1 and message in text, (old, text)
 
 
-def run_checks(skip=(), verbose=True):
-    """Run every self-test not named in skip, and give the number run and the failures."""
-    failures = []
-    ran = 0
-    for func in CHECKS:
-        if func.__name__ in skip:
-            continue
-        ran += 1
-        try:
-            func()
-            if verbose:
-                print(f"warning self-test {func.__name__}: pass", flush=True)
-        except AssertionError as err:
-            failures.append(f"warning self-test {func.__name__}: FAIL {err}")
-            print(failures[-1], flush=True)
-    return ran, failures
-
-
-def main():
-    ran, failures = run_checks()
-    print(f"warning self-tests: {ran - len(failures)} passed, {len(failures)} failed")
-    return 1 if failures else 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(SUITE.main())
