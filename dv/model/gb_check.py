@@ -8,11 +8,13 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
+import droop_model  # noqa: E402
 import dvfs_check  # noqa: E402
 import dvfs_gb_ref as gbd  # noqa: E402
 import dvfs_ref as dv  # noqa: E402
 import ep_check  # noqa: E402
 import ep_log  # noqa: E402
+import gb_ref as gr  # noqa: E402
 import lat_ref as ref  # noqa: E402
 import post  # noqa: E402
 
@@ -20,6 +22,151 @@ EPOCH = ref.EPOCH_CYCLES
 DRP_CROSS_BIT = 9
 # A level read is compared only where the model's level holds this many cycles around it
 READ_MARGIN = 3
+
+
+# Lines of the log that the guardband replay reads
+REPLAY_KINDS = ("RST", "DRP", "WR", "RD", "EVR", "IRQ", "VREG", "PLL", "END")
+LEVELS_WORD = gr.page_registers("rail")["GB_LEVELS"][0]
+
+
+def replay_events(lines):
+    """(tick, kind, fields) of the lines the replay reads, the last tick and the unparsed lines.
+
+    RD fields are the address, data, protection and PSLVERR as integers, the
+    others stay text, as droop_model.py reads them.
+    """
+    events = []
+    unparsed = []
+    end_tick = None
+    for number, raw in enumerate(lines, 1):
+        fields = raw.split()
+        if not fields or fields[0] not in REPLAY_KINDS:
+            continue
+        try:
+            tick = int(fields[1])
+            if fields[0] == "END":
+                end_tick = tick
+            elif fields[0] == "RD":
+                events.append((tick, "RD", (int(fields[2], 16), int(fields[3], 16),
+                                            int(fields[4]), int(fields[5]))))
+            elif fields[0] == "DRP":
+                codes = [tuple(int(x) for x in item.split(":")) for item in fields[2:]]
+                events.append((tick, "DRP", codes))
+            else:
+                events.append((tick, fields[0], fields[2:]))
+        except (ValueError, IndexError):
+            unparsed.append(f"line {number}: {raw.strip()}")
+    events.sort(key=lambda event: event[0])
+    return events, end_tick, unparsed
+
+
+class LevelReplay:
+    """The guardband unit of gb_ref.py on the crossings and trips of the droop model's front end.
+
+    The front end steps on the detector codes of the DRP lines with the
+    droop settings written, and the page model takes every write and read,
+    so every GB_LEVELS read is compared with the unit's levels in its setup
+    cycle, as droop_model.py does in the other guardband tests.
+    """
+
+    def __init__(self, variant, registers, macros):
+        self.page = gr.PageModel(variant, registers)
+        self.settings = droop_model.Settings(registers, macros)
+        self.front = droop_model.DroopPath()
+        self.failures = []
+        self.boundaries = set()
+        self.read_back = set()
+        self.level_reads = 0
+
+    def run(self, lines):
+        events, end_tick, unparsed = replay_events(lines)
+        for text in unparsed[:ep_check.SHOW_LIMIT]:
+            self.failures.append(f"replay cannot parse {text}")
+        if end_tick is None:
+            self.failures.append("the log has no END line, the replay has no last cycle")
+            return
+        by_tick = {}
+        for tick, kind, fields in events:
+            if kind == "RD":
+                by_tick.setdefault(tick - 1, []).append(("READ", fields))
+            elif kind in ("RST", "DRP", "WR"):
+                by_tick.setdefault(tick, []).append((kind, fields))
+        self.step_all(by_tick, end_tick - 1)
+        self.failures += self.page.finish(events, end_tick - 1)
+
+    def step_all(self, by_tick, last_tick):
+        codes = [48] * ref.NCLUSTER
+        pending = []
+        pipe = [None, None]
+        in_reset = True
+        release = 0
+        ticks = sorted(by_tick)
+        tick = ticks[0] if ticks else last_tick + 1
+        while tick <= last_tick:
+            for write in pending:
+                self.settings.write(*write)
+            pending = []
+            reset_now = None
+            setup_in_reset = in_reset
+            reads = []
+            for kind, fields in by_tick.get(tick, []):
+                if kind == "RST":
+                    reset_now = int(fields[0])
+                elif kind == "DRP":
+                    for k, code in fields:
+                        codes[k] = code
+                elif kind == "WR":
+                    addr, data, strb = int(fields[0], 16), int(fields[1], 16), int(fields[2], 16)
+                    prot, err = int(fields[3]), int(fields[4])
+                    if err == 0:
+                        pending.append((addr, data, strb))
+                    self.page.write(tick, tick - release, addr & ~3, data, strb, prot, err,
+                                    setup_in_reset)
+                else:
+                    reads.append(fields)
+
+            # Reset or release
+            if reset_now is not None:
+                in_reset = reset_now == 0
+                if not in_reset:
+                    release = tick
+                self.front.reset()
+                self.page.reset()
+                self.settings.reset()
+                pending = []
+                pipe = [None, None]
+
+            # Reads see the unit as it stands in their setup cycle
+            cycle = tick - release
+            self.page.begin_cycle(cycle)
+            for addr, data, prot, err in reads:
+                word = addr & ~3
+                if not self.page.owns(word):
+                    continue
+                self.page.read(tick, word, data, prot, err, in_reset)
+                if word == LEVELS_WORD and not in_reset:
+                    self.level_reads += 1
+                    self.read_back.add((release, cycle // EPOCH))
+            if in_reset:
+                tick += 1
+                continue
+
+            # The unit counts the front end's outputs of two cycles ago
+            front = pipe[0] or (ref.NCLUSTER * [0], ref.NCLUSTER * [0], ref.NCLUSTER * [0])
+            self.page.step(tick, cycle, *front[:3])
+            if cycle % EPOCH == 0 and cycle > 0:
+                self.boundaries.add((release, cycle // EPOCH))
+            pipe = [pipe[1], self.front.front_end(codes, self.settings, cycle)]
+            tick += 1
+
+    def check_coverage(self):
+        """Every boundary from epoch 1 to the last of the run must have its levels read back."""
+        missing = [epoch for _, epoch in sorted(self.boundaries - self.read_back)]
+        if missing:
+            self.failures.append(f"GB_LEVELS was not read after the boundaries of epochs "
+                                 f"{missing[:10]}, so their levels are not checked")
+        if self.level_reads == 0:
+            self.failures.append("no GB_LEVELS read was compared with the replay")
 
 
 def decided_levels(log, variant):
@@ -249,6 +396,21 @@ class GbDvfsChecker(dvfs_check.DvfsChecker):
             self.fail("no GB_VLEVELS read could be compared")
 
 
+def check_replay(chain, hdr, variant, lines):
+    """Compare the cluster levels of every boundary with the guardband unit's replay."""
+    replay = LevelReplay(variant, hdr.regs, hdr.macros)
+    replay.run(lines)
+    replay.check_coverage()
+    print(f"gb_check: replay {replay.page.summary()}", flush=True)
+    print(f"gb_check: cluster levels of {len(replay.boundaries & replay.read_back)} of "
+          f"{len(replay.boundaries)} boundaries compared with the replay in {replay.level_reads} "
+          f"GB_LEVELS reads",
+          flush=True)
+    for text in replay.failures:
+        chain.fail(text)
+    return replay
+
+
 def bench_lines(case):
     with open(case / "bench.log", errors="replace") as handle:
         return handle.readlines()
@@ -299,6 +461,7 @@ def main():
     dvfs_check.check_chain(chain, log)
     chain.check_pairs()
     print(f"gb_check: levels read at {len(chain.decided)} boundaries", flush=True)
+    check_replay(chain, hdr, args.variant, bench_lines(case))
     if checks.get("fixed"):
         chain.check_fixed_levels()
     if checks.get("distinct_levels"):

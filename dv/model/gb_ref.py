@@ -120,6 +120,15 @@ def boundary_cluster(level, count, calm, severe, raised, period_end, cfg):
     return new_level, count, calm, severe, raised, raise_evt, lower_evt, max_evt
 
 
+def level_detail(name, data, want):
+    """The clusters whose level differs in a GB_LEVELS read, as text to add to its mismatch."""
+    if name != "GB_LEVELS":
+        return ""
+    wrong = [f"cluster {k} at {data >> 2 * k & 3} against {want >> 2 * k & 3}" for k in range(NCLUSTER)
+             if (data ^ want) >> 2 * k & 3]
+    return " (" + ", ".join(wrong) + ")"
+
+
 class GuardbandUnit:
     """Cycle model of lat_guardband and the raise and lower counters of the register block."""
 
@@ -284,10 +293,12 @@ class PageModel:
                       "writes refused": 0, "counter clears": 0, "step writes decided by ports": 0,
                       "step writes left to the sequencer": 0, "acknowledged-level reads": 0,
                       "acknowledged-level reads not predicted": 0, "irq reads compared": 0,
-                      "irq cycles compared": 0, "irq sets": 0, "boundaries read back": 0}
+                      "irq cycles compared": 0, "irq sets": 0, "boundaries read back": 0,
+                      "level changes not read back": 0}
         self.step_writes = []
         self.irq_sets = set()
         self.levels_read = set()
+        self.changed = []
         self.reset()
 
     def reset(self):
@@ -417,7 +428,7 @@ class PageModel:
             self.fail(f"tick {tick}: read of {label} answered PSLVERR")
         elif data != want:
             self.fail(f"tick {tick}: {label} set up in tick {tick} (cycle {self.cycle}) reads 0x{data:08x}, "
-                      f"expected 0x{want:08x}")
+                      f"expected 0x{want:08x}{level_detail(name, data, want)}")
 
     def begin_cycle(self, cycle):
         """Apply the writes that completed in the previous cycle."""
@@ -432,7 +443,10 @@ class PageModel:
         boundary = cycle % EPOCH == 0
         if boundary:
             self.last_boundary = tick
+            before = list(self.unit.level)
         irq_set = self.unit.step(boundary, decode(self.values), cross, tripped, severity, self.clears)
+        if boundary and self.unit.level != before:
+            self.changed.append(tick)
         if irq_set:
             self.irq_sets.add(tick)
             self.stats["irq sets"] += 1
@@ -456,6 +470,7 @@ class PageModel:
     def finish(self, events, last_tick):
         """Checks that need the whole log: GB_STEP refusals, IRQ_STATUS.GB_MAX_RAISE and o_irq."""
         self.stats["boundaries read back"] = len(self.levels_read)
+        self.stats["level changes not read back"] = sum(tick not in self.levels_read for tick in self.changed)
         if self.step_writes:
             self.check_step_writes(events)
         self.check_irq(events, last_tick)
@@ -564,7 +579,8 @@ class PageModel:
                 f"{totals['raise pulses']} raise, {totals['lower pulses']} lower and {totals['max pulses']} max "
                 f"pulses, {totals['severe sets']} severe flags set; page {stats['reads compared']} reads compared "
                 f"({stats['level reads']} of GB_LEVELS, levels of {stats['boundaries read back']} boundaries read "
-                f"back), {stats['reads refused']} reads and {stats['writes refused']} writes refused, "
+                f"back, {stats['level changes not read back']} boundaries that changed a level not read back), "
+                f"{stats['reads refused']} reads and {stats['writes refused']} writes refused, "
                 f"{stats['writes served']} writes served, {stats['counter clears']} counter clears, GB_STEP writes "
                 f"{stats['step writes decided by ports']} decided from the ports and "
                 f"{stats['step writes left to the sequencer']} left to the sequencer, "

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Self-tests of the voltage-guardband model on hand-worked cases."""
 
+import functools
 import sys
 
 import gb_ref as gr
@@ -500,6 +501,58 @@ def droop_model_guardband_log():
                               ("IRQ 3084 1", "IRQ 3085 1", "o_irq 0 with only GB_MAX_RAISE enabled")):
         code, text = droop_model_log((old, new))
         assert code == 1 and message in text, (old, text)
+
+
+@functools.cache
+def rail_header():
+    import regs_header
+
+    return regs_header.load("rail")
+
+
+def level_replay(replace=None, drop=None):
+    """Run the epoch-loop level replay on a hand-worked log, with one line replaced or dropped."""
+    # Import gb_check here because the droop model, which it imports, imports this file
+    import gb_check
+
+    lines = [
+        "RST 1 0", "RST 10 1",
+        "DRP 10 " + " ".join(f"{k}:48" for k in range(16)),
+        # enable, GB_HIGH 2, GB_MAX 3 and GB_SEVERE 4, taken at boundary 1 (tick 1034), which counts nothing
+        "WR 12 1400 00000001 f 1 0", "WR 14 1408 00000002 f 1 0", "WR 16 141c 00000003 f 1 0",
+        "WR 18 1414 00000004 f 1 0", "DRP 20 5:30", "DRP 24 5:48", "RD 1040 142c 00000000 1 0",
+        # two crossings of cluster 3 under trip code 32, re-armed at 48
+        "DRP 1100 3:30", "DRP 1104 3:48", "DRP 1200 3:31", "DRP 1204 3:48",
+        # one crossing of cluster 9 at depth 12, severity 4
+        "DRP 1300 9:20", "DRP 1304 9:48",
+        # boundary 2 (tick 2058) raises cluster 3 by one and cluster 9 to GB_MAX, boundary 3 keeps both
+        "RD 2070 142c 000c0040 1 0", "RD 3094 142c 000c0040 1 0",
+        "END 3120",
+    ]
+    if replace:
+        lines = [replace[1] if line == replace[0] else line for line in lines]
+    lines = [line for line in lines if line != drop]
+    header = rail_header()
+    replay = gb_check.LevelReplay("rail", header.regs, header.macros)
+    replay.run(lines)
+    replay.check_coverage()
+    return replay.failures, sorted(epoch for _, epoch in replay.read_back)
+
+
+@check
+def epoch_loop_level_replay():
+    failures, epochs = level_replay()
+    assert failures == [] and epochs == [1, 2, 3], failures
+    # a level changed, a boundary left unread, a droop too shallow to be severe, and a level read from a
+    # crossing before the first enabled boundary
+    failures, _ = level_replay(replace=("RD 3094 142c 000c0040 1 0", "RD 3094 142c 00080040 1 0"))
+    assert len(failures) == 1 and "cluster 9 at 2 against 3" in failures[0], failures
+    failures, _ = level_replay(drop="RD 3094 142c 000c0040 1 0")
+    assert len(failures) == 1 and "epochs [3]" in failures[0], failures
+    failures, _ = level_replay(replace=("DRP 1300 9:20", "DRP 1300 9:30"))
+    assert len(failures) == 2 and "cluster 9 at 3 against 0" in failures[0], failures
+    failures, _ = level_replay(replace=("RD 1040 142c 00000000 1 0", "RD 1040 142c 00000400 1 0"))
+    assert len(failures) == 1 and "cluster 5 at 1 against 0" in failures[0], failures
 
 
 if __name__ == "__main__":

@@ -18,7 +18,7 @@ endclass
 class test_gb_loop extends test_dvfs_traffic;
   lat_margin_watch watch;
 
-  // Log the detector codes, so that the droop model can replay the front end
+  // Log the detector codes for the guardband replay of the post script
   virtual function void configure();
     super.configure();
     env.log_codes = 1;

@@ -636,8 +636,21 @@ pairs share a code.
 The levels decided at a boundary are read from `GB_LEVELS` in epoch cycle
 12, and the domain levels are taken from them (the largest of a rail's
 clusters, or a core's own cluster). As in the other epoch-loop tests, the
-models of the later units are fed these results of the guardband unit. The
-level targets of the sequencer are the levels of boundary n from epoch
+models of the later units are fed these results of the guardband unit.
+
+The post script checks those levels against a replay of the guardband
+unit. It steps the front end of the droop model on the `DRP` lines with the
+droop settings written, and the unit of `gb_ref.py` on its crossings,
+tripped flags and severities with the guardband settings written, from every
+reset release, as the droop model does in the other guardband tests. Every
+`GB_LEVELS` read is compared with the unit's levels in its setup cycle, and a
+mismatch names each cluster whose level differs. The test fails when the
+levels of any boundary from epoch 1 to the last of the run are not read back
+before the next boundary. The other reads of the guardband page, the
+`GB_STEP` refusals and `IRQ_STATUS.GB_MAX_RAISE` are compared as in the
+droop model.
+
+The level targets of the sequencer are the levels of boundary n from epoch
 cycle 646 of epoch n. The post script replays every regulator request
 through the handshake engine and checks that every new move carries the
 level target in force in its start cycle, that the recovery after an error
@@ -652,17 +665,18 @@ cluster must read the `GB_MAX` in force in the boundary cycle. The
 where no level changes within 3 cycles of the setup phase. The sequencer
 checks of `dvfs_traffic` run as well, with a normal-mode start that keeps
 its index allowed when the level differs. The class logs the detector
-codes for a reader of the log.
+codes for the replay.
 
 | Test | Checks |
 |---|---|
-| `gb_closed_loop` | The activity step of `ep_closed_loop` with the adaptation on (period 2, high 2, calm 1, `GB_MAX` 3) and the detector margin at gain 0.25. Clusters 0 to 3 droop three times an epoch throughout and clusters 4 to 7 in bursts of six epochs, so at least one boundary must hold three different cluster levels. The long window must settle within 2% of the limit inside 40 epochs and the fast window stay at most 5% over |
+| `gb_closed_loop` | The activity step of `ep_closed_loop` with the adaptation on (period 2, high 2, calm 1, `GB_MAX` 3) and the detector margin at gain 0.25. Clusters 0 to 3 droop three times an epoch throughout and clusters 4 to 7 in bursts of six epochs, so at least one boundary must hold three different cluster levels. The long window must settle within 2% of the limit inside 40 epochs and the fast window stay at most 5% over. With seed 421 both builds made 168 level changes at 74 enabled boundaries, 36 of which held three different levels |
 | `gb_estimator` | Levels moved by `GB_MAX` with the adaptation off at every boundary, some with no P-state change, and fast-limit and activity changes. The estimator is compared on every epoch, and the run must have voltage reports whose level alone changed inside the counted epoch and reports whose index and level changed |
 | `gb_dvfs_faults` | Pinned budgets and a new level at every boundary. Regulator 0 answers its move of epoch 5 past the timeout and is repaired during the first attempt, with a request gap of 500, so the retry rises after the next level target is loaded. Its move of epoch 9 is never answered, the retry times out too, and after the repair and the clear of epoch 11 the recovery must carry the level of the failed move. Epochs 13 and 16 repeat both cases, the second on the last regulator. The run must have a retry and a recovery whose level differs from the target in force, counted apart from the new moves |
 | `gb_detector_traffic` | 40 epochs of pinned budgets swinging between low and high, activity changes and levels 1 to 3, with the detector margin at gain 0.25 and no droop. No throttle may rise at the core ports, `IRQ_STATUS.DRP_CROSS` and `DRP_EVENT_COUNT` must read 0 at the end, and the margin term must have risen above 0 |
 | `gb_level_only` | Fixed manual targets and levels moved between 0 and 3 at eight boundaries. The run must have raises and lowerings of the level at the held index, each started at the cycle the start rules give |
 | `gb_fixed` | A fixed guardband (`GB_CTRL` 0, `GB_MAX` 3) under the automatic loop with fast-limit and activity changes. Every level must read 3, and the estimator and allocator are compared on every epoch |
 | `gb_step_saturation` | `GB_STEP` 31 with P14 at code 220 and P15 at 250, manual targets at P14 and P15, and levels 1, 2, 3 and 0. Codes saturate at 255, where several P-states share the code and the allocator targets decide the index. The run must request code 255 |
+
 ## Voltage-guardband tests
 
 These tests are listed in `dv/tests/top/gb.tests` and run in both builds

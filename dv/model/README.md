@@ -22,7 +22,8 @@ results with it on every epoch.
 | `warn_ref.py` | Early droop warning: cluster rates, averages, flags, blanking, statistics and counters, the sequencer's channel update with the warning floor, and the warning page with its refusals |
 | `test_warn_ref.py` | Self-tests of `warn_ref.py` on hand-worked cases, and a hand-worked bench log that `droop_model.py` must pass and on which it must report each of six altered lines |
 | `gb_ref.py` | Voltage guardband: the unit's counts, severe flags, boundary decision, period counter, limits and pulses, the raise and lower counters, and the guardband page with its refusals, table commits and `IRQ_STATUS.GB_MAX_RAISE` |
-| `test_gb_ref.py` | Self-tests of `gb_ref.py` on hand-worked cases of the rules and one-cycle outcomes of the voltage-guardband adaptation, two page replays that must pass and must each report one altered read, and a hand-worked bench log that `droop_model.py` must pass and on which it must report each of five altered lines |
+| `test_gb_ref.py` | Self-tests of `gb_ref.py` on hand-worked cases of the rules and one-cycle outcomes of the voltage-guardband adaptation, two page replays that must pass and must each report one altered read, a hand-worked bench log that `droop_model.py` must pass and on which it must report each of five altered lines, and a hand-worked log that the level replay of `gb_check.py` must pass and on which it must report a changed level, an unread boundary, a shallower droop and a level raised by a crossing before the first enabled boundary |
+| `selftest.py` | The runner of the self-tests of `test_warn_ref.py` and `test_gb_ref.py`, and the replay of a hand-worked bench log through a post script |
 | `dvfs_ref.py` | Sequencer rules of the DVFS tests: the handshake engine, the safe bounds and the domain modes, with every code resolved to its P-state |
 | `post.py` | Arguments and closing verdict of the post scripts, and the stretches of a bench log with the direct registers and error clears that the DVFS checks replay |
 | `dvfs_program.py`, `dvfs_check.py` | Pre and post scripts of `dvfs_traffic`, and the pre script of `dvfs_devices` |
@@ -35,7 +36,7 @@ results with it on every epoch.
 | `table_check.py` | Post script of `table_random`, which replays the register writes, commits, locks and resets of the log through its own map of the estimator and allocator tables, written from the register tables of the specification and compared with the software header, and checks every read and `PSLVERR` |
 | `build_id.py` | Pre script of `build_id`, packs the `BUILD_ID` fields from the model's domain counts |
 | `dvfs_gb_ref.py` | Guardband rules of the sequencer: the code of an (index, level) pair, the level targets loaded in epoch cycle 646, the level of every move and the acknowledged pairs replayed from the regulator ports |
-| `gb_program.py`, `gb_check.py` | Pre and post scripts of the `gb_` epoch-loop tests (see the verification guide) |
+| `gb_program.py`, `gb_check.py` | Pre and post scripts of the `gb_` epoch-loop tests, the post script with a replay of the guardband unit from the detector codes (see the verification guide) |
 
 The estimator scales each weight row at the (index, level) pair of the
 report, as `w * GB_EST_SCALE[L][q] >> 10` with level 0 at exactly 1.0,
@@ -303,7 +304,7 @@ page's words are unmapped and the warning model checks them.
 
 | Summary line | Contents |
 |---|---|
-| `guardband: ...` | Boundaries, enabled boundaries, period ends, level changes, pulses and severe flags set, page reads compared (those of `GB_LEVELS`, and the number of boundaries whose levels were read back), refusals, served writes, counter clears, `GB_STEP` writes judged and left to the sequencer, `GB_VLEVELS` reads not predicted, `GB_MAX_RAISE` sets, `IRQ_STATUS` reads compared and the cycles over which `o_irq` was compared |
+| `guardband: ...` | Boundaries, enabled boundaries, period ends, level changes, pulses and severe flags set, page reads compared (those of `GB_LEVELS`, the number of boundaries whose levels were read back, and the number of boundaries that changed a level and were not read back before the next boundary or a reset), refusals, served writes, counter clears, `GB_STEP` writes judged and left to the sequencer, `GB_VLEVELS` reads not predicted, `GB_MAX_RAISE` sets, `IRQ_STATUS` reads compared and the cycles over which `o_irq` was compared |
 
 A skip never passes a boundary, a pulse or a write that the unit has not
 taken yet.
