@@ -1,18 +1,17 @@
 #!/usr/bin/env python3
 """Self-tests of the voltage-guardband model on hand-worked cases."""
 
+import functools
 import sys
 
 import gb_ref as gr
+import selftest
 
-CHECKS = []
+SUITE = selftest.Suite("guardband")
+check = SUITE.check
+run_checks = SUITE.run
 ZERO = [0] * gr.NCLUSTER
 ON = gr.RESET_CONFIG._replace(enable=1, max_level=3)
-
-
-def check(func):
-    CHECKS.append(func)
-    return func
 
 
 def one(k, value=1):
@@ -466,10 +465,6 @@ def table_commit_with_the_epoch_group():
 
 def droop_model_log(replace=None):
     """Run the droop model on a hand-worked bench log, with one line replaced, and give its exit code and output."""
-    import subprocess
-    import tempfile
-    from pathlib import Path
-
     zeros = "0" * 64
     lines = [
         "RST 1 0", "RST 10 1",
@@ -489,13 +484,7 @@ def droop_model_log(replace=None):
         "WR 3095 040 00001000 f 1 0", "IRQ 3096 0",
         "END 3200",
     ]
-    if replace:
-        lines = [replace[1] if line == replace[0] else line for line in lines]
-    with tempfile.TemporaryDirectory() as folder:
-        Path(folder, "bench.log").write_text("\n".join(lines) + "\n")
-        done = subprocess.run([sys.executable, str(Path(__file__).with_name("droop_model.py")), "--variant", "rail",
-                               "--case-dir", folder], capture_output=True, text=True)
-    return done.returncode, done.stdout + done.stderr
+    return selftest.replay_log("droop_model.py", lines, replace)
 
 
 @check
@@ -514,29 +503,57 @@ def droop_model_guardband_log():
         assert code == 1 and message in text, (old, text)
 
 
-def run_checks(skip=(), verbose=True):
-    """Run every self-test not named in skip, and give the number run and the failures."""
-    failures = []
-    ran = 0
-    for func in CHECKS:
-        if func.__name__ in skip:
-            continue
-        ran += 1
-        try:
-            func()
-            if verbose:
-                print(f"guardband self-test {func.__name__}: pass", flush=True)
-        except AssertionError as err:
-            failures.append(f"guardband self-test {func.__name__}: FAIL {err}")
-            print(failures[-1], flush=True)
-    return ran, failures
+@functools.cache
+def rail_header():
+    import regs_header
+
+    return regs_header.load("rail")
 
 
-def main():
-    ran, failures = run_checks()
-    print(f"guardband self-tests: {ran - len(failures)} passed, {len(failures)} failed")
-    return 1 if failures else 0
+def level_replay(replace=None, drop=None):
+    """Run the epoch-loop level replay on a hand-worked log, with one line replaced or dropped."""
+    # Import gb_check here because the droop model, which it imports, imports this file
+    import gb_check
+
+    lines = [
+        "RST 1 0", "RST 10 1",
+        "DRP 10 " + " ".join(f"{k}:48" for k in range(16)),
+        # enable, GB_HIGH 2, GB_MAX 3 and GB_SEVERE 4, taken at boundary 1 (tick 1034), which counts nothing
+        "WR 12 1400 00000001 f 1 0", "WR 14 1408 00000002 f 1 0", "WR 16 141c 00000003 f 1 0",
+        "WR 18 1414 00000004 f 1 0", "DRP 20 5:30", "DRP 24 5:48", "RD 1040 142c 00000000 1 0",
+        # two crossings of cluster 3 under trip code 32, re-armed at 48
+        "DRP 1100 3:30", "DRP 1104 3:48", "DRP 1200 3:31", "DRP 1204 3:48",
+        # one crossing of cluster 9 at depth 12, severity 4
+        "DRP 1300 9:20", "DRP 1304 9:48",
+        # boundary 2 (tick 2058) raises cluster 3 by one and cluster 9 to GB_MAX, boundary 3 keeps both
+        "RD 2070 142c 000c0040 1 0", "RD 3094 142c 000c0040 1 0",
+        "END 3120",
+    ]
+    if replace:
+        lines = [replace[1] if line == replace[0] else line for line in lines]
+    lines = [line for line in lines if line != drop]
+    header = rail_header()
+    replay = gb_check.LevelReplay("rail", header.regs, header.macros)
+    replay.run(lines)
+    replay.check_coverage()
+    return replay.failures, sorted(epoch for _, epoch in replay.read_back)
+
+
+@check
+def epoch_loop_level_replay():
+    failures, epochs = level_replay()
+    assert failures == [] and epochs == [1, 2, 3], failures
+    # a level changed, a boundary left unread, a droop too shallow to be severe, and a level read from a
+    # crossing before the first enabled boundary
+    failures, _ = level_replay(replace=("RD 3094 142c 000c0040 1 0", "RD 3094 142c 00080040 1 0"))
+    assert len(failures) == 1 and "cluster 9 at 2 against 3" in failures[0], failures
+    failures, _ = level_replay(drop="RD 3094 142c 000c0040 1 0")
+    assert len(failures) == 1 and "epochs [3]" in failures[0], failures
+    failures, _ = level_replay(replace=("DRP 1300 9:20", "DRP 1300 9:30"))
+    assert len(failures) == 2 and "cluster 9 at 3 against 0" in failures[0], failures
+    failures, _ = level_replay(replace=("RD 1040 142c 00000000 1 0", "RD 1040 142c 00000400 1 0"))
+    assert len(failures) == 1 and "cluster 5 at 1 against 0" in failures[0], failures
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(SUITE.main())
