@@ -1,4 +1,4 @@
-// Long run of seeded droops and warnings with window boundary checks
+// Long run of seeded droops, warnings and guardband moves with window boundary checks
 class test_long_run extends test_drp_base;
 
   // Step one cluster at a time from low to high activity while its groups sit quiet at level 0
@@ -107,6 +107,19 @@ class test_long_run extends test_drp_base;
   warn_step_hook stepper;
   int warn_blank;
   int warn_rewrites;
+  bit gb_fixed;
+  int gb_changes = 1000;
+  lat_rng gb_pick;
+  lat_rng target_pick;
+  lat_rng fault_pick;
+  lat_margin_watch watch;
+  longint unsigned level_reads;
+  longint unsigned level_sum;
+  int gb_rewrites;
+  int target_rewrites;
+  int retries_planned;
+  int errors_planned;
+  int faults_unused;
 
   virtual function void configure();
     droop_t droop;
@@ -116,16 +129,26 @@ class test_long_run extends test_drp_base;
     void'($value$plusargs("CYCLES=%d", cycles));
     void'($value$plusargs("EVENTS=%d", events));
     void'($value$plusargs("WARNINGS=%d", warnings));
+    void'($value$plusargs("GB_FIXED=%d", gb_fixed));
+    void'($value$plusargs("GB_CHANGES=%d", gb_changes));
     pick = new(env.seed ^ 64'h10);
     drain_pick = new(env.seed ^ 64'h20);
     warn_pick = new(env.seed ^ 64'h30);
     stepper = new(env.seed ^ 64'h40);
+    gb_pick = new(env.seed ^ 64'h50);
+    target_pick = new(env.seed ^ 64'h60);
+    fault_pick = new(env.seed ^ 64'h70);
     stepper.start(env);
     env.hooks.push_back(stepper);
     env.max_ticks = cycles + 100000;
     env.detector.noise_amp = 0;
     env.adc.enable = 0;
     env.therm_enable = 0;
+
+    // Let the guardband raise the detector codes through the acknowledged voltage
+    env.detector.volt_gain = 0.25;
+    watch = new();
+    env.hooks.push_back(watch);
 
     // Spread the droops evenly with random jitter, some package-wide
     spacing = (cycles - 20000) / longint'(events);
@@ -294,9 +317,134 @@ class test_long_run extends test_drp_base;
     end
   endtask
 
-  // Settings writes and DVFS targets in the background
-  task traffic();
+  // Random manual target for every cluster, around a common P-state
+  task write_targets();
+    int centre;
+    centre = target_pick.range(0, 15);
+    for (int k = 0; k < NA; k++) begin
+      int target;
+      target = centre + target_pick.range(-3, 3);
+      if (target < 0) target = 0;
+      if (target > 15) target = 15;
+      write("ALLOC_MANUAL_TARGET", 32'(target), k);
+    end
+  endtask
+
+  // Move the manual targets now and then through a commit of the epoch group
+  task maybe_retarget();
+    logic [31:0] pending;
+    if (commit_pending || !target_pick.chance(300)) return;
+    read("LIM_PENDING", pending);
+    if (pending[2:0] != 0) return;
+    write_targets();
+    write("LIM_COMMIT", 1);
+    target_rewrites++;
+  endtask
+
+  // Guardband settings, GB_STEP after the start-up gap, manual targets and the sequencer on
+  task gb_setup();
+    logic [31:0] status;
+    do begin
+      env.wait_cycles(16);
+      read("DVFS_STATUS", status);
+    end while (status[0]);
+    write("GB_STEP", 5);
+    write("GB_PERIOD", 2);
+    write("GB_HIGH", 1);
+    write("GB_LOW", 0);
+    write("GB_CALM", 1);
+    write("GB_SEVERE", 5);
+    write("GB_MIN", 0);
+    write("GB_MAX", 3);
+    write("GB_CTRL", gb_fixed ? 0 : 1);
+    write_targets();
+    write("ALLOC_MANUAL", 1);
+    write("LIM_COMMIT", 1);
     write("DVFS_CTRL", 1);
+  endtask
+
+  // Read the cluster levels once every epoch for the checks of the post script
+  task level_traffic();
+    logic [31:0] value;
+    forever begin
+      env.wait_epoch_cycle(8);
+      read("GB_LEVELS", value);
+      level_reads++;
+      for (int k = 0; k < NCLUSTER; k++) level_sum += longint'((value >> (2 * k)) & 3);
+    end
+  endtask
+
+  // Rewrite one guardband setting now and then
+  task gb_traffic();
+    int value;
+    forever begin
+      env.wait_cycles(gb_pick.range(20000, 60000));
+      gb_rewrites++;
+      value = gb_pick.range(0, 5);
+      case (value)
+        0: write("GB_HIGH", 32'(gb_pick.range(1, 3)));
+        1: write("GB_PERIOD", 32'(gb_pick.range(1, 4)));
+        2: write("GB_CALM", 32'(gb_pick.range(1, 3)));
+        3: write("GB_SEVERE", 32'(gb_pick.chance(200) ? 0 : gb_pick.range(4, 7)));
+        4: write("GB_MIN", 32'(gb_pick.chance(800) ? 0 : 1));
+        default: begin
+          // A fixed guardband stays at 3
+          value = gb_pick.range(2, 3);
+          if (!gb_fixed) write("GB_MAX", 32'(value));
+        end
+      endcase
+    end
+  endtask
+
+  // Wait for a regulator request to reach a level, with a bound
+  task wait_vreq(int domain, bit level, int limit, output bit reached);
+    int waited;
+    waited = 0;
+    while (env.vif.vreg_req[domain] !== level && waited < limit) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    reached = env.vif.vreg_req[domain] === level;
+  endtask
+
+  // Leave a move unanswered, then repair the regulator for its retry or after its error
+  task fault_traffic();
+    int domain;
+    bit to_error;
+    bit reached;
+    int episode;
+    episode = 0;
+    forever begin
+      env.wait_cycles(fault_pick.range(100000, 250000));
+      domain   = fault_pick.range(0, NV - 1);
+      to_error = episode % 2 == 1;
+      episode++;
+      wait_vreq(domain, 0, 10000, reached);
+      env.vreg.fault[domain] = FAULT_MISSING;
+      wait_vreq(domain, 1, 200000, reached);
+      if (reached) wait_vreq(domain, 0, 10000, reached);
+      if (reached && to_error) begin
+        wait_vreq(domain, 1, 10000, reached);
+        if (reached) wait_vreq(domain, 0, 10000, reached);
+      end
+      env.vreg.fault[domain] = FAULT_NONE;
+      if (!reached) begin
+        faults_unused++;
+        note($sformatf("regulator %0d fault left without the timeouts it was set for", domain));
+        continue;
+      end
+      if (!to_error) begin
+        retries_planned++;
+        continue;
+      end
+      env.wait_cycles(fault_pick.range(500, 5000));
+      write("DVFS_VREG_ERR_LO", 32'(1) << domain);
+      errors_planned++;
+    end
+  endtask
+
+  // Droop settings writes in the background
+  task traffic();
     forever begin
       env.wait_cycles(pick.range(20000, 60000));
       case (pick.range(
@@ -320,11 +468,22 @@ class test_long_run extends test_drp_base;
     short_next = 1024 * longint'(short_len);
     long_next  = 1024 * longint'(long_len);
     write("DRP_RELEASE_DWELL", 6);
+    fork
+      level_traffic();
+    join_none
     warn_setup();
+    gb_setup();
     note($sformatf("%0d droops and at least %0d warnings over %0d cycles", events, warnings, cycles));
+    note($sformatf(
+         "guardband %s with at least %0d level changes, retries and recoveries",
+         gb_fixed ? "fixed" : "adaptive",
+         gb_fixed ? 0 : gb_changes
+         ));
     fork
       traffic();
       warn_traffic();
+      gb_traffic();
+      fault_traffic();
     join_none
     next_report = 1000000;
     while (env.cycle < cycles) begin
@@ -354,6 +513,7 @@ class test_long_run extends test_drp_base;
       if (commit_pending && short_pending_len == 0 && long_pending_len == 0) commit_pending = 0;
       if (drain_pick.chance(500)) drain_log();
       if (env.cycle + 3000 < short_next && env.cycle + 3000 < long_next) maybe_commit();
+      maybe_retarget();
 
       if (env.cycle >= next_report) begin
         note($sformatf(
@@ -366,6 +526,16 @@ class test_long_run extends test_drp_base;
              boundaries_checked,
              env.safety.checks,
              entries_drained
+             ));
+        note($sformatf(
+             "cycle %0d: %0d level reads, mean level %0.3f, %0d target and %0d guardband rewrites, %0d retries and %0d errors set up",
+             env.cycle,
+             level_reads,
+             level_reads == 0 ? 0.0 : real'(level_sum) / real'(16 * level_reads),
+             target_rewrites,
+             gb_rewrites,
+             retries_planned,
+             errors_planned
              ));
         next_report += 1000000;
       end
@@ -386,7 +556,26 @@ class test_long_run extends test_drp_base;
          stepper.raises_seen,
          warn_rewrites
          ));
+    note($sformatf(
+         "done: %0d level reads, %0d target and %0d guardband rewrites, %0d retries and %0d errors set up, %0d faults unused",
+         level_reads,
+         target_rewrites,
+         gb_rewrites,
+         retries_planned,
+         errors_planned,
+         faults_unused
+         ));
+    note($sformatf(
+         "detector margin: %0d acknowledges, %0d ambiguous, %0d unresolved, lowest code %0d, largest term %0d",
+         env.margin_acks,
+         env.margin_ambiguous,
+         env.margin_unresolved,
+         watch.lowest,
+         watch.largest_term
+         ));
     if (env.detector.events_started < longint'(events)) error("not every planned droop ran");
+    if (!gb_fixed && (retries_planned == 0 || errors_planned == 0))
+      error("the run set up no regulator retry or no error");
   endtask
 
 endclass
