@@ -22,7 +22,7 @@ COUNTS = re.compile(
     r"warning trips: (\d+) raised the level in force, (\d+) raised none; "
     r"droop crossings: (\d+) raised the level in force, (\d+) raised none; "
     r"(\d+) warning raises checked at (\d+) cycles and (\d+) droop raises at (\d+)")
-GB_REQUIRED = re.compile(r"MARK \d+ guardband (adaptive|fixed) with at least (\d+) level changes")
+GB_REQUIRED = re.compile(r"MARK \d+ guardband +(adaptive|fixed) with at least (\d+) level changes")
 GB_SUMMARY = re.compile(r"guardband: \d+ boundaries .*?, (\d+) level changes, (\d+) raise, (\d+) lower "
                         r"and (\d+) max pulses.*?levels of (\d+) boundaries read back")
 MARGIN = re.compile(r"MARK \d+ detector margin: (\d+) acknowledges, (\d+) ambiguous, (\d+) unresolved, "
