@@ -489,7 +489,7 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `dvfs_err_clear` | Regulators 1 and 2 never acknowledge, so each fails at its second timeout in Rise, and regulator 0 holds its acknowledge, so after a clear it fails at its second timeout in Low. The domain of regulator 3 and the last PLL are committed to P-state 2. The last PLL locks its boot request and then never acknowledges, so its raise fails in Rise. Regulator 3 and its first PLL keep their acknowledge up for 150 cycles after each request falls, inside the abort time, so they fail at their second timeout in Fall with the P2 codes, and that PLL then holds its acknowledge and fails in Low. In 27 rounds a clear of the failing engine has its access phase one cycle before the second timeout or in it, where it has no effect and the flag rises, or in the first error cycle, where the flag is high for one cycle and still sets `DVFS_ERR`, for regulators and PLLs in Rise, Fall and Low. A zero and a one in a lane without strobe are written in the first error cycle, `DVFS_ERR` is cleared in its set cycle (it stays set) and in the cycle after (it clears while the flag stays high), and one engine is cleared in the cycle in which another fails. Each result is read in the next cycle. `dvfs_clear_check.py` replays every handshake through the engines of `dvfs_ref.py` and compares every error-word and `IRQ_STATUS` read with them, and `o_irq` in every cycle. It fails when a clear case is missing in a phase, or when no clear in a timeout cycle meets a regulator and a PLL whose last request is above P-state 0 |
 | `dvfs_phase_writes` | `DVFS_VREG_TIMEOUT`, `DVFS_PLL_TIMEOUT` and `DVFS_REQ_GAP` written inside a phase, in four stretches from reset: the Rise and the Gaps of a regulator that never acknowledges, the Fall of a PLL that drops its acknowledge 150 cycles late, the Low of a PLL that holds its acknowledge through reset, and the reset gap. A value is raised, lowered above the cycles already spent, lowered to or below them, raised in force in the last cycle of the old value, or written with its access phase in that last cycle. `+BELOW` names the phases (`rise`, `gap`, `fall`, `low` and `reset`) that take the writes below the cycles already spent, and in the others such a write is placed at half its value instead. `dvfs_phase_check.py` replays every engine of `dvfs_ref.py`, which ends each phase in the first cycle whose count reaches the value in force in that cycle, compares every request rise and fall with it, and checks that every boot request of a PLL and every first request after a clear rises in the first Idle cycle. It fails unless each case is placed and its phase end is seen at a port |
 | `dvfs_phase_writes_rise_below` | The same with `rise` added to `+BELOW`, so the regulator timeout is also lowered below the cycles already spent in Rise and the request must fall at the end of the first cycle of the new value |
-| `long_run` | 10,000 seeded droops in 10^7 cycles with traffic, every window boundary on its computed cycle, the event log drained at random boundaries and the PLL ports logged (rail only, 611 s under coverage in the latest eight-core `.ci/run` before the warnings were added, and 1,292 s with them, 642 s of simulation and 650 s of droop model, on a machine shared with other runs). Warnings are enabled with a random level of 1 to 7, scope and rise codes. A cluster steps from its own low activity to full activity for 100 to 600 cycles, one step every 200 to 1,000 cycles, when every group in the warning scope has been at level 0 at the ports for longer than the blanking count. The warning settings are rewritten at random every 20,000 to 60,000 cycles, and warnings are switched off for 100 to 2,000 cycles now and then. `long_run_check.py` runs the droop model and fails when fewer warning trips (`+WARNINGS`, 10,000) or droop crossings (`+EVENTS`) raised the level in force than planned, or when fewer such raises were timed at the ports. With seed 31, 16,293 steps gave 21,357 warning trips that raised the level in force and 8 that raised none, and 15,354 of the 27,807 droop crossings raised it |
+| `long_run` | 10,000 seeded droops in 10^7 cycles with traffic, every window boundary on its computed cycle, the event log drained at random boundaries and the PLL ports logged (rail only, 611 s under coverage in the latest eight-core `.ci/run` before the warnings were added, and 1,292 s with them, 642 s of simulation and 650 s of droop model, on a machine shared with other runs). Warnings are enabled with a random level of 1 to 7, scope and rise codes. A cluster steps from its own low activity to full activity for 100 to 600 cycles, one step every 200 to 1,000 cycles, when every group in the warning scope has been at level 0 at the ports for longer than the blanking count. The warning settings are rewritten at random every 20,000 to 60,000 cycles, and warnings are switched off for 100 to 2,000 cycles now and then. `long_run_check.py` runs the droop model and fails when fewer warning trips (`+WARNINGS`, 10,000) or droop crossings (`+EVENTS`) raised the level in force than planned, or when fewer such raises were timed at the ports. With seed 31, 16,293 steps gave 21,357 warning trips that raised the level in force and 8 that raised none, and 15,354 of the 27,807 droop crossings raised it, in the run before the guardband was added. The run also moves the guardband levels and checks every regulator move, as described under Guardband in the long run |
 | `warn_step_workload` | The same seeded step workload twice, with a reset between: every cluster alternates between its own low activity (100 to 600 permille) and full activity for 150,000 cycles, under the current-following droop at gain 36 and no detector noise. Warnings are off in the first half and on with their reset settings in the second. Each half drains the event log every 200 cycles and counts its crossings as the entries read plus the drop count. With warnings off, `WARN_COUNT`, `WARN_HIT` and `IRQ_STATUS.WARN_TRIP` must stay 0 and `DRP_UNWARNED` must equal the crossings of each cluster. With warnings on, the half must see a trip and `IRQ_STATUS.WARN_TRIP`, and no cluster may have more hits than trips or more unwarned and hit crossings than crossings. Either half fails when it saw no crossing. The test prints `step workload: crossings warnings off N, warnings on M`. `+GAIN=` sets another gain. With seed 141 both builds counted 454 crossings with warnings off and 382 with them on, from the same 2,990 activity changes in each half and 497 trips in the second |
 | `evt_log_single` | One crossing at a time on every cluster, a pop in the third cycle after the crossing and an empty read in the second |
 | `evt_log_burst_ringing` | All 16 clusters crossing in one cycle and re-tripping two and four cycles later, with no pop, a pop in the third cycle and a drain as the burst arrives |
@@ -518,6 +518,70 @@ the ports checked by the droop model. Every test runs the handshake checks,
 and every test except `table_random` and `table_random_s72`, whose random
 tables are not safe for the plant, and `ep_vf_falling`, whose table is not
 monotonic as the monitor assumes, runs the DVFS safety monitor.
+
+### Guardband in the long run
+
+`long_run` also runs the voltage-guardband adaptation for the whole run,
+with `GB_STEP` 5, a period of 2 epochs, `GB_HIGH` 1, `GB_LOW` 0, `GB_CALM`
+1, `GB_SEVERE` 5 and `GB_MAX` 3, and the detector margin at gain 0.25, so a
+raised level lifts the detector codes of its rail. One guardband setting
+(`GB_HIGH`, `GB_PERIOD`, `GB_CALM`, `GB_SEVERE`, `GB_MIN` or `GB_MAX`) is
+rewritten every 20,000 to 60,000 cycles. The sequencer runs on manual
+targets spread by up to 3 around a random P-state, committed again at
+about 30 percent of the visited window boundaries. Every 100,000 to
+250,000 cycles one regulator leaves a move unanswered. The regulator is
+repaired after the first timeout, so that the retry is acknowledged, and
+every other time only after the second, when its error is cleared 500 to
+5,000 cycles later and a recovery follows. `GB_LEVELS` is read in epoch cycle 8 of
+every epoch, and the droop model compares every read with its replay of
+the unit.
+
+`long_run_check.py` then replays every regulator port of the log with the
+following rules, written from the DVFS sequencer section of the interface
+specification:
+
+| Request | Rule |
+|---|---|
+| New move | Code `min(255, vf[q].vcode + L * GB_STEP)`, with `q` the largest manual target of the rail's clusters and `L` the largest level of its clusters, both as loaded in epoch cycle 646 before the start |
+| Retry after a first timeout | The code of the move it repeats |
+| Recovery after an error clear | The voltage low bound at the level of the failed move, and only after a clear |
+| Start in epoch cycle 646 | A regulator that is idle, not held after an acknowledge in that epoch, not in error and that wants a move to an index at or above its own raises its request in cycle 647 |
+
+A lowering of the index waits for the PLLs on the regulator, so its start
+cycle is not checked. The post script fails when the levels of any
+boundary were not read, when the droop model counted fewer than 1,000
+raises and lowers (`+GB_CHANGES`), or when the run had no retry or no
+recovery.
+
+With seed 31 at full length, without coverage and with one job on a
+shared machine, the simulation took 1,076 s (771 CPU s) and the post
+script 629 s (621 CPU s, of which the move replay took under 1 s). The
+droop model counted 8,006 raises and 8,468 lowers, and the levels of all
+9,765 boundaries were read. The replay checked 7,875 new moves (5,089 at
+another level than the move before), 57 retries, 28 recoveries and 6,187
+starts in epoch cycle 646. The mean level was 0.810 with 26,058 crossings
+(2,669 per 1,000 epochs), 21,310 warning trips and 14,979 droop crossings
+raised the level in force, and every window boundary, event-log read and
+port latency matched.
+
+The tests `long_run_gb_adaptive` and `long_run_gb_fixed` in
+`dv/tests/top/long_run.tests` run the first 10^6 cycles of the same
+stimulus (seed 31, 1,000 droops), once with the adaptation and once with
+`GB_CTRL` 0 and `GB_MAX` 3 (`+GB_FIXED=1`), in which every level read must
+be 3 and no raise or lower may occur. You can run the pair with
+`python3 dv/run_tests.py --variant rail --filter '^long_run_gb_'`. The
+mean level is taken over the 16 clusters of every `GB_LEVELS` read from
+epoch 1 on, and the crossings are those of the droop model. Both tests
+run in CI with the rest of the list. Their figures are results, not
+targets.
+
+| Run | Mean level | Raises and lowers | Crossings | Crossings per 1,000 epochs |
+|---|---|---|---|---|
+| `long_run_gb_adaptive` | 0.743 | 1,632 and 1,715 | 2,667 | 2,733 |
+| `long_run_gb_fixed` | 3.000 | 0 and 0 | 2,197 | 2,251 |
+
+With the fixed guardband the detector codes sit 3 codes higher on every
+rail (gain 0.25 times 15 codes), so about 18 percent fewer droops cross.
 
 ## Corner-case tests
 
