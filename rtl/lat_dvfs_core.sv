@@ -68,22 +68,23 @@ module lat_dvfs_core
   end
 
   // Regulator to PLL links
-  fcode_t  [NVD-1:0] ceiling;
-  logic    [NVD-1:0] vnormal;
-  logic    [NVD-1:0] vstart;
-  fcode_t  [NFD-1:0] fhb;
-  logic    [NFD-1:0] fboot;
-  pstate_t [NFD-1:0] ftarget;
-  fcode_t            boot_fcode;
+  fcode_t    [NVD-1:0] ceiling;
+  logic      [NVD-1:0] vnormal;
+  logic      [NVD-1:0] vstart;
+  fcode_t    [NFD-1:0] fhb;
+  logic      [NFD-1:0] fboot;
+  pstate_t   [NFD-1:0] ftarget;
+  vf_entry_t           boot_entry;
+  fcode_t              boot_fcode;
 
   // Status gathered per domain
-  logic    [NVD-1:0] vbusy;
-  logic    [NVD-1:0] vunexpected;
-  logic    [NFD-1:0] fbusy;
-  logic    [NFD-1:0] funexpected;
-  logic    [NFD-1:0] ps_req;
-  pstate_t [NFD-1:0] ps_pstate;
-  logic              unexpected_r;
+  logic      [NVD-1:0] vbusy;
+  logic      [NVD-1:0] vunexpected;
+  logic      [NFD-1:0] fbusy;
+  logic      [NFD-1:0] funexpected;
+  logic      [NFD-1:0] ps_req;
+  pstate_t   [NFD-1:0] ps_pstate;
+  logic                unexpected_r;
 
   for (genvar d = 0; d < NVD; d++) begin : g_vdom
     lat_dvfs_vdom #(
@@ -95,6 +96,7 @@ module lat_dvfs_core
         .i_enable      (i_cfg.enable),
         .i_vf          (i_cfg.vf),
         .i_boot_pstate (i_cfg.boot_pstate),
+        .i_boot_entry  (boot_entry),
         .i_timeout     (i_cfg.vreg_timeout),
         .i_gap         (i_cfg.req_gap),
         .i_gb_step     (i_gb_step),
@@ -103,6 +105,7 @@ module lat_dvfs_core
         .i_epoch_cycle (i_epoch_cycle),
         .i_target_valid(i_target_valid),
         .i_gb_level    (i_gb_level[d]),
+        .i_alloc_target(i_target[d*FPV+:FPV]),
         .i_target      (ftarget[d*FPV+:FPV]),
         .i_fhb         (fhb[d*FPV+:FPV]),
         .i_fboot       (fboot[d*FPV+:FPV]),
@@ -122,8 +125,9 @@ module lat_dvfs_core
     );
   end
 
-  // Look up the boot frequency once for every PLL
-  assign boot_fcode = i_cfg.vf[i_cfg.boot_pstate].fcode;
+  // Look up the boot entry once for every domain
+  assign boot_entry = i_cfg.vf[i_cfg.boot_pstate];
+  assign boot_fcode = boot_entry.fcode;
 
   for (genvar f = 0; f < NFD; f++) begin : g_fdom
     lat_dvfs_fdom u_fdom (

@@ -62,7 +62,15 @@ module lat_dvfs_fdom
   pstate_t ps_pstate_r;
 
   // Request choice
-  pstate_t boot_idx;
+  fcode_t  zero_code;
+  fcode_t  target_code;
+  pstate_t fresh_idx;
+  fcode_t  fresh_code;
+  logic    boot_ok;
+  logic    zero_fits;
+  logic    target_fits;
+  logic    fresh_fits;
+  logic    below;
   pstate_t want_idx;
   fcode_t  want_code;
   logic    fits;
@@ -76,32 +84,50 @@ module lat_dvfs_fdom
   logic    hs_acked;
 
   // Use the boot P-state until the allocator speaks
-  assign target = target_loaded_r ? target_r : i_boot_pstate;
-  assign fresh  = !boot_r && !known_r;
+  assign target      = target_loaded_r ? target_r : i_boot_pstate;
+  assign fresh       = !boot_r && !known_r;
 
-  // Boot at P-state 0 while the boot P-state is above the ceiling, which at reset is vf[0].fcode
-  assign boot_idx = (i_boot_fcode <= i_ceiling) ? i_boot_pstate : '0;
+  // Look up the code of every candidate index
+  // The boot P-state can be written in any cycle and arrives late, so the boot and target codes
+  // are compared with the ceiling on their own and the mode only selects among the results. The
+  // fresh lookup stays behind its index select, because a table select on the locked P-state
+  // loads the flop that also drives the P-state command.
+  assign zero_code   = i_vf[0].fcode;
+  assign target_code = target_loaded_r ? i_vf[target_r].fcode : i_boot_fcode;
+  assign below       = target < fidx_r;
+  assign fresh_idx   = below ? target : fidx_r;
+  assign fresh_code  = i_vf[fresh_idx].fcode;
+
+  // Compare every candidate with the ceiling
+  assign boot_ok     = i_boot_fcode <= i_ceiling;
+  assign zero_fits   = zero_code <= i_ceiling;
+  assign target_fits = target_code <= i_ceiling;
+  assign fresh_fits  = fresh_code <= i_ceiling;
 
   // Choose the next request
+  // Boot at P-state 0 while the boot P-state is above the ceiling, which at reset is vf[0].fcode.
   always_comb begin
     if (boot_r) begin
-      want_idx = boot_idx;
+      want_idx  = boot_ok ? i_boot_pstate : '0;
+      want_code = boot_ok ? i_boot_fcode : zero_code;
+      fits      = boot_ok || zero_fits;
     end else if (fresh) begin
-      want_idx = (target < fidx_r) ? target : fidx_r;
+      want_idx  = fresh_idx;
+      want_code = fresh_code;
+      fits      = fresh_fits;
     end else begin
-      want_idx = target;
+      want_idx  = target;
+      want_code = target_code;
+      fits      = target_fits;
     end
   end
-
-  assign want_code = i_vf[want_idx].fcode;
-  assign fits = want_code <= i_ceiling;
 
   // Raise only with a known regulator, lower at once
   always_comb begin
     if (boot_r || fresh) begin
       want = fits;
     end else begin
-      want = (target != fidx_r) && fits && ((target < fidx_r) || i_vnormal);
+      want = (target != fidx_r) && fits && (below || i_vnormal);
     end
   end
 
@@ -199,6 +225,11 @@ module lat_dvfs_fdom
   // Every start fits the ceiling, the boot start included
   a_start_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> want_code <= i_ceiling);
+
+  // Request code is the table code of its index
+  a_want_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (want_code == i_vf[want_idx].fcode) && (fits == (want_code <= i_ceiling)));
 
   // PLL code never above the ceiling
   a_code_ceiling :

@@ -56,6 +56,7 @@ module lat_dvfs_hs #(
   logic waiting_high;
   logic waiting_low;
   logic timeout;
+  logic leave;
 
   // Count cycles in the current state
   assign count_inc = {1'b0, count_r} + 1'b1;
@@ -68,12 +69,15 @@ module lat_dvfs_hs #(
   assign waiting_low = (state_r == ST_LOW) || (state_r == ST_FALL);
   assign timeout = timed && phase_end && ((waiting_high && !i_ack) || (waiting_low && i_ack));
 
+  // End Gap or a timed state by its own rule or a timeout
+  assign leave = timeout || (waiting_high && i_ack) || (waiting_low && !i_ack)
+      || ((state_r == ST_GAP) && gap_end);
+
   // Flag a high acknowledge with nothing outstanding
   assign o_unexpected = (state_r == ST_IDLE) && i_ack && !spurious_r;
 
   always_comb begin
     state_nxt = state_r;
-    count_nxt = count_r;
     retry_nxt = retry_r;
     held_nxt = held_r;
     code_nxt = code_r;
@@ -84,11 +88,6 @@ module lat_dvfs_hs #(
       spurious_nxt = 1'b0;
     end else if (o_unexpected) begin
       spurious_nxt = 1'b1;
-    end
-
-    // Advance the count, restarted below on every change of state
-    if (timed || (state_r == ST_GAP)) begin
-      count_nxt = count_inc[COUNT_W-1:0];
     end
 
     case (state_r)
@@ -146,9 +145,17 @@ module lat_dvfs_hs #(
       retry_nxt = 1'b0;
       held_nxt  = 1'b0;
     end
+  end
 
-    if (state_nxt != state_r) begin
-      count_nxt = '0;
+  // Count only in Gap, Low, Rise and Fall, and restart on every change of state
+  // The count is zero throughout Idle and Error, so it is decoded without the start, which
+  // arrives late and only ever leaves Idle.
+  always_comb begin
+    count_nxt = '0;
+    if (timed || (state_r == ST_GAP)) begin
+      if (!leave) begin
+        count_nxt = count_inc[COUNT_W-1:0];
+      end
     end
   end
 
@@ -248,6 +255,10 @@ module lat_dvfs_hs #(
   a_gap_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_GAP) && gap_end |=> state_r == ST_LOW);
+
+  // Count held at zero in Idle and Error
+  a_count_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_idle || o_err) |-> count_r == '0);
 `endif
 
 endmodule

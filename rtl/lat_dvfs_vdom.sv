@@ -12,6 +12,7 @@ module lat_dvfs_vdom
     input logic                    i_enable,
     input vf_entry_t [NPSTATE-1:0] i_vf,
     input pstate_t                 i_boot_pstate,
+    input vf_entry_t               i_boot_entry,
     input logic      [       15:0] i_timeout,
     input logic      [       15:0] i_gap,
     input gb_step_t                i_gb_step,
@@ -28,6 +29,7 @@ module lat_dvfs_vdom
     input gb_level_t i_gb_level,
 
     // Frequency domains on this regulator
+    input  pstate_t [FPV-1:0] i_alloc_target,
     input  pstate_t [FPV-1:0] i_target,
     input  fcode_t  [FPV-1:0] i_fhb,
     input  logic    [FPV-1:0] i_fboot,
@@ -84,13 +86,23 @@ module lat_dvfs_vdom
   epoch_span_t change_at_r;
   vrep_t       vrep_r;
 
-  // Request choice
+  // Voltage target
+  pstate_t     load_max;
+  pstate_t     vtarget_r;
+  logic        loaded_r;
   pstate_t     vtarget;
+
+  // Request choice
+  vf_entry_t   zero_entry;
+  vf_entry_t   vlb_entry;
+  vf_entry_t   target_entry;
+  vf_entry_t   want_entry;
   pstate_t     want_idx;
   gb_level_t   want_level;
   fcode_t      want_fcode;
   logic        boot_fits;
   logic        zero_fits;
+  logic        vlb_fits;
   logic        target_fits;
   logic        fits;
   logic        want;
@@ -104,15 +116,20 @@ module lat_dvfs_vdom
 
   assign fresh = !boot_r && !known_r;
 
-  // Take the highest target of the frequency domains
+  // Take the highest allocator target of the frequency domains at each load
   always_comb begin
-    vtarget = '0;
+    load_max = '0;
     for (int j = 0; j < FPV; j++) begin
-      if (i_target[j] > vtarget) begin
-        vtarget = i_target[j];
+      if (i_alloc_target[j] > load_max) begin
+        load_max = i_alloc_target[j];
       end
     end
   end
+
+  // Use the boot P-state until the allocator speaks
+  // Every PLL of the regulator loads its target in the same cycle, so the highest of their
+  // targets is the loaded maximum, and the late boot P-state passes only one select.
+  assign vtarget = loaded_r ? vtarget_r : i_boot_pstate;
 
   // Check every frequency high bound against a frequency code
   function automatic logic all_fit(fcode_t [FPV-1:0] fhb, fcode_t fcode);
@@ -124,26 +141,35 @@ module lat_dvfs_vdom
     end
   endfunction
 
-  // Compare the boot, P0 and target choices side by side to keep the start shallow
-  assign boot_fits   = all_fit(i_fhb, i_vf[i_boot_pstate].fcode);
-  assign zero_fits   = all_fit(i_fhb, i_vf[0].fcode);
-  assign target_fits = all_fit(i_fhb, i_vf[fresh ? vlb_r : vtarget].fcode);
+  // Look up the entry of every candidate index
+  assign zero_entry   = i_vf[0];
+  assign vlb_entry    = i_vf[vlb_r];
+  assign target_entry = loaded_r ? i_vf[vtarget_r] : i_boot_entry;
+
+  // Compare the boot, P0, low bound and target choices side by side to keep the start shallow
+  assign boot_fits   = all_fit(i_fhb, i_boot_entry.fcode);
+  assign zero_fits   = all_fit(i_fhb, zero_entry.fcode);
+  assign vlb_fits    = all_fit(i_fhb, vlb_entry.fcode);
+  assign target_fits = all_fit(i_fhb, target_entry.fcode);
 
   // Boot at P-state 0 while a PLL runs above the boot P-state's frequency
   always_comb begin
     if (boot_r) begin
-      want_idx = boot_fits ? i_boot_pstate : '0;
-      fits     = boot_fits || zero_fits;
+      want_idx   = boot_fits ? i_boot_pstate : '0;
+      want_entry = boot_fits ? i_boot_entry : zero_entry;
+      fits       = boot_fits || zero_fits;
     end else if (fresh) begin
-      want_idx = vlb_r;
-      fits     = target_fits;
+      want_idx   = vlb_r;
+      want_entry = vlb_entry;
+      fits       = vlb_fits;
     end else begin
-      want_idx = vtarget;
-      fits     = target_fits;
+      want_idx   = vtarget;
+      want_entry = target_entry;
+      fits       = target_fits;
     end
   end
 
-  assign want_fcode = i_vf[want_idx].fcode;
+  assign want_fcode = want_entry.fcode;
 
   // Repeat the level of the failed move in a recovery, otherwise take the level target
   assign want_level = fresh ? req_level_r : level_target_r;
@@ -172,6 +198,8 @@ module lat_dvfs_vdom
     if (!i_rst_n) begin
       boot_r         <= 1'b1;
       known_r        <= 1'b0;
+      vtarget_r      <= '0;
+      loaded_r       <= 1'b0;
       vlb_r          <= '0;
       vidx_r         <= '0;
       req_idx_r      <= '0;
@@ -183,8 +211,10 @@ module lat_dvfs_vdom
       hold_r         <= 1'b0;
       pend_fcode_r   <= '1;
     end else begin
-      // Load the level target with the index targets
+      // Load the voltage and level targets with the index targets
       if (i_target_valid) begin
+        vtarget_r      <= load_max;
+        loaded_r       <= 1'b1;
         level_target_r <= i_gb_level;
       end
 
@@ -348,6 +378,24 @@ module lat_dvfs_vdom
   a_move_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_req |-> o_code == guard_code(i_vf[req_idx_r].vcode, req_level_r, i_gb_step));
+
+  // Voltage target is the highest target of the frequency domains
+  function automatic pstate_t highest(pstate_t [FPV-1:0] targets);
+    highest = '0;
+    for (int j = 0; j < FPV; j++) begin
+      if (targets[j] > highest) begin
+        highest = targets[j];
+      end
+    end
+  endfunction
+
+  a_vtarget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vtarget == highest(i_target));
+
+  // Candidate entry and fit are those of the chosen index
+  a_want_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (want_entry == i_vf[want_idx]) && (fits == all_fit(i_fhb, i_vf[want_idx].fcode)));
 
   // Boot request above P-state 0 only when every PLL fits it
   a_boot_choice :
