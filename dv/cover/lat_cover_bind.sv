@@ -883,8 +883,9 @@ bind lat_alloc_rail lat_alloc_top_cover u_cover (
 );
 `endif
 
-// Guardband adaptation
+// Guardband levels, raises, lowers, limits and period
 module lat_guardband_cover
+  import lat_cfg_pkg::*;
   import lat_pkg::*;
 (
     input logic                     i_clk,
@@ -892,36 +893,167 @@ module lat_guardband_cover
     input logic                     i_epoch_start,
     input logic                     i_enable,
     input logic                     i_enable_in_force,
+    input logic                     i_enable_now,
     input logic                     i_period_end,
+    input logic      [         8:0] i_period_left,
+    input logic      [         7:0] i_period,
+    input gb_level_t                i_min_level,
+    input gb_level_t                i_max_level,
+    input gb_level_t                i_level_lo,
+    input logic      [NCLUSTER-1:0] i_cross,
+    input logic      [NCLUSTER-1:0] i_tripped,
+    input logic      [NCLUSTER-1:0] i_severe_hit,
+    input logic      [NCLUSTER-1:0] i_count_clear,
+    input gb_count_t                i_low,
+    input gb_count_t [NCLUSTER-1:0] i_count,
+    input gb_calm_t  [NCLUSTER-1:0] i_calm,
     input logic      [NCLUSTER-1:0] i_raise,
     input logic      [NCLUSTER-1:0] i_raise_at_max,
     input logic      [NCLUSTER-1:0] i_severe,
     input logic      [NCLUSTER-1:0] i_lower_rule,
     input gb_level_t [NCLUSTER-1:0] i_level,
+    input gb_level_t [NCLUSTER-1:0] i_level_want,
     input gb_level_t [NCLUSTER-1:0] i_level_nxt
 );
+  logic [NCLUSTER-1:0] cross_seen_r;
+  logic [GB_LEVELS-1:0] entered;
   logic severe_raise;
+  logic count_raise;
+  logic lowered;
+  logic clamp_down;
+  logic clamp_up;
+  logic forced_max;
+  logic severe_late;
+  logic cross_on_boundary;
+  logic cross_on_clear;
+  logic severe_on_clear;
+  logic count_saturated;
+  logic calm_lost;
 
-  // Find a severe flag that moves a level up
-  always_comb begin
-    severe_raise = 1'b0;
-    for (int k = 0; k < NCLUSTER; k++) begin
-      if (i_raise[k] && i_severe[k] && i_level_nxt[k] > i_level[k]) severe_raise = 1'b1;
+  // Remember a crossing until the cluster is no longer tripped
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cross_seen_r <= '0;
+    end else begin
+      cross_seen_r <= (cross_seen_r | i_cross) & i_tripped;
     end
   end
 
-  c_gb_calm_reached :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_lower_rule != '0);
+  // Gather the per-cluster cases
+  always_comb begin
+    entered           = '0;
+    severe_raise      = 1'b0;
+    count_raise       = 1'b0;
+    lowered           = 1'b0;
+    clamp_down        = 1'b0;
+    clamp_up          = 1'b0;
+    forced_max        = 1'b0;
+    severe_late       = 1'b0;
+    cross_on_boundary = 1'b0;
+    cross_on_clear    = 1'b0;
+    severe_on_clear   = 1'b0;
+    count_saturated   = 1'b0;
+    calm_lost         = 1'b0;
+    for (int k = 0; k < NCLUSTER; k++) begin
+      if (i_level_nxt[k] != i_level[k]) entered[i_level_nxt[k]] = 1'b1;
+      if (i_raise[k] && i_severe[k] && i_level_nxt[k] > i_level[k]) severe_raise = 1'b1;
+      if (i_raise[k] && !i_severe[k] && i_level_nxt[k] > i_level[k]) count_raise = 1'b1;
+      if (i_lower_rule[k] && i_level_nxt[k] < i_level[k]) lowered = 1'b1;
+      if (i_epoch_start && i_enable) begin
+        if (i_level_want[k] > i_max_level) clamp_down = 1'b1;
+        if (i_level_want[k] <= i_max_level && i_level_want[k] < i_level_lo) clamp_up = 1'b1;
+      end
+      if (i_epoch_start && !i_enable && i_level[k] != i_max_level) forced_max = 1'b1;
+      if (i_enable_now && i_severe_hit[k] && !i_severe[k] && !i_cross[k] && cross_seen_r[k]) begin
+        severe_late = 1'b1;
+      end
+      if (i_epoch_start && i_enable_now && i_cross[k]) begin
+        cross_on_boundary = 1'b1;
+        if (i_count_clear[k]) cross_on_clear = 1'b1;
+      end
+      if (i_epoch_start && i_enable_now && i_severe_hit[k] && i_count_clear[k]) begin
+        severe_on_clear = 1'b1;
+      end
+      if (i_count[k] == '1 && i_cross[k] && !i_count_clear[k]) count_saturated = 1'b1;
+      if (i_period_end && !i_raise[k] && i_calm[k] != '0 && i_count[k] > i_low) calm_lost = 1'b1;
+    end
+  end
+
+  // Levels entered after reset
+  c_gb_level_0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) entered[0]);
+  c_gb_level_1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) entered[1]);
+  c_gb_level_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) entered[2]);
+  c_gb_level_3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) entered[3]);
+
+  // Raises
+  c_gb_count_raise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) count_raise);
   c_gb_severe_raise :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) severe_raise);
+  c_gb_severe_after_cross :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) severe_late);
   c_gb_raise_at_max :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_raise_at_max != '0);
+
+  // Calm counts and lowers
+  c_gb_calm_reached :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_lower_rule != '0);
+  c_gb_lower :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lowered);
+  c_gb_calm_lost :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) calm_lost);
+
+  // Limits and enable
+  c_gb_clamp_down :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) clamp_down);
+  c_gb_clamp_up :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) clamp_up);
+  c_gb_min_above_max :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_epoch_start && i_enable && i_min_level > i_max_level);
   c_gb_enable_off :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_epoch_start && !i_enable && i_enable_in_force);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_epoch_start && !i_enable && i_enable_in_force);
+  c_gb_enable_off_to_max :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) forced_max);
+
+  // Period ends and the boundary cycle
   c_gb_period_end_raise :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_period_end && i_raise != '0);
   c_gb_period_end_no_raise :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_period_end && i_raise == '0);
+  c_gb_period_one :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_period_end && i_period == 8'd1);
+  c_gb_period_256 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_period_left == 9'd256);
+  c_gb_cross_on_boundary :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cross_on_boundary);
+  c_gb_cross_on_clear :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cross_on_clear);
+  c_gb_severe_on_clear :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) severe_on_clear);
+  c_gb_count_saturated :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) count_saturated);
+
+  // Rail domains only: a domain whose clusters are at different levels
+  if (NV < NCLUSTER) begin : g_shared_domain
+    localparam int CLUSTERS_PER_V = NCLUSTER / NV;
+    logic mixed;
+
+    always_comb begin
+      mixed = 1'b0;
+      for (int k = 0; k < NCLUSTER; k++) begin
+        if (i_level[k] != i_level[k-k%CLUSTERS_PER_V]) mixed = 1'b1;
+      end
+    end
+
+    c_gb_domain_mixed :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) mixed);
+  end
 endmodule
 
 bind lat_guardband lat_guardband_cover u_cover (
@@ -930,11 +1062,203 @@ bind lat_guardband lat_guardband_cover u_cover (
     .i_epoch_start    (i_epoch_start),
     .i_enable         (i_cfg.enable),
     .i_enable_in_force(cfg_enable_r),
+    .i_enable_now     (enable_now),
     .i_period_end     (period_end),
+    .i_period_left    (period_left_r),
+    .i_period         (i_cfg.period),
+    .i_min_level      (i_cfg.min_level),
+    .i_max_level      (i_cfg.max_level),
+    .i_level_lo       (level_lo),
+    .i_cross          (i_cross),
+    .i_tripped        (i_tripped),
+    .i_severe_hit     (severe_hit),
+    .i_count_clear    (count_clear),
+    .i_low            (i_cfg.low),
+    .i_count          (count_r),
+    .i_calm           (calm_r),
     .i_raise          (raise),
     .i_raise_at_max   (raise_at_max),
     .i_severe         (severe_r),
     .i_lower_rule     (lower_rule),
     .i_level          (level_r),
+    .i_level_want     (level_want),
     .i_level_nxt      (level_nxt)
+);
+
+// Guardband levels in the regulator moves
+module lat_dvfs_vreg_gb_cover
+  import lat_pkg::*;
+(
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input logic      i_start,
+    input logic      i_boot,
+    input logic      i_fresh,
+    input logic      i_same_index,
+    input logic      i_saturated,
+    input logic      i_timeout,
+    input logic      i_retry,
+    input gb_level_t i_want_level,
+    input gb_level_t i_req_level,
+    input gb_level_t i_level_target,
+    input gb_level_t i_vlevel
+);
+  logic new_move;
+  assign new_move = i_start && !i_boot && !i_fresh;
+
+  // New moves
+  c_vreg_gb_move :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) new_move && i_want_level != '0);
+  c_vreg_gb_level_only_raise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      new_move && i_same_index && i_level_target > i_vlevel);
+  c_vreg_gb_level_only_lower :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      new_move && i_same_index && i_level_target < i_vlevel);
+  c_vreg_gb_code_saturated :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_saturated);
+
+  // Retries and recoveries that keep an older level
+  c_vreg_gb_retry_old_level :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_timeout && !i_retry && i_req_level != i_level_target);
+  c_vreg_gb_recovery_old_level :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start && i_fresh && i_req_level != i_level_target);
+endmodule
+
+bind lat_dvfs_vdom lat_dvfs_vreg_gb_cover u_gb_cover (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_start       (start),
+    .i_boot        (boot_r),
+    .i_fresh       (fresh),
+    .i_same_index  (want_idx == vidx_r),
+    .i_saturated   (code_sum[8]),
+    .i_timeout     (u_hs.timeout),
+    .i_retry       (u_hs.retry_r),
+    .i_want_level  (want_level),
+    .i_req_level   (req_level_r),
+    .i_level_target(level_target_r),
+    .i_vlevel      (vlevel_r)
+);
+
+// Allocator pricing levels taken at the grant
+module lat_alloc_gb_cover
+  import lat_cfg_pkg::*;
+  import lat_pkg::*;
+(
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_start,
+    input gb_level_t [NV-1:0] i_gb_level,
+    input gb_level_t [NV-1:0] i_ack_level
+);
+  logic acked_above;
+  logic decided_above;
+  logic mixed;
+
+  // Compare the two levels of every domain and the domains with each other
+  always_comb begin
+    acked_above   = 1'b0;
+    decided_above = 1'b0;
+    mixed         = 1'b0;
+    for (int d = 0; d < NV; d++) begin
+      if (i_ack_level[d] > i_gb_level[d]) acked_above = 1'b1;
+      if (i_gb_level[d] > i_ack_level[d]) decided_above = 1'b1;
+      if (i_gb_level[d] != i_gb_level[0]) mixed = 1'b1;
+    end
+  end
+
+  c_alloc_gb_acked_above :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && acked_above);
+  c_alloc_gb_decided_above :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && decided_above);
+  c_alloc_gb_mixed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && mixed);
+endmodule
+
+`ifdef LAT_VARIANT_IVR
+bind lat_alloc_ivr lat_alloc_gb_cover u_gb_cover (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_start    (start),
+    .i_gb_level (i_gb_level),
+    .i_ack_level(i_ack_level)
+);
+`else
+bind lat_alloc_rail lat_alloc_gb_cover u_gb_cover (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_start    (start),
+    .i_gb_level (i_gb_level),
+    .i_ack_level(i_ack_level)
+);
+`endif
+
+// Estimator beats priced across a level change
+module lat_estimator_gb_cover
+  import lat_pkg::*;
+(
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input logic      i_valid,
+    input pstate_t   i_old_idx,
+    input pstate_t   i_new_idx,
+    input gb_level_t i_old_level,
+    input gb_level_t i_new_level
+);
+  logic moved;
+  assign moved = i_valid && i_old_level != i_new_level;
+
+  c_est_gb_level_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) moved);
+  c_est_gb_level_only :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) moved && i_old_idx == i_new_idx);
+  c_est_gb_level_and_index :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) moved && i_old_idx != i_new_idx);
+  c_est_gb_level_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_old_level == i_new_level && i_new_level != '0);
+endmodule
+
+bind lat_estimator lat_estimator_gb_cover u_gb_cover (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_valid    (s1_valid_r),
+    .i_old_idx  (s1_old_idx),
+    .i_new_idx  (s1_new_idx),
+    .i_old_level(s1_old_level),
+    .i_new_level(s1_new_level)
+);
+
+// Guardband page writes and counters
+module lat_regs_gb_cover (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_step_write,
+    input logic i_dvfs_enable,
+    input logic i_dvfs_busy,
+    input logic i_step_locked,
+    input logic i_clear_on_pulse
+);
+  c_gb_step_taken :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_step_write && !i_step_locked);
+  c_gb_step_refused_enable :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_step_write && i_dvfs_enable);
+  c_gb_step_refused_busy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_step_write && !i_dvfs_enable && i_dvfs_busy);
+  c_gb_counter_clear_on_pulse :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_clear_on_pulse);
+endmodule
+
+bind lat_regs_gb lat_regs_gb_cover u_cover (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_step_write    (i_write && i_addr == ADDR_GB_STEP[11:2]),
+    .i_dvfs_enable   (i_dvfs_enable),
+    .i_dvfs_busy     (i_dvfs_busy),
+    .i_step_locked   (step_locked),
+    .i_clear_on_pulse((clear & pulse) != '0)
 );

@@ -153,6 +153,28 @@ pointer opens a row (p mod LANES = 0). Such a walk cannot stop in its last
 beat, because every lane of that beat is masked. `c_last_bit_rejected`
 counts a level search that drops trial bit 0.
 
+A guardband level point counts a cluster whose level changes to that level at
+a boundary, so level 0 is counted only on a way down. `c_gb_severe_after_cross`
+counts a severe flag first set in a tripped cycle after the crossing cycle of
+the same trip, the deepening droop of finding G5. `c_gb_cross_on_clear` and
+`c_gb_severe_on_clear` count a crossing or a severe trip in a boundary cycle
+that clears the count, so it starts the next count. `c_gb_domain_mixed`
+counts a regulator whose clusters are at different levels, and exists only in
+the rail build, where four clusters share a regulator.
+
+The allocator points are counted at the grant. `c_alloc_gb_acked_above`
+counts a domain whose acknowledged level is above its decided level, so it is
+priced at the acknowledged one (finding G1). The estimator points are counted
+on each accepted beat and compare the levels of the old and new pairs of the
+core's domain. A regulator move counts as new when it is neither the boot nor
+a recovery. `c_vreg_gb_retry_old_level` counts a first timeout, whose retry
+keeps the move's code, and `c_vreg_gb_recovery_old_level` the start of a
+recovery, each while the level of the move differs from the level target
+loaded since (finding G3). `c_vreg_gb_move` counts a new move at a level above
+0 (finding G4). The other half of G4, that a move alone crosses no
+threshold, depends on the bench's detector model and is checked by
+`gb_detector_traffic`, not by a cover point.
+
 | Plan item | Module | Cover points |
 |---|---|---|
 | Droop levels | `lat_droop_seq_cover` | `c_level_1` to `c_level_7` |
@@ -173,7 +195,16 @@ counts a level search that drops trial bit 0.
 | Event log full and drops | `lat_evt_log_cover`, `lat_regs_evt_cover` | `c_evt_full`, `c_evt_drop`, `c_evt_drop_with_pop`, `c_evt_drop_partial`, `c_evt_drop_on_clear`, `c_evt_drop_saturated`, `c_evt_multi_write`, `c_evt_pop_last`, `c_evt_read_empty` |
 | Early droop warning | `lat_droop_warn_cover` | `c_warn_trip`, `c_warn_trip_hold_zero`, `c_warn_rearm_after_hold`, `c_warn_release_rise_zero`, `c_warn_release_disable`, `c_warn_blanked_rise`, `c_warn_blank_end_trip`, `c_warn_hit`, `c_warn_unwarned`, `c_warn_credit_taken`, `c_warn_same_sample`, `c_warn_average_full`, `c_warn_shift_change` |
 | Locks | `lat_regs_evt_cover`, `lat_regs_cover` | `c_lock_drp`, `c_lock_ct`, `c_lock_lim`, `c_lock_cap`, `c_lock_est`, `c_lock_alloc`, `c_lock_dvfs`, `c_write_locked`, `c_commit_locked`, `c_vf_write_domain_error` |
-| Guardband adaptation | `lat_guardband_cover` | `c_gb_calm_reached`, `c_gb_severe_raise`, `c_gb_raise_at_max`, `c_gb_enable_off`, `c_gb_period_end_raise`, `c_gb_period_end_no_raise` |
+| Guardband levels | `lat_guardband_cover` | `c_gb_level_0` to `c_gb_level_3`, `c_gb_domain_mixed` |
+| Guardband raises | `lat_guardband_cover` | `c_gb_count_raise`, `c_gb_severe_raise`, `c_gb_severe_after_cross`, `c_gb_raise_at_max` |
+| Guardband lowers | `lat_guardband_cover` | `c_gb_calm_reached`, `c_gb_lower`, `c_gb_calm_lost` |
+| Guardband limits and enable | `lat_guardband_cover` | `c_gb_clamp_down`, `c_gb_clamp_up`, `c_gb_min_above_max`, `c_gb_enable_off`, `c_gb_enable_off_to_max` |
+| Guardband period and boundary cycle | `lat_guardband_cover` | `c_gb_period_end_raise`, `c_gb_period_end_no_raise`, `c_gb_period_one`, `c_gb_period_256`, `c_gb_cross_on_boundary`, `c_gb_cross_on_clear`, `c_gb_severe_on_clear`, `c_gb_count_saturated` |
+| Guardband settings and counters | `lat_regs_gb_cover` | `c_gb_step_taken`, `c_gb_step_refused_enable`, `c_gb_step_refused_busy`, `c_gb_counter_clear_on_pulse` |
+| Guardband pricing (G1) | `lat_alloc_gb_cover` | `c_alloc_gb_acked_above`, `c_alloc_gb_decided_above`, `c_alloc_gb_mixed` |
+| Guardband in the estimator (G2) | `lat_estimator_gb_cover` | `c_est_gb_level_change`, `c_est_gb_level_only`, `c_est_gb_level_and_index`, `c_est_gb_level_held` |
+| Guardband in regulator moves (G3, G4) | `lat_dvfs_vreg_gb_cover` | `c_vreg_gb_move`, `c_vreg_gb_level_only_raise`, `c_vreg_gb_level_only_lower`, `c_vreg_gb_code_saturated`, `c_vreg_gb_retry_old_level`, `c_vreg_gb_recovery_old_level` |
+| Severe flag after the crossing (G5) | `lat_guardband_cover` | `c_gb_severe_after_cross` |
 
 ## Known issues
 
