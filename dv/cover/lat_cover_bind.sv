@@ -961,7 +961,7 @@ module lat_guardband_cover
       if (i_lower_rule[k] && i_level_nxt[k] < i_level[k]) lowered = 1'b1;
       if (i_epoch_start && i_enable) begin
         if (i_level_want[k] > i_max_level) clamp_down = 1'b1;
-        if (i_level_want[k] <= i_max_level && i_level_want[k] < i_level_lo) clamp_up = 1'b1;
+        if (i_level_want[k] < i_level_lo) clamp_up = 1'b1;
       end
       if (i_epoch_start && !i_enable && i_level[k] != i_max_level) forced_max = 1'b1;
       if (i_enable_now && i_severe_hit[k] && !i_severe[k] && !i_cross[k] && cross_seen_r[k]) begin
