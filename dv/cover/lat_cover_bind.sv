@@ -1039,21 +1039,21 @@ module lat_guardband_cover
   c_gb_count_saturated :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) count_saturated);
 
-  // Rail domains only: a domain whose clusters are at different levels
-  if (NV < NCLUSTER) begin : g_shared_domain
-    localparam int CLUSTERS_PER_V = NCLUSTER / NV;
-    logic mixed;
+`ifndef LAT_VARIANT_IVR
+  // Regulators whose clusters are at different levels, rail build only
+  localparam int CLUSTERS_PER_V = NCLUSTER / NV;
+  logic mixed;
 
-    always_comb begin
-      mixed = 1'b0;
-      for (int k = 0; k < NCLUSTER; k++) begin
-        if (i_level[k] != i_level[k-k%CLUSTERS_PER_V]) mixed = 1'b1;
-      end
+  always_comb begin
+    mixed = 1'b0;
+    for (int k = 0; k < NCLUSTER; k++) begin
+      if (i_level[k] != i_level[k-k%CLUSTERS_PER_V]) mixed = 1'b1;
     end
-
-    c_gb_domain_mixed :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) mixed);
   end
+
+  c_gb_domain_mixed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) mixed);
+`endif
 endmodule
 
 bind lat_guardband lat_guardband_cover u_cover (
