@@ -1096,15 +1096,22 @@ module lat_dvfs_vreg_gb_cover
     input logic      i_fresh,
     input logic      i_same_index,
     input logic      i_saturated,
-    input logic      i_timeout,
     input logic      i_retry,
     input gb_level_t i_want_level,
     input gb_level_t i_req_level,
     input gb_level_t i_level_target,
-    input gb_level_t i_vlevel
+    input gb_level_t i_vlevel,
+    input logic      i_req
 );
   logic new_move;
+  logic req_prev_r;
   assign new_move = i_start && !i_boot && !i_fresh;
+
+  // Hold the request of the cycle before
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) req_prev_r <= 1'b0;
+    else req_prev_r <= i_req;
+  end
 
   // New moves
   c_vreg_gb_move :
@@ -1121,7 +1128,7 @@ module lat_dvfs_vreg_gb_cover
   // Retries and recoveries that keep an older level
   c_vreg_gb_retry_old_level :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_timeout && !i_retry && i_req_level != i_level_target);
+      i_retry && i_req && !req_prev_r && i_req_level != i_level_target);
   c_vreg_gb_recovery_old_level :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start && i_fresh && i_req_level != i_level_target);
@@ -1135,12 +1142,12 @@ bind lat_dvfs_vdom lat_dvfs_vreg_gb_cover u_gb_cover (
     .i_fresh       (fresh),
     .i_same_index  (want_idx == vidx_r),
     .i_saturated   (code_sum[8]),
-    .i_timeout     (u_hs.timeout),
     .i_retry       (u_hs.retry_r),
     .i_want_level  (want_level),
     .i_req_level   (req_level_r),
     .i_level_target(level_target_r),
-    .i_vlevel      (vlevel_r)
+    .i_vlevel      (vlevel_r),
+    .i_req         (o_req)
 );
 
 // Allocator pricing levels taken at the grant

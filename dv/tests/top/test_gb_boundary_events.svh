@@ -8,6 +8,7 @@ class test_gb_boundary_events extends test_gb_base;
   localparam int AFTER_RAISE = 2;
   localparam int AFTER_END = 3;
   localparam int SEVERE_IN_CYCLE = 4;
+  localparam int SEVERE_ON_END = 5;
 
   virtual task run();
     longint unsigned b;
@@ -66,6 +67,18 @@ class test_gb_boundary_events extends test_gb_base;
     old_levels = levels_word();
     expected_level[SEVERE_IN_CYCLE] = 3;
     expect_levels("raise at boundary 7", b, old_levels, 1);
+
+    // A severe trip in the boundary cycle of a period end survives the clear of that period
+    note("severe trip in the boundary cycle of a period end");
+    b = boundary(9);
+    crossing_in(b, SEVERE_ON_END, DEEP_CODE);
+    expected_level[SEVERE_IN_CYCLE] = 2;
+    expect_pair_at("flag of a trip at a period end", "GB_SEVERE_FLAGS", 0, b - 1, 0,
+                   32'h1 << SEVERE_ON_END);
+    b = boundary(10);
+    old_levels = levels_word();
+    expected_level[SEVERE_ON_END] = 3;
+    expect_levels("raise at boundary 10", b, old_levels, 1);
     write("GB_CTRL", 0);
     env.wait_cycles(20);
   endtask

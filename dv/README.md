@@ -797,7 +797,7 @@ except `gb_reset_values`, `gb_step_rule` and `gb_fixed_guardband`.
 | `gb_enable_off` | The enable cleared with its access phase in the cycle before a boundary (every level at `GB_MAX`, counts, flags, calm counts and period counter at 0, a crossing in the boundary cycle not counted, no pulse), nothing counted while off, `GB_MAX` still applied, the enable set in a boundary cycle (used from the next one, which loads the period and ends none), and the enable cleared in a boundary cycle |
 | `gb_reset_values` | Every setting and output at its reset value, four epochs of severity 7 crossings on every cluster that change no level, count or flag, DVFS moves that request only VF-table codes, and `GB_VLEVELS` at 0 |
 | `gb_settings_boundary` | Every unit setting written with its access phase in the cycle before a boundary, where it is used, and in a boundary cycle, where the old value is used and the new one from the next boundary: `GB_CTRL`, `GB_HIGH`, `GB_MAX`, `GB_PERIOD` at two period ends, `GB_MIN`, `GB_LOW` and `GB_CALM` at period ends, and `GB_SEVERE` for the trips after the boundary |
-| `gb_boundary_events` | A crossing counted in the boundary cycle (toward the next decision, also after a raise and after a period end) and in the cycle before (in this decision), a raise at a period end that starts the next period clean against one inside a period that is not calm, and a severe trip in the boundary cycle |
+| `gb_boundary_events` | A crossing counted in the boundary cycle (toward the next decision, also after a raise and after a period end) and in the cycle before (in this decision), a raise at a period end that starts the next period clean against one inside a period that is not calm, and a severe trip in the boundary cycle of a boundary that decides nothing for its cluster and of a period end, each raising its cluster to `GB_MAX` at the next boundary |
 | `gb_period_edges` | Period 1, where every boundary after the first ends a period, so a raise and a lowering alternate, and period 0, which loads 256 at a period end, counts down over 256 boundaries and lowers at its end |
 | `gb_step_rule` | `GB_STEP` refused in the start-up gap, taken with the sequencer disabled and idle, refused unprivileged, refused with the sequencer enabled, refused while the boot handshakes run after it is disabled (PLL lock of 400 cycles), taken once every port has been low for 300 cycles, and refused under `LOCK.DVFS` with the settings while the counters and `GB_EST_SCALE` stay writable |
 | `gb_reset_access` | A reset in mid-period with reads set up from cycle 0 (levels, count, period counter, counter, settings), crossings after it not counted before the first enabled boundary, a write and a read with their access phase in cycle 0 (`PSLVERR`, nothing changed), and one-cycle resets in the boundary cycle and in the pulse cycle of a raise at `GB_MAX`, which lose the decision, the counter and `GB_MAX_RAISE` |
