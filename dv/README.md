@@ -167,7 +167,7 @@ counts a domain whose acknowledged level is above its decided level, so it is
 priced at the acknowledged one (finding G1). The estimator points are counted
 on each accepted beat and compare the levels of the old and new pairs of the
 core's domain. A regulator move counts as new when it is neither the boot nor
-a recovery. `c_vreg_gb_retry_old_level` counts a first timeout, whose retry
+a recovery. `c_vreg_gb_retry_old_level` counts the rise of a retry's request, which
 keeps the move's code, and `c_vreg_gb_recovery_old_level` the start of a
 recovery, each while the level of the move differs from the level target
 loaded since (finding G3). `c_vreg_gb_move` counts a new move at a level above
