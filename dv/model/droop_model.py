@@ -371,6 +371,31 @@ def read_log(path):
     return events, end_tick
 
 
+def domain_error_ticks(path, variant):
+    """Ticks from each domain error flag to the end of the gap after its clear.
+
+    Every regulator and PLL handshake of each reset stretch is replayed
+    through its engine. GB_STEP is refused while a flag is set, and the
+    engine is busy in the gap that the clear starts.
+    """
+    checker = post.PortChecker(variant)
+    checker.fail = checker.problems.append
+    windows = []
+    stretches, _ = post.read_stretches(path)
+    for seg in stretches:
+        for engine in checker.engines_of(seg).values():
+            for start, stop in engine.errors:
+                last = seg.end
+                if stop is not None:
+                    later = [cycle for cycle, state in engine.states
+                             if cycle > stop and state not in post.dv.BUSY_STATES]
+                    last = later[0] - 1 if later else seg.end
+                windows.append((seg.release + start, seg.release + last))
+    print(f"droop model: {len(windows)} domain errors replayed for the GB_STEP rule, "
+          f"{len(checker.problems)} handshake replay notes", flush=True)
+    return windows
+
+
 def main():
     args = post.arguments(__doc__, [
         ("--log", {"default": "bench.log"}),
@@ -586,6 +611,8 @@ def main():
     if page_problems:
         print(f"droop model: {len(page_problems)} warning-page mismatches")
 
+    if guardband.step_writes:
+        guardband.error_ticks = domain_error_ticks(path, args.variant)
     gb_problems = guardband.finish(events, last_tick)
     print(f"droop model: {guardband.summary()}", flush=True)
     for text in gb_problems[:MAX_REPORT]:

@@ -282,10 +282,12 @@ class PageModel:
                 self.addr[name] = registers[name]["addr"]
         self.stats = {"reads compared": 0, "level reads": 0, "reads refused": 0, "writes served": 0,
                       "writes refused": 0, "counter clears": 0, "step writes decided by ports": 0,
-                      "step writes left to the sequencer": 0, "acknowledged-level reads": 0,
+                      "step writes left to the sequencer": 0, "step writes in a domain error": 0,
+                      "acknowledged-level reads": 0,
                       "acknowledged-level reads not predicted": 0, "irq reads compared": 0,
                       "irq cycles compared": 0, "irq sets": 0, "boundaries read back": 0}
         self.step_writes = []
+        self.error_ticks = []
         self.irq_sets = set()
         self.levels_read = set()
         self.reset()
@@ -479,6 +481,12 @@ class PageModel:
             self.decide_step(busy, *item)
 
     def decide_step(self, busy, tick, cycle, gap, err):
+        if any(first <= tick <= last for first, last in self.error_ticks):
+            self.stats["step writes in a domain error"] += 1
+            if not err:
+                self.fail(f"tick {tick}: GB_STEP write in cycle {cycle} was served while a domain error flag or "
+                          f"the gap after its clear was in force, expected PSLVERR")
+            return
         answer = busy.busy(tick, cycle, max(gap, 1))
         if answer is None:
             self.stats["step writes left to the sequencer"] += 1
@@ -567,7 +575,8 @@ class PageModel:
                 f"back), {stats['reads refused']} reads and {stats['writes refused']} writes refused, "
                 f"{stats['writes served']} writes served, {stats['counter clears']} counter clears, GB_STEP writes "
                 f"{stats['step writes decided by ports']} decided from the ports and "
-                f"{stats['step writes left to the sequencer']} left to the sequencer, "
+                f"{stats['step writes left to the sequencer']} left to the sequencer and "
+                f"{stats['step writes in a domain error']} in a domain error, "
                 f"{stats['acknowledged-level reads']} GB_VLEVELS reads "
                 f"({stats['acknowledged-level reads not predicted']} not predicted), {stats['irq sets']} "
                 f"GB_MAX_RAISE sets, {stats['irq reads compared']} IRQ_STATUS reads compared, o_irq compared over "

@@ -665,9 +665,10 @@ codes for a reader of the log.
 | `gb_step_saturation` | `GB_STEP` 31 with P14 at code 220 and P15 at 250, manual targets at P14 and P15, and levels 1, 2, 3 and 0. Codes saturate at 255, where several P-states share the code and the allocator targets decide the index. The run must request code 255 |
 ## Voltage-guardband tests
 
-These tests are listed in `dv/tests/top/gb.tests` and run in both builds
-with the droop model as their post script, so every read of the guardband
-page, `IRQ_STATUS.GB_MAX_RAISE` and `o_irq` is compared with `gb_ref.py`,
+These tests are listed in `dv/tests/top/gb.tests` and
+`dv/tests/top/gb_cases.tests` and run in both builds with the droop model
+as their post script, so every read of the guardband page,
+`IRQ_STATUS.GB_MAX_RAISE` and `o_irq` is compared with `gb_ref.py`,
 and every throttle change at the ports with the droop model. Each test also
 checks its own cases at the cycles of the Voltage-guardband adaptation
 section of the interface specification: a crossing of sample `t` counted in
@@ -676,7 +677,11 @@ counts, flags and period counter of a boundary `b` from a read set up in
 `b + 1`, and the counters and `GB_MAX_RAISE` from `b + 2`. Crossings are
 forced on the detector codes, one every other sample, with the filter off
 and no noise. The tests run the unit with `GB_STEP` at 0 and the DVFS sequencer disabled,
-except `gb_reset_values`, `gb_step_rule` and `gb_fixed_guardband`.
+except `gb_reset_values`, `gb_step_rule`, `gb_fixed_guardband`,
+`gb_step_domain_error` and `gb_level_in_flight`. For every `GB_STEP` write
+the droop model replays each regulator and PLL handshake through the engines
+of `dvfs_ref.py`, and expects `PSLVERR` from a domain error to the end of the
+gap that its clear starts.
 
 | Test | Checks |
 |---|---|
@@ -696,6 +701,9 @@ except `gb_reset_values`, `gb_step_rule` and `gb_fixed_guardband`.
 | `gb_fixed_guardband` | `GB_STEP` 4 and `GB_MAX` 2 with the adaptation off, then manual targets at P-state 3 with the sequencer enabled: every cluster at level 2 from boundary 1, the last code each regulator acknowledges at the port equal to the table code of P-state 3 plus 8, and every domain at level 2 in `GB_VLEVELS` |
 | `gb_random` | Three segments of 20 epochs, the second and third after a reset placed in a boundary cycle, in the cycle after it or mid-epoch. Every epoch writes up to three random settings and one more with its access phase in the cycle before the boundary or in it, and drives up to six clusters with one to five crossings of random severity. `GB_LEVELS` is read in the first or second cycle after every boundary and a random view of the unit just after it, and counters, `IRQ_STATUS.GB_MAX_RAISE` and `IRQ_STATUS` reads come now and then, all compared by the droop model with `o_irq`. The test fails when fewer than 10 level reads differ from the read before or fewer than 20 show a level above 0. With seed 415 the rail build made 249 level changes, 79 raise, 54 lower and 16 max pulses |
 | `gb_page_map` | Every word from 0x1400 to 0x17FC read after reset, written with all ones and read again against the page of the specification and the header: settings read back their bits, counters clear, read-only words and every unmapped word answer `PSLVERR` (`GB_VLEVELS` words 1 to 3 unmapped in the rail build), and the table parts read their active copy until a commit and the boundary after it. Unprivileged writes, `IRQ_ENABLE.GB_MAX_RAISE`, `LOCK.EST` and `LOCK.ALLOC` |
+| `gb_counter_strobe` | Twelve boundaries of period 1 in which every cluster rises and falls in turn. `GB_RAISES` and `GB_LOWERS` are written with `PSTRB` 0 and data all ones or 0, with one strobe on a zero lane, with data 1 and no strobe, and with strobes on the upper lanes only, each away from a pulse (reads 0), in the pulse cycle (reads 1), in the boundary cycle (reads 1) and one cycle after the pulse (reads 0). An unprivileged write with `PSTRB` 0 answers `PSLVERR` and keeps the count. The final counts of all 32 counters are read. A clear that follows the strobes or the data, as a byte-lane or W1C write would, leaves a count |
+| `gb_step_domain_error` | The last regulator never acknowledges its boot request and fails at its second timeout (timeouts 600 and 64). With the sequencer disabled and every port low for 300 cycles, the error words show that one flag and `DVFS_STATUS` reads idle, and a `GB_STEP` write answers `PSLVERR`. A write in the gap after the clear is refused as well, and one 400 cycles later is taken. PLL 0 then fails its move to P2 in the same way, and the same three writes follow. A block that refuses `GB_STEP` only while enabled or busy takes the write in error |
+| `gb_level_in_flight` | `GB_STEP` 4, every domain at P3, and `GB_MAX` 1 and then 2 with the adaptation off. Regulator 0 acknowledges its level 1 move of epoch 3 1,100 cycles late, so level 2 loads in epoch 4 while that request is high. Every other regulator requests the P3 code plus 4 in epoch cycle 647 of epoch 3 and plus 8 in epoch cycle 647 of epoch 4. Regulator 0 keeps the code plus 4 up to its acknowledge, reads level 1 in `GB_VLEVELS` while the others read 2, raises nothing more in epoch 4, and requests the code plus 8 in epoch cycle 1 of epoch 5 |
 
 ## Droop model
 
