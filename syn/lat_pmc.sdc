@@ -93,13 +93,6 @@ if {[llength $block_inputs] > 0} {
   set_input_delay -clock clk {*}$reference -min 20.0 $block_inputs
 }
 
-# The estimator passes the core power-good inputs through to its leakage
-# path, so in lat_est_leak they arrive after the crossing of the estimator
-# (see the leakage path's inputs below).
-if {$design eq "lat_est_leak"} {
-  set_input_delay -clock clk {*}$reference -max [expr {0.35 * $clk_period}] [get_ports -quiet i_core_pg*]
-}
-
 # Block outputs
 # The core ports cross the die to the farthest core, so 30% of the period
 # is left for the wire and the capture setup. The minimum of -20 ps keeps
@@ -241,17 +234,6 @@ if {$design eq "lat_alloc_ptab"} {
 # loads its phase register from the start.
 if {$design eq "lat_alloc_publish"} {
   lappend settle_table 0.30 {i_handover} 0.40 {i_start}
-}
-# The leakage path's inputs cross the estimator unchanged from flops (20%)
-# or from the block's inputs (30%) to the cut, and 5% of the period is given
-# to that crossing on the estimator's side.
-if {$design eq "lat_estimator"} {
-  lappend settle_table 0.25 {lat_cut_u_leak__i_leak* lat_cut_u_leak__i_epoch*
-    lat_cut_u_leak__i_vcode* lat_cut_u_leak__i_therm_code*} \
-    0.35 {lat_cut_u_leak__i_core_pg*}
-}
-if {$design eq "lat_est_leak"} {
-  lappend settle_table 0.25 {i_leak* i_epoch* i_vcode* i_therm_code*}
 }
 if {$design eq "lat_alloc_rail_price"} {
   lappend settle_table 0.30 {i_pstate* i_pcoef* i_vsq*}
