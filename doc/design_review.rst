@@ -443,7 +443,8 @@ specification follows the changed plan.
        domain had acknowledged in the grant cycle, in both builds, within the
        allocator's latency and cell bounds.
      - ``gb_closed_loop``, ``gb_fixed``, ``alloc:levels``,
-       ``alloc:levels_top``, ``alloc:levels_cheap``
+       ``alloc:levels_top``, ``alloc:levels_cheap``, cover point
+       ``c_alloc_gb_acked_above``
    * - G2
      - One factor per guardband from one nominal voltage was off by 5 to 12
        percent, charged a saturated code the full factor, and charged a late
@@ -460,9 +461,10 @@ specification follows the changed plan.
      - Medium
      - The target is stated on new moves. Retries and recoveries keep their
        code and are counted apart.
-     - ``gb_dvfs_faults``, ``dvfs:rail_levels``, ``dvfs:ivr_levels``,
-       ``dvfs:rail_level_reset_error``. The long run's level-latency count is
-       not yet built (``feature:guardband-closure``)
+     - ``long_run`` (7,875 new moves checked for the level in force at
+       their start, 57 retries and 28 recoveries counted apart),
+       ``gb_dvfs_faults``, ``gb_level_in_flight``, ``dvfs:rail_levels``,
+       ``dvfs:ivr_levels``, ``dvfs:rail_level_reset_error``
    * - G4
      - A detector model that follows the regulator voltage sees a P-state
        move as a droop: cluster 5 moved from P7 to P3 trips with no droop.
@@ -477,4 +479,5 @@ specification follows the changed plan.
      - Medium
      - The severe flag is set in any tripped cycle at or above
        ``GB_SEVERE``.
-     - ``gb_severe_deepening``, ``guardband:severe``, proof ``gb_level``
+     - ``gb_severe_deepening``, ``guardband:severe``, proof ``gb_level``,
+       cover point ``c_gb_severe_after_cross``
