@@ -47,18 +47,23 @@ table is written back (`dvfs_boot_vf_rewrite` and `dvfs_boot_vf_restore`).
 Known issues lists every test that still fails and every weakness of the
 checks.
 
-Since release 1.1 the RTL has gained most of the voltage-guardband
-adaptation (`lat_guardband`, its register page at 0x1400, the levels in the
-DVFS sequencer, the estimator's guardband scale and the allocator's pricing
-at each domain's level, in both builds). It is not yet part of a release,
-and `BUILD_ID` still reads 1.1. With its registers at their reset values
-every level is 0 and the block behaves as release 1.1. What it still lacks
-before it can be released is listed in Known issues
-(`feature:guardband-closure`). The table below is the sign-off of release
-1.1. Its `make synth`, `make gls` and layout rows are of the RTL before the
-guardband, apart from the layouts of the Layout table that name it. The
-figures of the test, coverage, proof and mutant rows are those of release
-1.1, and the `.ci/run` of the present RTL is the test of record for it.
+Since release 1.1 the RTL has gained the voltage-guardband adaptation
+(`lat_guardband`, its register page at 0x1400, the levels in the DVFS
+sequencer, the estimator's guardband scale and the allocator's pricing at
+each domain's level), in both builds. It is specified and tested at the top
+level in both builds, its long run, cover points and synthesis are measured
+(see Voltage-guardband adaptation under Measured results), and the partitions
+of the guardband unit, its register page (rail), and the estimator and its
+leakage path (rail) are laid out again. It is not yet part of a release, and `BUILD_ID` still reads 1.1, because the other
+partitions that it changed, the DVFS sequencer among them, are not yet laid
+out again (`feature:guardband-closure` in Known issues). With its registers at their
+reset values every level is 0 and the block behaves as release 1.1. The
+table below is the sign-off of release 1.1. Its `make synth`, `make gls` and
+layout rows are of the RTL before the guardband, apart from the layouts of the Layout
+table that name it, and Measured results gives the `make synth` and `make
+gls` figures of the present RTL. The figures of the test, coverage, proof
+and mutant rows are those of release 1.1, and the `.ci/run` of the present
+RTL, measured below the release figures, is the test of record for it.
 
 The release was signed off with these commands on its RTL. The `make
 synth`, `make pnr` and `make gls` figures are those of the RTL of this
@@ -207,12 +212,12 @@ and no power figure is measured.
 
 | Target (specification) | Measured | Where |
 |---|---|---|
-| Droop latency exactly 6 cycles from the crossing to the throttle at every affected port, all ports on the same cycle, over 10,000 droops with traffic | Proved from the detector codes to every core port on the front end, sequencer and throttle tree as the top level wires them, both builds, k-induction depth 7 (smtbmc yices), with codes, current trips, warning flags and reset free and the droop and warning settings free under the register rule. In simulation, 10,000 droops over 10^7 cycles gave 27,807 crossings, of which 15,354 raised the level in force and were each seen at every port of their groups exactly 6 cycles after their sample, with warnings, DVFS, telemetry, settings writes and event-log reads running. The droop model matched all 136,986 throttle changes | `make formal`, `droop_latency`. `make test VARIANT=rail`, `long_run` |
-| A warning trip reaches every affected port exactly 7 cycles after the issue-rate sample that trips, all ports on the same cycle, over 10,000 seeded warnings that raise the level in force, with droops, telemetry, DVFS transitions and register writes running | In the same run, 21,357 warning trips raised the level in force and each was seen at every port of its groups exactly 7 cycles after its sample. 8 trips raised no level and were not counted. Proved in two parts meeting at the warning flag: the unit's averages of sample t at t+2, its flag at t+3 and its trip pulse at t+4 against a model of the specification (`warn_trip`, k-induction depth 4), and a rising flag at every port of its scope at t+4 after the flag and at no other port (`warn_latency`, warning unit, sequencer and tree as the top level wires them, k-induction depth 6) | `make test VARIANT=rail`, `long_run`. `make formal`, `warn_trip` and `warn_latency` |
+| Droop latency exactly 6 cycles from the crossing to the throttle at every affected port, all ports on the same cycle, over 10,000 droops with traffic | Proved from the detector codes to every core port on the front end, sequencer and throttle tree as the top level wires them, both builds, k-induction depth 7 (smtbmc yices), with codes, current trips, warning flags and reset free and the droop and warning settings free under the register rule. In simulation, 10,000 droops over 10^7 cycles gave 26,058 crossings, of which 14,979 raised the level in force and were each seen at every port of their groups exactly 6 cycles after their sample, with warnings, the guardband adaptation, DVFS moves with regulator faults, telemetry, settings writes and event-log reads running. The droop model matched all 131,599 throttle changes | `make formal`, `droop_latency`. `make test VARIANT=rail`, `long_run` |
+| A warning trip reaches every affected port exactly 7 cycles after the issue-rate sample that trips, all ports on the same cycle, over 10,000 seeded warnings that raise the level in force, with droops, telemetry, DVFS transitions and register writes running | In the same run, 21,310 warning trips raised the level in force and each was seen at every port of its groups exactly 7 cycles after its sample. 11 trips raised no level and were not counted. Proved in two parts meeting at the warning flag: the unit's averages of sample t at t+2, its flag at t+3 and its trip pulse at t+4 against a model of the specification (`warn_trip`, k-induction depth 4), and a rising flag at every port of its scope at t+4 after the flag and at no other port (`warn_latency`, warning unit, sequencer and tree as the top level wires them, k-induction depth 6) | `make test VARIANT=rail`, `long_run`. `make formal`, `warn_trip` and `warn_latency` |
 | The averages, trips, holds, blanking and counters bit-exact against the reference model on every cycle | The droop model predicts every throttle port in every cycle from the issue rates and checks every read of the warning page (settings, flags, averages and counters) and `IRQ_STATUS.WARN_TRIP` at its setup cycle, with no mismatch in the 20 directed warning tests and `warn_step_workload` of both builds. `long_run` (rail) rewrites the warning settings but reads no warning register, so there the model checks the throttle ports only. The averages are seen only through `WARN_AVG` reads and the throttle ports at the top level. The unit bench compares every register stage of the unit with its own model in every cycle (`droop_warn:random_1` made 60.3 million checks) | `make test`, the `warn_*` tests, `long_run`, `droop_warn:*` |
 | One warning on a steady full-rate load gives exactly one trip and the channel returns to 0 | One trip (`WARN_COUNT` 1 after the ramp has returned every channel to 0 and the blanking has ended), both builds | `make test`, `warn_steady_one_trip` |
 | `lat_droop_warn` under 15,000 cells | 14,944 cells in its own synthesis, routed clean at both corners (see Layout) | `make pnr PART=droop_warn` |
-| Every window boundary on its computed cycle over 10^7 cycles | 7,515 boundaries, all on their cycles, with window lengths recommitted during the run | `make test VARIANT=rail`, `long_run` |
+| Every window boundary on its computed cycle over 10^7 cycles | 7,363 boundaries, all on their cycles, with window lengths recommitted during the run | `make test VARIANT=rail`, `long_run` |
 | Estimator bit-exact against the reference model on every epoch | 819 epochs (rail) and 774 epochs (ivr), summed over the 28 (rail) and 25 (ivr) tests whose post script compares the estimator (the `ep_*` tests, the `spec_*` epoch tests, `dvfs_traffic`, `dvfs_pll_yield` and `dvfs_devices`), no mismatch, in the `.ci/run` of this release. The epochs of `ep_alloc_reset` are compared as well but not counted here | `make test`, the tests named |
 | Long-window average within 2% of the limit inside 40 epochs after a 50 to 100% activity step | 22 epochs in both builds | `make test`, `ep_closed_loop` |
 | Fast-window overshoot of at most 5% after the same step | Peak 191,933 mW (rail) and 191,964 mW (ivr) against a 200,000 mW fast limit (-4.0%) | `make test`, `ep_closed_loop` |
@@ -224,11 +229,36 @@ and no power figure is measured.
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles, with the timeout and the gap each held at a constant from 0 to 5 | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 83.7 s wall-clock time in the eight-core `.ci/run` of this release | `make equiv` |
-| One 400 MHz clock on ASAP7 | rail: 273,836 cells, 34,110 um2, worst setup slack +364.8 ps (a regulator's low bound into a PLL handshake counter). ivr: 442,532 cells, 53,783 um2, worst setup slack +477.7 ps (the same kind of path). Slow corner, before placement, reset fan-out left out, on the present RTL. The yosys step of `make synth` took 8 min 40 s and 1.2 GB (rail) and 13 min 19 s and 1.9 GB (ivr), the two builds side by side beside layout runs. Before the early droop warning the same target gave rail 254,715 cells at +521.4 ps and ivr 420,258 cells at +404.6 ps. The rail build's worst path is in the DVFS sequencer, whose RTL did not change, so its 157 ps less slack comes from the whole-design mapping, not from a longer path. The allocator's partitions, each in the synthesis of its own layout run: rail alloc 20,280, alloc_level 22,044, alloc_ptab 4,899, alloc_rail_price 36,977; ivr alloc 33,576, alloc_level 26,676, alloc_ptab 3,232, alloc_publish 11,912 | `make synth`, `make pnr PNR_STEP=synth` |
+| One 400 MHz clock on ASAP7 | rail: 316,349 cells, 39,393.8 um2, worst setup slack +491.6 ps (an estimator term register into the dynamic sum). ivr: 494,617 cells, 60,463.7 um2, worst setup slack +475.9 ps (the APB address into the guardband page's scale table read). Slow corner, before placement, reset fan-out left out, on the present RTL. The yosys step of `make synth` took 21 min 48 s and 1.5 GB (rail) and 31 min 24 s and 2.2 GB (ivr), the two builds side by side beside three layout runs and test runs. Release 1.1 gave rail 273,836 cells at +364.8 ps and ivr 442,532 cells at +477.7 ps. The allocator's partitions, each in the synthesis of its own layout run, before the guardband: rail alloc 20,280, alloc_level 22,044, alloc_ptab 4,899, alloc_rail_price 36,977; ivr alloc 33,576, alloc_level 26,676, alloc_ptab 3,232, alloc_publish 11,912 | `make synth`, `make pnr PNR_STEP=synth` |
 | Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 28 of 29 partitions routed clean on their present RTL (the thirteen units shared with ivr counted here, among them droop_warn and regs_warn), and alloc_level clean on the RTL before a reset that the rail build never reads. ivr: 16 of 16 routed clean on their present RTL, the dvfs partition at 16 of its 64 regulator and PLL domains, regs laid out again with the warning page. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
-| The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included), `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model), `warn_steady_one_trip` and `warn_droop_ramp_floor` (the warning floor at every port 7 cycles after its sample and the floor under a droop ramp, checked by the droop model) pass on the netlist of each build, synthesized from the present RTL (rail 27,398 and ivr 43,687 flops, the netlists above). The Verilator build of the netlist bench took 338 s and 3.4 GB (rail) and 534 s and 5.4 GB (ivr), beside layout runs and a two-core `.ci/run` | `make gls` |
-| The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr: all 13 output groups known from the reset cycle through 2,048 idle cycles after it, an APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with only the 2,368 event-log entry flops still X at its end (same netlists) | `make gls` |
-| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning, lines and branches stay at 100% in both builds, with cover points for the warning unit | rail: lines 2,098 of 2,098, branches 752 of 752, cover points 140 of 140. ivr: lines 2,047 of 2,047, branches 745 of 745, cover points 140 of 140. 248 (rail) and 245 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`, among them the simulation-only checks. Measured in the eight-core `.ci/run` of this release | `make test COVERAGE=1` |
+| The synthesized netlist passes one top-level test | rail: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included), `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model), `warn_steady_one_trip` and `warn_droop_ramp_floor` (the warning floor at every port 7 cycles after its sample and the floor under a droop ramp) pass on the netlist of the RTL with the guardband but before the DVFS start logic was rebuilt for timing (31,778 flops). The ivr netlist tests did not run, because the runner stopped the netlist bench's build when the machine, shared with three layout runs and test runs, had less than 3.0 GB free. Release 1.1 passed the same tests on its netlists of both builds. The netlists of the present RTL (the `make synth` row above) have not been simulated | `make gls` |
+| The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr, on the same netlists of the RTL before the DVFS start logic was rebuilt (rail 31,778 and ivr 49,252 flops): all 13 output groups known from the reset cycle through 2,048 idle cycles after it, an APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with only the 2,368 event-log entry flops still X at its end | `make gls` |
+| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning and the guardband adaptation, lines and branches stay at 100% in both builds, with cover points for the warning unit, the guardband unit's states and the case of each guardband review finding | rail: lines 2,413 of 2,413, branches 859 of 859, cover points 182 of 182. ivr: lines 2,377 of 2,377, branches 864 of 864, cover points 181 of 181. 279 (rail) and 283 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`, among them the simulation-only checks. Measured in the eight-core `.ci/run` of the present RTL, whose ivr report counted 2,377 of 2,380 lines before the three lines of the ivr allocator's constant row levels, which Verilator settles once before reset, were excluded. The report was then run again on that run's coverage data | `make test COVERAGE=1` |
+
+### Voltage-guardband adaptation
+
+These figures are of the adaptation on the present RTL, which is not yet
+released. The targets are those of the feature's plan.
+
+| Target | Measured | Where |
+|---|---|---|
+| Every cluster's level after every epoch boundary, the period counts and the raise and lower counters bit-exact against the reference model, in both builds | No mismatch in the 19 `gb_*` register and rule tests, checked by the droop model's replay of the guardband unit at every page read, and in the 7 `gb_*` epoch-loop tests, whose levels are compared after every boundary with the same replay (212 boundaries in each build). `long_run` (rail) read and compared the levels after all 9,765 of its boundaries | `make test`, the `gb_*` tests, `long_run` |
+| A level decided at a boundary is in the code of every new voltage move started from epoch cycle 646 until the next decision, a domain that is idle, not held and not in error starts at the stated cycle, over at least 1,000 level changes with droops, warnings, telemetry, DVFS transitions and register writes running, retries and recoveries counted apart | `long_run` (rail, seed 31, 10^7 cycles): 8,006 raises and 8,468 lowers, 7,875 new moves each carrying the level in force at its start (5,089 at another level than the move before), 6,187 starts checked at their cycle, 57 retries and 28 recoveries each checked to keep the code of the move it repeats | `make test VARIANT=rail`, `long_run` |
+| Droop latency exactly 6 and warning latency exactly 7 in the same run | 14,979 crossings that raised the level in force seen at every port of their groups exactly 6 cycles after their sample, and 21,310 warning trips exactly 7 cycles after theirs | `make test VARIANT=rail`, `long_run` |
+| The estimator bit-exact on every epoch with levels moving | 212 epochs in each build over the 7 `gb_*` epoch-loop tests, 525 (rail) and 8,405 (ivr) voltage reports with a change mid-epoch, no mismatch | `make test`, the `gb_*` epoch-loop tests |
+| Long window within 2% of the limit inside 40 epochs and fast window at most 5% over, with the adaptation on and clusters at different levels | 23 epochs (rail) and 22 epochs (ivr), fast-window peaks 4.88% and 4.43% under the fast limit, with 36 boundaries of the rail run holding three different cluster levels | `make test`, `gb_closed_loop` |
+| `lat_guardband` under 6,000 cells | 4,095 cells, routed clean (see Layout) | `make pnr PART=guardband` |
+| The allocator keeps its latency and cell bounds | 320 cycles from the grant in both builds (checked at epoch cycles 325 and 645 by `a_grant_at_schedule` and `a_targets_at_schedule`). Cells in the synthesis of each build's allocator partitions: rail 90,801 (bound 100,000), ivr 78,267 (bound 80,000) | `make test`, `make pnr PNR_STEP=synth` |
+
+As a result and not a target, the first 10^6 cycles of the long run's
+stimulus were run with the adaptation on and with a fixed guardband
+(`GB_CTRL` 0, `GB_MAX` 3). With the adaptation the mean level was 0.743 and
+the clusters crossed 2,733 times per 1,000 epochs. At the fixed `GB_MAX` the
+level was 3 and they crossed 2,251 times per 1,000 epochs, because the
+detector margin of the bench rises with the guardband
+(`long_run_gb_adaptive` and `long_run_gb_fixed`, `make test VARIANT=rail`).
+The full `long_run` with the adaptation had a mean level of 0.810 and 2,669
+crossings per 1,000 epochs.
 
 The step workload of the early droop warning has no target either.
 `warn_step_workload` (`make test`, seed 141) runs one seeded plan of cluster activity steps twice,
@@ -257,14 +287,27 @@ empty HOME, measured with `/usr/bin/time`, `.ci/run` passed and took:
 | 2 (`taskset -c 0,1`) | 1 h 4 min 14 s | 7,666 | rail 40 min 38 s, ivr 41 min 41 s, `long_run` 1,479 s | 587 and 69 CPU s, started after the rail tests and done 15 min 5 s later | 1,416 s wall, 2,114 CPU s, started after the rail tests |
 
 Both rows were measured with no other job on the machine. The eight-core
-row is of the present RTL and tests, and the commits after it changed
-documents only. The two-core row is of the commit before it, whose warning
+row is of the RTL and tests of release 1.1, and the commits after it in that
+release changed documents only. The two-core row is of the commit before it, whose warning
 unit carried three more simulation-only assertions, which the flag-table
 assertion implies, and an eight-core run of that commit took 25 min 19 s
 (7,701 CPU s, `long_run` 1,314 s). Both are inside the CI's limit of 120 minutes. The longest single step is `long_run` under coverage. A machine that is slower per core takes longer in proportion. The Verilator builds go through ccache when it is installed
 (`.ci/run` installs it), so the mutant copies reuse the objects of the
 modules they do not change, and a unit bench that compiles to the same
 objects in both builds is compiled once.
+
+The `.ci/run` of the present RTL, with the guardband adaptation, passed on a
+fresh clone with an empty HOME in 57 min 20 s on eight cores (19,430 CPU
+seconds, `/usr/bin/time`), beside two layout runs of two threads each. It ran
+282 tests in the rail build and 266 in the ivr build, all passing except the
+listed known issues (`spec_reset_first_cycle` in both builds and
+`dvfs_boot_vf_rewrite` in the rail build), 38 of 38 proofs and covers, the
+event-log equivalence, and 69 mutant rows (63 killed, 4 proved equivalent, 2
+waived, none survived, 1,899 s wall). The rail chain set its length: the
+coverage build of the rail top bench took 20 min, and `long_run` with the
+guardband, DVFS moves and regulator faults took 2,238 s under coverage
+against 1,510 s before. So the half hour on eight cores is no longer met
+(`target:ci-time`), and the two-core time was not measured on this tree.
 
 ## Layout
 
@@ -335,7 +378,7 @@ and comments changed after their layout, which synthesis does not read.
 | `sync_vreg` | rail | lat_sync | WIDTH 4 | 16 | 7 | 10.1 | 235.7 | 0.0 | 20.3 | 0 | 0 | clean |
 | `sync_pll` | rail | lat_sync | WIDTH 16 | 67 | 23 | 7.9 | 231.4 | 0.0 | 19.4 | 0 | 0 | clean |
 | `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,318 | 400 | 63.0 | 110.6 | 0.0 | 19.1 | 0 | 0 | clean |
-| `estimator` | rail | lat_estimator |  | 31,463 | 3,848 | 27.6 | 230.2 | 0.0 | 13.7 | 0 | 0 | clean |
+| `estimator` | rail | lat_estimator, with est_leak cut |  | 25,133 | 2,690 | 21.8 | 233.9 | 0.0 | 14.2 | 0 | 0 | clean, on the present RTL, at 20% utilization for its 4,676 pins (at 25% they did not fit its edge). Before the guardband the whole estimator gave 31,463 cells, 3,848 um2 and +230.2 ps |
 | `regs` | rail | lat_regs, sub-blocks cut |  | 3,161 | 562 | 15.0 | 6.9 | 0.0 | 14.8 | 0 | 0 | clean with the warning page, at 11% utilization for its 2,524 pins (at 15% they did not fit its edge), with every register sub-block strobed without the VF lock. Its worst path is PSEL into the regs_direct write strobe (settling at 45%). Laid out again with the warning read value arriving at 78%, with the same figures |
 | `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 43.6 | 0.0 | 17.7 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | rail | lat_regs_alloc_domain, lat_regs_table |  | 2,611 | 377 | 61.7 | 37.8 | 0.0 | 19.4 | 0 | 0 | clean |
@@ -346,13 +389,13 @@ and comments changed after their layout, which synthesis does not read.
 | `regs_evt` | rail | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
 | `guardband` | both | lat_guardband |  | 4,095 | 470 | 60.5 | 218.8 | 0.0 | 16.4 | 0 | 0 | clean, on the present RTL |
 | `regs_gb` | rail | lat_regs_gb |  | 25,080 | 3,133 | 60.0 | 90.4 | 0.0 | 14.2 | 0 | 0 | clean, on the present RTL. Not yet laid out in the ivr build |
-| `est_leak` | rail | lat_est_leak |  | 19,028 | 1,951 | 60.4 | 231.4 | 0.0 | 19.6 | 0 | 0 | clean, on the present RTL (the estimator's leakage path, split off when the guardband scale took the ivr estimator past 40,000 cells). The estimator partition cut from it did not finish its run, and the ivr build is not yet laid out |
+| `est_leak` | rail | lat_est_leak |  | 19,028 | 1,951 | 60.4 | 231.4 | 0.0 | 19.6 | 0 | 0 | clean, on the present RTL (the estimator's leakage path, split off when the guardband scale took the ivr estimator past 40,000 cells). The ivr build is not yet laid out |
 | `regs_warn` | both | lat_regs_warn |  | 8,253 | 1,134 | 60.3 | 50.7 | 0.0 | 18.6 | 0 | 0 | clean on its second run, with its read value settling at 78%. The first run, with the read value at 70%, missed setup by 16.0 ps (TNS -27.1) on the address to the read value. Its worst path is still that one |
 | `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 20,280 | 2,531 | 38.2 | 20.2 | 0.0 | 17.6 | 0 | 0 | clean, laid out again after the promotion walk's staged last-beat flag, row and lane mask were given a reset |
 | `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 22,044 | 2,811 | 57.7 | 224.7 | 0.0 | 15.9 | 0 | 0 | clean, on the RTL before the running sum was given a reset, which the rail build never reads (one beat a pass) |
 | `alloc_ptab` | rail | lat_alloc_ptab | NMAX 4 | 4,899 | 736 | 47.1 | 123.4 | 0.0 | 16.0 | 0 | 0 | clean |
-| `alloc_rail_price` | rail | lat_alloc_rail_price |  | 36,977 | 4,374 | 55.9 | 214.3 | 0.0 | 16.5 | 0 | 0 | clean |
-| `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 24,608 | 2,818 | 56.2 | -48.0 | -1,292.2 | 15.2 | 0 | 0 | missed setup by 48.0 ps on its first run with the guardband levels (present RTL). The row below is of the RTL before the guardband |
+| `alloc_rail_price` | rail | lat_alloc_rail_price |  | 36,977 | 4,374 | 55.9 | 214.3 | 0.0 | 16.5 | 0 | 0 | clean, on the RTL before the guardband. Its run on the present RTL was stopped by the machine's out-of-memory killer in detailed routing (8.5 GB, beside two other layouts and test runs), so the present RTL is not yet laid out |
+| `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 24,608 | 2,818 | 56.2 | -48.0 | -1,292.2 | 15.2 | 0 | 0 | missed setup by 48.0 ps on its first run with the guardband levels, on the RTL before its start logic was rebuilt for that path (weakness:dvfs-guardband-layout). The rebuilt RTL is not yet laid out. The row below is of the RTL before the guardband |
 | `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 22,774 | 2,664 | 56.5 | 1.1 | 0.0 | 16.6 | 0 | 0 | clean, laid out again with the regulators' pending frequency code and boot fallback, with 1.1 ps of setup to spare |
 | `sync_vreg` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
