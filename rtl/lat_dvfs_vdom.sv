@@ -116,15 +116,18 @@ module lat_dvfs_vdom
 
   assign fresh = !boot_r && !known_r;
 
-  // Take the highest allocator target of the frequency domains at each load
-  always_comb begin
-    load_max = '0;
+  // Find the highest of the frequency domains' targets
+  function automatic pstate_t highest(pstate_t [FPV-1:0] targets);
+    highest = '0;
     for (int j = 0; j < FPV; j++) begin
-      if (i_alloc_target[j] > load_max) begin
-        load_max = i_alloc_target[j];
+      if (targets[j] > highest) begin
+        highest = targets[j];
       end
     end
-  end
+  endfunction
+
+  // Take the highest allocator target at each load
+  assign load_max = highest(i_alloc_target);
 
   // Use the boot P-state until the allocator speaks
   // Every PLL of the regulator loads its target in the same cycle, so the highest of their
@@ -380,15 +383,6 @@ module lat_dvfs_vdom
       o_req |-> o_code == guard_code(i_vf[req_idx_r].vcode, req_level_r, i_gb_step));
 
   // Voltage target is the highest target of the frequency domains
-  function automatic pstate_t highest(pstate_t [FPV-1:0] targets);
-    highest = '0;
-    for (int j = 0; j < FPV; j++) begin
-      if (targets[j] > highest) begin
-        highest = targets[j];
-      end
-    end
-  endfunction
-
   a_vtarget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vtarget == highest(i_target));
 
