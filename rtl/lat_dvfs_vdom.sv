@@ -132,7 +132,7 @@ module lat_dvfs_vdom
   // Use the boot P-state until the allocator speaks
   // Every PLL of the regulator loads its target in the same cycle, so the highest of their
   // targets is the loaded maximum, and the late boot P-state passes only one select.
-  assign vtarget = loaded_r ? vtarget_r : i_boot_pstate;
+  assign vtarget  = loaded_r ? vtarget_r : i_boot_pstate;
 
   // Check every frequency high bound against a frequency code
   function automatic logic all_fit(fcode_t [FPV-1:0] fhb, fcode_t fcode);
