@@ -39,9 +39,10 @@ if {[llength $clock_pins] > 0} {
 
 # Ports of the block
 set block_patterns {
+  i_rst_n
   i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*
   o_prdata* o_pready o_pslverr o_irq
-  i_drp_code* i_tlm_valid* i_tlm_data* i_core_pg*
+  i_drp_code* i_tlm_valid* i_tlm_data* i_core_pg* i_issue_rate*
   i_cur_valid* i_cur_sample* i_therm_valid* i_therm_code*
   o_core_thr_level* o_core_thr_update* o_core_pstate* o_core_pstate_update*
   o_core_epoch* o_vreg_req* o_vreg_code* o_pll_req* o_pll_code*
@@ -84,9 +85,11 @@ foreach port [all_outputs] {
 }
 
 # Block inputs
-# The detectors, sensors, cores and the APB bridge launch from their own
-# flops on this clock and cross some routing to reach the block, so 30% of
-# the period is given to them at most. The minimum of 20 ps is the
+# The detectors, sensors, cores, the APB bridge and the chip's reset
+# synchronizer launch from their own flops on this clock and cross some
+# routing to reach the block, so 30% of the period is given to them at most.
+# The reset is a synchronous input like the others and reaches every
+# partition by this budget. The minimum of 20 ps is the
 # clock-to-output time of a launching flop at the fast corner.
 if {[llength $block_inputs] > 0} {
   set_input_delay -clock clk {*}$reference -max [expr {0.30 * $clk_period}] $block_inputs
