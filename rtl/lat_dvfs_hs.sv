@@ -165,7 +165,6 @@ module lat_dvfs_hs #(
       count_r    <= '0;
       retry_r    <= 1'b0;
       held_r     <= 1'b0;
-      code_r     <= '0;
       spurious_r <= 1'b0;
       req_r      <= 1'b0;
     end else begin
@@ -173,9 +172,18 @@ module lat_dvfs_hs #(
       count_r    <= count_nxt;
       retry_r    <= retry_nxt;
       held_r     <= held_nxt;
-      code_r     <= code_nxt;
       spurious_r <= spurious_nxt;
       req_r      <= state_nxt == ST_RISE;
+    end
+  end
+
+  // Hold the code through a reset
+  // A device still sees the request high for a few of its own cycles after a reset has lowered
+  // it, and may sample the code in any of them, so the code is not reset and changes only at a
+  // start. The first start after a reset follows the reset gap.
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      code_r <= code_nxt;
     end
   end
 
