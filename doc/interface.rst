@@ -3765,8 +3765,10 @@ its word.
      - RO
      - --
      - 0
-     - Set once the first result arrives: [0] estimator, [1] averager,
-       [2] capping controller, [3] allocator
+     - [0] estimator, [1] averager, [2] capping controller, [3] allocator.
+       Each bit is set at the end of its unit's first valid cycle after
+       reset and reads 1 from the next cycle (epoch cycles 293, 294, 326 and
+       646 of epoch 1)
 
 .. list-table:: Epoch results (live outputs of the units, held by them between updates)
    :header-rows: 1
