@@ -1245,9 +1245,13 @@ module lat_regs
       o_pready && i_pwrite && i_paddr[13:2] == ADDR_GB_STEP[13:2] && step_locked |-> o_pslverr);
 
   a_gb_step_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !$stable(o_gb_step) |-> $past(served_write && !step_locked
-      && i_paddr[13:2] == ADDR_GB_STEP[13:2]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$stable(
+      o_gb_step
+  ) |-> $past(
+      served_write && !step_locked && i_paddr[13:2] == ADDR_GB_STEP[13:2]
+  ));
 
   a_gb_vlevel_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

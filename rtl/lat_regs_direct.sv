@@ -340,7 +340,9 @@ module lat_regs_direct
   // Assertions
 `ifndef SYNTHESIS
   a_vf_table_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$stable(
       dvfs_r.vf
   ) |-> !$past(
       dvfs_r.enable

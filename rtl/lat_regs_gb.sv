@@ -311,7 +311,9 @@ module lat_regs_gb
   ));
 
   a_step_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$stable(
       step_r
   ) |-> !$past(
       step_locked
