@@ -595,6 +595,15 @@ package lat_tb_pkg;
     int fault_extra[SIZE];
     int held_cycles[SIZE];
 
+    // Request through the device's own two-flop synchronizer, and the code sampled under it
+    lat_env env;
+    string kind;
+    bit req_sync[SIZE][2];
+    bit sampling[SIZE];
+    int sampled_code[SIZE];
+    longint unsigned code_samples;
+    longint unsigned late_samples;
+
     function new(int count, int drop_latency);
       this.count = count;
       this.drop_latency = drop_latency;
@@ -610,6 +619,33 @@ package lat_tb_pkg;
       if (timer < 0) return 0;
       timer--;
       return timer < 0;
+    endfunction
+
+    // Sample the code in every cycle the synchronized request is high
+    // The response still follows the request at the port, so no latency that a test counts from
+    // the port moves. The synchronized view adds only this sampling and its check.
+    function void sample_code(int domain, bit req, int code);
+      bit seen;
+      seen = req_sync[domain][1];
+      req_sync[domain][1] = req_sync[domain][0];
+      req_sync[domain][0] = req;
+      if (!seen) begin
+        sampling[domain] = 0;
+        return;
+      end
+      code_samples++;
+      if (!req) late_samples++;
+      if (!sampling[domain]) begin
+        sampling[domain] = 1;
+        sampled_code[domain] = code;
+        return;
+      end
+      if (code != sampled_code[domain])
+        env.log.error(env.tick, $sformatf(
+                      "%s %0d sampled code 0x%02x in %s with its synchronized request high, expected 0x%02x from its first sample",
+                      kind, domain, code,
+                      env.in_reset ? "a reset cycle" : $sformatf("cycle %0d", env.cycle),
+                      sampled_code[domain]));
     endfunction
 
     // Give up the request that reset withdrew
@@ -659,6 +695,7 @@ package lat_tb_pkg;
 
     function new(int count, longint unsigned seed, int start_code);
       super.new(count, 3);
+      kind = "regulator";
       boot_vcode = 0;
       rng = new(seed ^ 64'hA5);
       foreach (volt_code[d]) begin
@@ -739,6 +776,7 @@ package lat_tb_pkg;
 
     function void step(logic [NV-1:0] req, vcode_t code[NV], bit in_reset);
       for (int d = 0; d < count; d++) begin
+        sample_code(d, req[d], int'(code[d]));
         slew(d);
         if (!held_through_reset(d, req[d], in_reset)) respond(d, req[d], code[d]);
         if (in_reset) hold_boot_voltage(d);
@@ -759,6 +797,7 @@ package lat_tb_pkg;
 
     function new(int count, int start_code);
       super.new(count, 2);
+      kind = "PLL";
       foreach (freq_code[f]) begin
         freq_code[f] = start_code;
         freq_pending[f] = start_code;
@@ -819,6 +858,7 @@ package lat_tb_pkg;
 
     function void step(logic [NF-1:0] req, fcode_t code[NF], bit in_reset);
       for (int f = 0; f < count; f++) begin
+        sample_code(f, req[f], int'(code[f]));
         if (!held_through_reset(f, req[f], in_reset)) respond(f, req[f], code[f]);
         if (in_reset) begin
           unlocked[f] = 1;
@@ -1086,6 +1126,8 @@ package lat_tb_pkg;
       cores = new(seed);
       vreg = new(NV, seed, 200);
       pll = new(NF, 100);
+      vreg.env = this;
+      pll.env = this;
       adc = new();
       ports = new();
       safety = new();
