@@ -814,6 +814,36 @@ gap that its clear starts.
 | `gb_step_domain_error` | The last regulator never acknowledges its boot request and fails at its second timeout (timeouts 600 and 64). With the sequencer disabled and every port low for 300 cycles, the error words show that one flag and `DVFS_STATUS` reads idle, and a `GB_STEP` write answers `PSLVERR`. A write in the gap after the clear is refused as well, and one 400 cycles later is taken. PLL 0 then fails its move to P2 in the same way, and the same three writes follow. A block that refuses `GB_STEP` only while enabled or busy takes the write in error |
 | `gb_level_in_flight` | `GB_STEP` 4, every domain at P3, and `GB_MAX` 1 and then 2 with the adaptation off. Regulator 0 acknowledges its level 1 move of epoch 3 1,100 cycles late, so level 2 loads in epoch 4 while that request is high. Every other regulator requests the P3 code plus 4 in epoch cycle 647 of epoch 3 and plus 8 in epoch cycle 647 of epoch 4. Regulator 0 keeps the code plus 4 up to its acknowledge, reads level 1 in `GB_VLEVELS` while the others read 2, raises nothing more in epoch 4, and requests the code plus 8 in epoch cycle 1 of epoch 5 |
 
+## One-cycle reset tests
+
+These tests are listed in `dv/tests/top/reset_writes.tests` and run in both
+builds with the droop model as their post script. Each places a reset of
+exactly one cycle right after a write that the specification takes only in
+some state of the block (a `GB_STEP` or `DVFS_VF` write with the sequencer
+disabled, idle and free of errors, a lock bit, a commit or a shadow write),
+mostly with the sequencer enabled afterwards. After every reset the test
+reads the written registers with the first setup phase in cycle 0 and checks
+the outputs in cycle 0 (requests, throttle levels and updates, P-states and
+their updates, the epoch strobe and `o_irq` all 0). It then checks the DVFS
+settings, the whole VF table, the error words, `LOCK`, `LIM_PENDING`, the
+guardband levels and the first, middle and last `DVFS_VIDX` and
+`DVFS_FIDX` against their reset values. The boot after the next enable is
+checked at the ports: every PLL requests `vf[0].fcode` in the same cycle,
+two cycles after the access phase of the enable, or in cycle `G + 2` when the enable
+is written in the start-up gap, and each regulator requests `vf[0].vcode`
+four cycles after the last lock of its PLLs. Every regulator model starts at
+the P0 voltage, so a boot move takes only its latency.
+
+| Test | Checks |
+|---|---|
+| `reset_gb_step_idle` | `GB_STEP` 5 written with its access phase in cycle 310, reset in cycle 332 with the sequencer disabled and idle. `GB_STEP` reads 0 from cycle 0 and a write in the start-up gap is refused. With `GB_MAX` 1, manual target P0 and the sequencer enabled in cycle 290, every regulator requests its level 1 move in epoch cycle 647 of epoch 1 with code `vf[0].vcode` (a step of 0), and `GB_VLEVELS` reads level 1 |
+| `reset_gb_step_enabled` | The same write followed by `GB_MAX` 1, manual target P0 and the enable. Every regulator requests its level 1 move with code `vf[0].vcode` plus 5, and the reset falls ten cycles into that request, which is high in the reset cycle. After it, the checks of `reset_gb_step_idle` |
+| `reset_vf_pll_req`, `reset_vf_pll_lock`, `reset_vf_vreg_req`, `reset_vf_idle` | `DVFS_VF(15)` 0xC8F0 written in cycle 310, then both timeouts 400, `DVFS_REQ_GAP` 300 and the enable. The reset falls ten cycles into the PLL boot requests (all high in the reset cycle), three cycles after PLL 0 locks at the port, ten cycles into the last regulator boot request (all high in the reset cycle, regulator acknowledge after 40 cycles), or with the boot done and `DVFS_STATUS` reading idle. `DVFS_VF(15)` reads 0xC8F4 from cycle 0 and a write of it in cycle 12 is refused. A last segment enables the sequencer in the start-up gap and checks the boot from cycle `G + 2` |
+| `reset_vf_loop` | The four placements of the `reset_vf_*` tests in one run, idle twice |
+| `reset_lock_boot`, `reset_lock_applied` | A setting of every lock group written away from its reset value (`DVFS_VF(15)` and `GB_STEP` among them, while the sequencer is idle), the epoch group committed and the sequencer enabled, then `LOCK` 0x7F and the reset in the cycle after its access phase, while the PLL boot requests are high or after the epoch group has applied. `LOCK` reads 0 from cycle 0, a locked setting takes a write from cycle 12, every written setting reads its reset value, and after the start-up gap every one of them and `LIM_COMMIT` take a write |
+| `reset_lock_settings` | `reset_lock_applied` without the `DVFS_VF` and `GB_STEP` writes (`+NO_TABLE`), so only the locks and the other settings meet the reset |
+| `reset_commit_pending`, `reset_commit_refused`, `reset_commit_taken` | Settings of the epoch, short and long groups committed and applied at their boundaries, with the sequencer enabled, then a second set written and committed. The reset falls in the cycle after that `LIM_COMMIT`, after a refused `LIM_SHORT_MW` write while all three groups are pending, or after a taken `LIM_FAST_MW` write once the epoch group has applied and the short and long groups are still pending. `LIM_PENDING`, the next window boundaries and every setting read their reset values from cycle 0, and a commit with no write leaves them there after the long boundary, so the shadow copies were reset too |
+
 ## Droop model
 
 `dv/model/droop_model.py` replays a `bench.log` through a cycle model of the
