@@ -268,9 +268,27 @@ module lat_dvfs_fdom
     end
   end
 
-  // Held code at or below the ceiling in every cycle, whatever the order of the table
+  // Record a start since reset
+  // The engine's code is not reset, so the code it holds after a reset is that of a move before
+  // the reset, or unknown after power-up. The ceiling binds it again from the first start.
+  logic started_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b0;
+    end else if (start) begin
+      started_r <= 1'b1;
+    end
+  end
+
+  // Held code at or below the ceiling once started, whatever the order of the table
   a_code_ceiling_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !vf_unsafe |-> o_code <= i_ceiling);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      started_r && !vf_unsafe |-> o_code <= i_ceiling);
+
+  // No request before the first start after reset
+  a_req_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req |-> started_r);
 
   // Locked frequency fits a known regulator
   a_locked_fits :
@@ -287,24 +305,38 @@ module lat_dvfs_fdom
 
   // Inductive invariants for the frequency proof
 `ifdef FORMAL
+  logic   started_fv_r;
   logic   locked_once_r;
   fcode_t locked_code_r;
 
-  // Record the code of the last lock
+  // Record a start since reset and the code of the last lock
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      started_fv_r  <= 1'b0;
       locked_once_r <= 1'b0;
       locked_code_r <= '0;
-    end else if (hs_acked) begin
-      locked_once_r <= 1'b1;
-      locked_code_r <= o_code;
+    end else begin
+      if (start) begin
+        started_fv_r <= 1'b1;
+      end
+      if (hs_acked) begin
+        locked_once_r <= 1'b1;
+        locked_code_r <= o_code;
+      end
     end
   end
 
+  // Bound the code by the ceiling from the first start after reset
+  // The code is not reset, so until that start it may take any value, and the engine holds no
+  // request that could raise it.
   always_comb begin
     if (i_rst_n) begin
       assert (o_code <= fhb_r);
-      assert (o_code <= i_ceiling);
+      if (started_fv_r) begin
+        assert (o_code <= i_ceiling);
+      end else begin
+        assert (!o_req && !u_hs.held_r);
+      end
       if (locked_once_r) begin
         assert (fhb_r <= i_ceiling);
         assert (locked_code_r <= fhb_r);
