@@ -250,6 +250,11 @@ module lat_dvfs_hs #(
   a_code_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req |=> $stable(o_code) || !o_req);
 
+  // Code loaded only at a start
+  // No reset disables this check, because the code must also hold across the reset edge.
+  a_code_start_only :
+  assert property (@(posedge i_clk) !(i_rst_n && o_idle && i_start) |=> $stable(o_code));
+
   // Request rises only after a low acknowledge
   a_rise_after_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_req ##1 o_req |-> !$past(i_ack));
