@@ -182,6 +182,15 @@ module tb_dvfs;
   bit checks_on;
   bit levels_on;
 
+  // Device view of the requests and codes held through a reset
+  int dev_seen[NP] = '{default: 0};
+  int dev_seen_code[NP];
+  int code_at_reset[NP];
+  bit reset_edge_seen = 1'b0;
+  bit in_reset = 1'b0;
+  int resets_vreq = 0;
+  int resets_preq = 0;
+
   // Generate the clock
   // The clock is kept in the bench, because wait_cycles counts the edge that clearing the
   // random power-up value can give at time zero, and the random runs follow from it.
@@ -1107,6 +1116,53 @@ module tb_dvfs;
     end
   end
 
+  // Check the codes that a device can sample and the codes held through a reset
+  // A device sees the request through its own two-flop synchronizer, which the controller's
+  // reset does not reach, so it can sample the code in the two cycles after any fall, a fall
+  // made by a reset included. Every code must also hold through a reset and in cycles 0 to G
+  // after it, before which no engine can start. The first reset cycle still shows the values
+  // from before the reset, which are undefined at power-up.
+  always @(posedge clk) begin
+    for (int p = 0; p < NP; p++) begin
+      if (!reset_edge_seen) begin
+        dev_seen[p] = 0;
+      end else if (req_all[p]) begin
+        dev_seen[p] = 2;
+        dev_seen_code[p] = code_all[p];
+      end else if (dev_seen[p] > 0) begin
+        if (code_all[p] != dev_seen_code[p]) begin
+          fail($sformatf(
+               "port %0d code %0h while the device still sees the request of code %0h",
+               p,
+               code_all[p],
+               dev_seen_code[p]
+               ));
+        end
+        dev_seen[p]--;
+      end
+    end
+
+    // Record the codes in the first reset cycle
+    if (!rst_n && !in_reset) begin
+      for (int p = 0; p < NP; p++) begin
+        code_at_reset[p] = code_all[p];
+      end
+      if (reset_edge_seen && req_all[NV-1:0] != '0) resets_vreq++;
+      if (reset_edge_seen && req_all[NP-1:NV] != '0) resets_preq++;
+    end
+    in_reset = !rst_n;
+
+    if (reset_edge_seen && (!rst_n || tb <= gap_len())) begin
+      for (int p = 0; p < NP; p++) begin
+        if (code_all[p] != code_at_reset[p]) begin
+          fail($sformatf("port %0d code %0h, held %0h through the reset", p, code_all[p],
+                         code_at_reset[p]));
+        end
+      end
+    end
+    if (!rst_n) reset_edge_seen = 1'b1;
+  end
+
   // Load targets for the next cycle
   task automatic load_targets();
     @(negedge clk);
@@ -1500,6 +1556,24 @@ module tb_dvfs;
     if (vreg_err[0]) fail("acknowledge held through reset gave an error");
     settle(4, "recovery after reset");
     if (first_rise < 0) fail("no handshake before the reset");
+
+    // One-cycle reset while PLL requests are high
+    // The code checkers see every code held through the reset and the gap after it.
+    $display("[%0d] step: one-cycle reset with PLL requests high", cyc);
+    wait_epoch_cycle(100);
+    for (int k = 0; k < NA; k++) target_b[k] = 2;
+    load_targets();
+    while (pll_req == '0) @(negedge clk);
+    wait_cycles(3);
+    pulse_reset(1);
+    cfg.enable = 1'b1;
+    load_targets();
+    wait_cycles(gap_len() + 200);
+    settle(4, "recovery after a one-cycle reset");
+
+    // Require a reset with a regulator request high and one with a PLL request high
+    if (resets_vreq == 0) fail("no reset with a regulator request high");
+    if (resets_preq == 0) fail("no reset with a PLL request high");
   endtask
 
   // Change GB_STEP while the sequencer is disabled and idle, as its write rule requires
