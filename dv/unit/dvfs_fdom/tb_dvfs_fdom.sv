@@ -221,6 +221,51 @@ module tb_dvfs_fdom;
     if (req !== 1'b0) fail("request after the boot lock at the target");
   endtask
 
+  // Reset for one cycle with the ceiling back at the P0 frequency, as after a controller reset
+  // The code must hold until the next request rises, which carries the boot code. The acknowledge
+  // is low at the first start after the reset, so that start and the rise share their cycle.
+  task automatic reset_holding(fcode_t held, fcode_t next, int limit);
+    int waited;
+    waited = 0;
+    ceiling = vf[0].fcode;
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (req !== 1'b1 && waited < limit) begin
+      if (code !== held) fail($sformatf("code 0x%02h after the reset, held 0x%02h", code, held));
+      @(negedge clk);
+      waited++;
+    end
+    if (req !== 1'b1) begin
+      fail("no request after the reset");
+    end else if (code !== next) begin
+      fail($sformatf("request code 0x%02h after the reset, expected 0x%02h", code, next));
+    end
+  endtask
+
+  // A one-cycle reset keeps the code, a code above the new ceiling included
+  task automatic reset_hold();
+    $display("tb_dvfs_fdom: one-cycle reset after the lock of P8");
+    expect_lock(pstate_t'(8), 100);
+    grant();
+    wait_cycles(10);
+    if (req !== 1'b0 || busy !== 1'b0) fail("handshake of P8 not complete");
+    reset_holding(vf[8].fcode, vf[0].fcode, 40);
+    expect_lock(pstate_t'(0), 40);
+    grant();
+
+    $display("tb_dvfs_fdom: one-cycle reset while the request of P8 is high");
+    ceiling = vf[8].fcode;
+    wait_cycles(1);
+    for (int n = 0; n < 40 && req !== 1'b1; n++) @(negedge clk);
+    if (req !== 1'b1 || code !== vf[8].fcode) begin
+      fail($sformatf("request %0b code 0x%02h for the raise to P8", req, code));
+    end
+    reset_holding(vf[8].fcode, vf[0].fcode, 40);
+    expect_lock(pstate_t'(0), 40);
+    grant();
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("TEST=%s", test)) test = "command_and_retry";
@@ -240,7 +285,7 @@ module tb_dvfs_fdom;
     ceiling = '1;
     if (test != "command_and_retry") boot_pstate = pstate_t'(8);
     if (test == "boot_low") ceiling = vf[0].fcode;
-    if (test == "boot_fits") ceiling = vf[8].fcode;
+    if (test == "boot_fits" || test == "reset_hold") ceiling = vf[8].fcode;
     rst_n = 1'b0;
     wait_cycles(4);
     rst_n = 1'b1;
@@ -254,6 +299,8 @@ module tb_dvfs_fdom;
       boot_above_ceiling();
     end else if (test == "boot_fits") begin
       boot_within_ceiling();
+    end else if (test == "reset_hold") begin
+      reset_hold();
     end else begin
       fail({"unknown test ", test});
     end
