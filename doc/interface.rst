@@ -15,13 +15,17 @@ Every port is synchronous to ``i_clk`` except ``i_vreg_ack`` and
 (two cycles of latency) before any logic reads them. There is one clock
 domain, so a reset always resets the whole block.
 
-The reset is synchronous. Every output other than the APB response is driven
-by a flop that loads its reset value at the first rising edge of ``i_clk``
-at which ``i_rst_n`` is low (the first reset edge). Such an output shows its
-reset value in every later reset cycle and in cycle 0. In the first reset
-cycle, which ends with the first reset edge, it shows what normal operation
-loaded at the edge before (a throttle landing or an epoch strobe due in that
-cycle appears), and at power-up that value is undefined. ``o_pready``,
+The reset is synchronous. Every output other than the APB response and the
+regulator and PLL codes is driven by a flop that loads its reset value at the
+first rising edge of ``i_clk`` at which ``i_rst_n`` is low (the first reset
+edge). Such an output shows its reset value in every later reset cycle and in
+cycle 0. In the first reset cycle, which ends with the first reset edge, it
+shows what normal operation loaded at the edge before (a throttle landing or
+an epoch strobe due in that cycle appears), and at power-up that value is
+undefined. ``o_vreg_code`` and ``o_pll_code`` are driven by flops without
+reset. They keep their value through a reset and change only when their
+handshake engine starts a request, so after power-up they are undefined until
+that first start (see DVFS sequencer). ``o_pready``,
 ``o_pslverr`` and ``o_prdata`` are gated by ``i_rst_n`` without a flop and
 are 0 in every cycle in which ``i_rst_n`` is low, the first one included,
 even when the master drives a read access phase. Every input valid is
@@ -2764,7 +2768,8 @@ A regulator or PLL connected to the sequencer must follow these rules.
   move within the abort time and may be left anywhere between the old and the
   requested value.
 * A reset of the controller drives every request low, and the device treats
-  that like any other fall.
+  that like any other fall. The code holds through the reset, so a device
+  that still sees the request high samples the code of that request.
 * At reset release a PLL may run at any frequency. A regulator holds at least
   the voltage ``vf[0].vcode``, the lowest voltage of the table, whatever boot
   P-state is written later.
@@ -2780,9 +2785,11 @@ Handshake engine
 ~~~~~~~~~~~~~~~~
 
 Each port has one engine. It holds the code that it was started with and
-drives the request. The code resets to 0 and is loaded only at a start, so
-``o_vreg_code`` and ``o_pll_code`` read 0 until the first start after reset
-and then keep the code of the last start, also while the request is low.
+drives the request. The code has no reset and is loaded only at a start, so
+``o_vreg_code`` and ``o_pll_code`` keep the code of the last start while the
+request is low and through a reset, until the next start. After power-up the
+code is undefined until the first start, so do not compare it with an
+expected value before the first request of that port has risen.
 ``T`` is ``max(timeout, 1)`` and ``G`` is ``max(req_gap, 1)``, both read from
 ``i_cfg`` in the cycle that uses them.
 The end of Gap and the timeout of Low, Rise or Fall come in the first cycle
@@ -2836,7 +2843,9 @@ seen low, and stays high for no more cycles than the largest ``T`` in force
 during the Rise. The request is driven directly by a flop, so it never
 glitches on its way into the regulator or PLL clock domain. After reset every
 engine is in Gap, so each port first keeps its request low for ``G`` cycles
-and then waits, under the timeout, for its acknowledge to be low.
+and then waits, under the timeout, for its acknowledge to be low. The first
+start after reset therefore comes in cycle ``G + 1`` at the earliest, and no
+code changes before cycle ``G + 2``.
 
 A timeout withdraws the request and goes to Gap. The first timeout of a
 handshake holds the code for a retry, so after the gap and a low
