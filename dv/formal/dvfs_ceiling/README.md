@@ -75,8 +75,11 @@ The wrapper names registers and nets inside the core (`vstart`, `fhb`,
 The rule holds for a code while it is requested. The code that an idle engine
 still holds, and the frequency that a locked PLL runs at, can exceed the
 ceiling once a table is taken that lowers `vf[vlb].fcode` below them, and
-stay there until the PLL locks again. The invariants under the `FORMAL` define
-in `lat_dvfs_fdom` bound exactly these, so this proof does not set `FORMAL`.
+stay there until the PLL locks again. The engine's code is not reset, so a
+code held through a reset can likewise exceed the ceiling after the reset,
+`vf[0].fcode`, until the engine starts again. The invariants under the
+`FORMAL` define in `lat_dvfs_fdom` bound the idle code from that start and
+the locked frequency, so this proof does not set `FORMAL`.
 With `FORMAL` set, a bounded run of the `rail` task (depth 20, smtbmc
 bitwuzla) fails them at step 8, after a write in step 7 lowers `vf[0].fcode`
 from 203 to 202 under two PLLs locked at 203.

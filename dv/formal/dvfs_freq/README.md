@@ -60,7 +60,9 @@ below it (`min(15, code / 8)` with the fixed voltage codes below).
 The checks are immediate assertions, so k-induction sees each of them in
 every step. Together with the invariants under the `FORMAL` define in
 `lat_dvfs_vdom` and `lat_dvfs_fdom` they make the properties inductive in one
-step. The table order is stated for every pair of entries rather than for
+step. The engine's code is not reset, so the invariant of `lat_dvfs_fdom`
+bounds a PLL engine's code by the ceiling only from its first start after
+reset, and before that start it holds no request. The table order is stated for every pair of entries rather than for
 neighbours only, because the solver would otherwise have to chain the order
 across the table to compare two indices. With neighbours only, the yices
 induction step of the rail task took 449 s of process time instead of 313 s.

@@ -23,10 +23,11 @@ shows that the assumptions leave the behaviour alive.
 
 In simulation the DVFS modules assert that a request stays high until it is
 acknowledged or times out, that it is withdrawn by its timeout, that the code
-is stable while requested, that a request rises only after a low
-acknowledge, that every timed phase and the gap end on time, that a start
-happens only in Idle, that every PLL start and every PLL code is at most its
-ceiling, that a boot start goes below the boot P-state only to P-state 0 and
+is stable while requested and changes only at a start, across a reset as
+well, that a request rises only after a low acknowledge, that every timed
+phase and the gap end on time, that a start happens only in Idle, that every
+PLL start and every requested PLL code is at most its ceiling, and so is a
+held PLL code from the engine's first start after reset, that a boot start goes below the boot P-state only to P-state 0 and
 only when the boot P-state does not fit, that a locked frequency fits a
 regulator in normal mode, that the voltage low bound never exceeds the
 acknowledged or requested index, that `o_vidx` changes at most once an
