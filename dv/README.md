@@ -555,7 +555,7 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `droop_ramp_writes` | `DRP_RELEASE_DWELL` lowered below the count already reached in a level, a `DRP_SCOPE` write that brings a tripped cluster into scope during a ramp, and a trip code of 63 with re-arm 0, each written in the tick before the first sample it applies to. The droop model checks every port |
 | `apb_bus_cycles` | 1,500 transfers driven straight on the bus, 40 percent of them set up in the cycle after the last access phase and the rest after one to four idle cycles: reads and writes of `IRQ_ENABLE` with random strobes, shadow writes and reads of `ALLOC_WEIGHT`, reads of `ID`, `LIM_PENDING` and `LIM_COMMIT`, writes to read-only registers, unprivileged reads and writes and reads and writes of every unmapped word, with random address bits [1:0] and protection. A reset of one to three cycles every 150 transfers lands on setup phases, access phases and idle cycles. Just before every rising edge `o_pready` must equal `PSEL & PENABLE` outside reset and be low in reset, `o_prdata` must be zero in every idle and setup cycle, in every served write's access phase and in every access phase that answers `PSLVERR`, and `o_pslverr` must be low outside access phases. Each served read must return the value of the register map, and each access phase `PSLVERR` as the refusal table gives it. The test fails when any kind of cycle or transfer is too rare |
 | `spec_apb_reset_hold` | Nine transfers whose access phase is cycle 0: writes and reads of `IRQ_ENABLE`, reads of `ID` and a write of `LOCK`, set up in the last reset cycle, set up in an earlier reset cycle and held with `PSEL` and `PENABLE` high into cycle 0, or set up before the reset and held through it. Each must answer `PSLVERR` with zero read data, and `IRQ_ENABLE` and `LOCK` must read their reset values afterwards and still take a write. `o_pready`, `o_pslverr` and `o_prdata` are checked just before every rising edge of every reset cycle |
-| `spec_dvfs_code_hold` | Every `o_vreg_code` and `o_pll_code` in every cycle: 0 in every reset cycle after the first and from cycle 0 to the first request after reset (over 1,000 cycles with the sequencer disabled), a code of the VF table when a request rises, and that code in every later cycle until the next request rises, also while the request is low. The domains move through P-states 9, 2, 12 and 0 after the first boot, and through 9 and 2 after a reset in traffic and a second boot |
+| `spec_dvfs_code_hold` | Every `o_vreg_code` and `o_pll_code` in every cycle from the first rise of its request after power-up, before which the code is undefined: a code of the VF table when a request rises, and that code in every later cycle until the next request rises, while the request is high or low, through a reset and after it. No request rises in the first 1,000 cycles with the sequencer disabled, and none up to cycle `DVFS_REQ_GAP + 1` after a reset. The domains move through P-states 9, 2, 12 and 0 after the first boot. Every port must have started before a four-cycle reset in traffic, and its code is checked in the later reset cycles, in the request gap and over 600 cycles with the sequencer disabled, and then through P-states 9 and 2 after a second boot |
 | `dvfs_reset_code_hold` | Manual targets at P15 with every regulator and PLL acknowledging 350 cycles after its request rises, the timeouts at 2,000 and the gap at 300, written again after every reset. Three resets drop requests in flight: one cycle 86 cycles after the raise of regulator 0 to `vf[15].vcode`, one cycle while the PLLs' boot requests are high, and three cycles during the raise. Every `o_vreg_code` and `o_pll_code` must keep the value of the first reset cycle through the reset and up to the next rise of its request, and the devices, which sample the code while their synchronized request is still high after the reset, must see no change. After each reset no request is high up to cycle `DVFS_REQ_GAP + 1`, every PLL boot request rises in cycle `DVFS_REQ_GAP + 2` with `vf[0].fcode`, and each regulator boot request rises four cycles after the last lock of its PLLs at the port with `vf[0].vcode`. After the last reset every domain reaches P15 with no domain error |
 
 Every test with `post=dv/model/droop_model.py` has each throttle event at
