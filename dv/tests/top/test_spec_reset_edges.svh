@@ -46,6 +46,13 @@ class test_spec_reset_edges extends test_reset_io;
     int zero_cycles;
     int telling[string];
 
+    // Code of each port's last start, undefined after power-up until its request first rises
+    bit vreg_known[NV];
+    bit pll_known[NF];
+    int vreg_held[NV];
+    int pll_held[NF];
+    longint unsigned held_after;
+
     function outputs_t sample(lat_env env);
       outputs_t now;
       now.thr_level = env.vif.core_thr_level;
@@ -79,10 +86,47 @@ class test_spec_reset_edges extends test_reset_io;
       compare(env, when, "o_core_pstate_update", WIDE'(now.pstate_update), '0);
       compare(env, when, "o_core_epoch", WIDE'(now.epoch), '0);
       compare(env, when, "o_vreg_req", WIDE'(now.vreg_req), '0);
-      compare(env, when, "o_vreg_code", WIDE'(now.vreg_code), '0);
       compare(env, when, "o_pll_req", WIDE'(now.pll_req), '0);
-      compare(env, when, "o_pll_code", WIDE'(now.pll_code), '0);
       compare(env, when, "o_irq", WIDE'(now.irq), '0);
+    endfunction
+
+    // Check one code port against the code of its last start, or take a new start
+    // A rising request marks a start with the bench devices, and a later reset cycle holds none.
+    function void follow_code(lat_env env, string when, string what, int domain, bit req,
+                              bit last_req, int code, bit later_reset, bit reset_or_zero,
+                              inout bit known, inout int held);
+      if (req && !last_req && !later_reset) begin
+        known = 1;
+        held = code;
+        return;
+      end
+      if (!known) return;
+      if (code != held)
+        env.log.error(env.tick, $sformatf("%s: %s[%0d] is 0x%02x, expected 0x%02x held since its last start",
+                                          when, what, domain, code, held));
+      else if (reset_or_zero && held != 0) begin
+        if (!telling.exists({what, " held"})) telling[{what, " held"}] = 0;
+        telling[{what, " held"}]++;
+      end else if (!reset_or_zero) held_after++;
+    endfunction
+
+    // Codes hold through a reset and after it until the next start of their port
+    function void follow_codes(lat_env env, bit in_reset, outputs_t now);
+      string when;
+      bit later_reset;
+      bit reset_or_zero;
+      later_reset = in_reset && last_in_reset;
+      reset_or_zero = later_reset || (!in_reset && last_in_reset);
+      if (!in_reset && last_in_reset) when = "cycle 0";
+      else if (later_reset) when = "later reset cycle";
+      else if (in_reset) when = "first reset cycle";
+      else when = $sformatf("cycle %0d", env.cycle);
+      for (int d = 0; d < NV; d++)
+        follow_code(env, when, "o_vreg_code", d, now.vreg_req[d] === 1'b1, last.vreg_req[d] === 1'b1,
+                    int'(now.vreg_code[d]), later_reset, reset_or_zero, vreg_known[d], vreg_held[d]);
+      for (int f = 0; f < NF; f++)
+        follow_code(env, when, "o_pll_code", f, now.pll_req[f] === 1'b1, last.pll_req[f] === 1'b1,
+                    int'(now.pll_code[f]), later_reset, reset_or_zero, pll_known[f], pll_held[f]);
     endfunction
 
     // First reset cycle of a reset with no port change due, and a droop landing when planned
@@ -156,6 +200,7 @@ class test_spec_reset_edges extends test_reset_io;
         zero_cycles++;
         all_reset(env, "cycle 0", now);
       end
+      follow_codes(env, in_reset, now);
       if (!in_reset) last_cycle = env.cycle;
       last = now;
       last_in_reset = in_reset;
@@ -176,6 +221,9 @@ class test_spec_reset_edges extends test_reset_io;
       "o_pll_req",
       "o_pll_code"
   };
+
+  // Codes that must have been checked against a held value other than 0 after a first reset cycle
+  string held_codes[] = '{"o_vreg_code", "o_pll_code"};
 
   // Reset cycles with the APB response checked, and first reset cycles with a read access phase
   longint unsigned response_cycles;
@@ -305,6 +353,7 @@ class test_spec_reset_edges extends test_reset_io;
     foreach (edges.telling[what])
       note($sformatf("%0d checks of %s against a value other than its reset value", edges.telling[what],
                      what));
+    note($sformatf("%0d code checks outside reset against the last start of the port", edges.held_after));
     note($sformatf("%0d reset cycles with the APB response checked, %0d first reset cycles with a read access phase",
                    response_cycles, first_read_cycles));
     if (first_read_cycles != 3) error($sformatf("%0d first reset cycles with a read access phase, 3 planned",
@@ -315,6 +364,10 @@ class test_spec_reset_edges extends test_reset_io;
       if (!edges.telling.exists(required[i]))
         error($sformatf("%s never held a value other than its reset value where it was checked",
                         required[i]));
+    foreach (held_codes[i])
+      if (!edges.telling.exists({held_codes[i], " held"}))
+        error($sformatf("%s was never checked against a held code other than 0 in a later reset cycle or cycle 0",
+                        held_codes[i]));
   endtask
 
 endclass

@@ -549,7 +549,7 @@ These tests are listed in `dv/tests/top/base.tests`.
 | `lock_reset` | Reset clears every bit, with a locked-group write and a `LOCK` read in cycle 0 and a `LOCK` write set up in reset |
 | `lock_vf_domain_error` | `DVFS_VF` writes refused while a regulator is in error with DVFS disabled and idle, and served after the clear |
 | `result_timing` | Every epoch result register read one cycle either side of its update cycle in alternate epochs, against the values read at epoch cycle 900 of the same and the previous epoch, with the fast limit binding alone and the activity moved every epoch. Each value must change in its update cycle and hold until the next one |
-| `reset_io` | Every output is 0 in every reset cycle after the first reset edge, with throttle levels, P-states, requests and `o_irq` raised before the reset. Detector codes, current and thermal samples and telemetry sent during reset load nothing. A code held through the release is the sample of cycle 0 and reaches the ports in cycle 6, and the droop model checks every port |
+| `reset_io` | Every output other than `o_vreg_code` and `o_pll_code` is 0 in every reset cycle after the first reset edge, with throttle levels, P-states, requests and `o_irq` raised before the reset. Detector codes, current and thermal samples and telemetry sent during reset load nothing. A code held through the release is the sample of cycle 0 and reaches the ports in cycle 6, and the droop model checks every port |
 | `ct_timing` | `CT_CUR_LATEST` and `CT_THERM_LATEST` from the cycle after their sample, trip and release counts of 0 taken as 1, a sample equal to the limit not over, a trip count lowered below the count already reached, an over sample that restarts a release, a current trip at `CT_CUR_LEVEL` 0 and `CT_THERM_OVER` after limit writes and new codes. The droop model checks every port |
 | `win_live` | The short and long boundary words read with setup phases two cycles apart around each boundary T. The next boundary still reads T in T + 1 and T + 2 and moves in T + 3, and a length committed before a boundary sets the distance to the next one |
 | `droop_ramp_writes` | `DRP_RELEASE_DWELL` lowered below the count already reached in a level, a `DRP_SCOPE` write that brings a tripped cluster into scope during a ramp, and a trip code of 63 with re-arm 0, each written in the tick before the first sample it applies to. The droop model checks every port |
@@ -689,7 +689,7 @@ from the specification.
 | `spec_reg_reset_table` | `dv/model/spec_reset_table.py` parses the register tables of the specification into every element's address and reset value, and the test reads them all after reset, the live words first: the start-up gap's `DVFS_STATUS` first, then every RO and W1C word before the first result. `TIMEBASE_LO` must read the cycle of its setup phase |
 | `spec_cap_reset_run` | Seven segments, each reset in epoch 3, three times in epoch cycle 310 (a capping run in progress) and three times in epoch cycle 325 (its result cycle), for 1 to 4 cycles. Each segment sets the estimator weights, a fast limit of 52,000 mW and floors summing to 48,000 mW, and is checked against the model by `spec_cap_reset_check.py` as in `ep_alloc_reset`. Back-to-back reads placed by a `READS` line, two cycles apart and in alternating parity, read `CAP_GRANT_MW` with the setup phase in cycles 1344 to 1352 and `RESULT_STATUS` in 1346 to 1352 after each reset. The grant must read 0 up to cycle 1348 and the model's grant from `I = 0` and a floor sum of 0 from cycle 1349, and `RESULT_STATUS` 0x3 up to cycle 1348 and 0x7 from 1350. The test fails when the integrator or the floor sum of the segment before the reset would give the same first grant |
 | `spec_reset_first_cycle` | Every output that has a reset value is checked just before the first clock edge at power-up and in the first cycle of three resets made with throttle levels, P-states and `o_irq` raised, one of them in epoch cycle 3 with `o_core_epoch` high |
-| `spec_reset_edges` | Every output other than the APB response in every reset cycle and in cycle 0, over the power-up reset and three resets in traffic. In the first reset cycle the outputs must show what operation without the reset gives: a droop crossing placed so that its landing and epoch cycle 3 fall in that cycle (every core at the new level with its update bit high, `o_core_epoch` high), held P-states, `o_irq`, regulator and PLL codes, and a regulator and a PLL request raised three cycles before the reset. In every later reset cycle and in cycle 0 every output is 0, `o_vreg_code` and `o_pll_code` included. `o_pready`, `o_pslverr` and `o_prdata` are checked just before every rising edge of every reset cycle, with a read of `ID` in the access phase of each first reset cycle |
+| `spec_reset_edges` | Every output other than the APB response in every reset cycle and in cycle 0, over the power-up reset and three resets in traffic. In the first reset cycle the outputs must show what operation without the reset gives: a droop crossing placed so that its landing and epoch cycle 3 fall in that cycle (every core at the new level with its update bit high, `o_core_epoch` high), held P-states, `o_irq`, regulator and PLL codes, and a regulator and a PLL request raised three cycles before the reset. In every later reset cycle and in cycle 0 every output other than `o_vreg_code` and `o_pll_code` is 0. Each code must keep the value of the first reset cycle there and after the reset until its request rises again, and keep the code of a rise while the request is high. After power-up a code is checked only from the first rise of its request, and each must have been checked against a held code other than 0 in a later reset cycle or in cycle 0. `o_pready`, `o_pslverr` and `o_prdata` are checked just before every rising edge of every reset cycle, with a read of `ID` in the access phase of each first reset cycle |
 | `spec_drp_status_timing` | `DRP_TRIPPED` and `DRP_GROUP_LEVEL` read in pairs set up two cycles apart around a crossing at sample t, the re-arm that follows it and a rail-current trip in cycle s: `DRP_TRIPPED` reads the old state in t + 1 and the new one in t + 2 for a trip and for a re-arm, and `DRP_GROUP_LEVEL` the old level in t + 2 and the new one in t + 3, and for the current trip the old level in s and the new one in s + 1 |
 
 ## Early droop warning tests
