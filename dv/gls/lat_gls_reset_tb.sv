@@ -110,6 +110,10 @@ module lat_gls_reset_tb;
   int census_step;
   string census_prefix;
   logic [NCORE-1:0] gated_cores;
+  logic [63:0] vreg_risen;
+  logic [63:0] pll_risen;
+  int vreg_code_checks;
+  int pll_code_checks;
 
   // Check one output group, and print its state when asked
   task automatic check_group(input string name, input logic [511:0] value, input int width);
@@ -125,6 +129,42 @@ module lat_gls_reset_tb;
     end else if (show) begin
       if (width <= 64) $display("  %-22s known, %h", name, value[63:0]);
       else $display("  %-22s known, %0d bits, %0d set", name, width, $countones(value));
+    end
+  endtask
+
+  // Check the code of every port whose request is not 0 or has risen since reset
+  // The codes are not reset and load only at a start, so a port's code may be X until its
+  // request first rises. A device samples it in any cycle in which it sees the request high.
+  task automatic check_code_group(input string name, input logic [511:0] code, input logic [63:0] request,
+                                  input int ports, inout logic [63:0] risen, inout int checks);
+    int checked;
+    int unknown_ports;
+    int unknown_bits;
+    checked       = 0;
+    unknown_ports = 0;
+    unknown_bits  = 0;
+    for (int p = 0; p < ports; p++) begin
+      if (request[p] === 1'b1) risen[p] = 1'b1;
+      if (risen[p] || request[p] !== 1'b0) begin
+        checked++;
+        if ((^code[8*p+:8]) === 1'bx) begin
+          unknown_ports++;
+          for (int i = 8 * p; i < 8 * p + 8; i++) if (code[i] !== 1'b0 && code[i] !== 1'b1) unknown_bits++;
+        end
+      end
+    end
+    checks += checked;
+    if (unknown_ports > 0) begin
+      errors++;
+      if (!show && bad_cycles >= 8) return;
+      $display("  %-22s %0d bits X or Z on %0d of the %0d port(s) whose request is high or has risen", name,
+               unknown_bits, unknown_ports, checked);
+    end else if (show) begin
+      if (checked == 0) $display("  %-22s not checked, no request has risen", name);
+      else if (ports * 8 <= 64)
+        $display("  %-22s known on the %0d of %0d port(s) whose request has risen, %h", name, checked, ports,
+                 code[63:0]);
+      else $display("  %-22s known on the %0d of %0d port(s) whose request has risen", name, checked, ports);
     end
   endtask
 
@@ -146,9 +186,9 @@ module lat_gls_reset_tb;
     check_group("o_core_pstate", 512'(core_pstate), NCORE * 4);
     check_group("o_core_epoch", 512'(core_epoch), NCORE);
     check_group("o_vreg_req", 512'(vreg_req), NV);
-    check_group("o_vreg_code", 512'(vreg_code), NV * 8);
+    check_code_group("o_vreg_code", 512'(vreg_code), 64'(vreg_req), NV, vreg_risen, vreg_code_checks);
     check_group("o_pll_req", 512'(pll_req), NF);
-    check_group("o_pll_code", 512'(pll_code), NF * 8);
+    check_code_group("o_pll_code", 512'(pll_code), 64'(pll_req), NF, pll_risen, pll_code_checks);
     if (!skip_prdata) check_group("o_prdata", 512'(prdata), 32);
     bad = errors - errors_at_start;
   endtask
@@ -628,7 +668,11 @@ module lat_gls_reset_tb;
 
   initial begin
     int bad;
-    errors = 0;
+    errors           = 0;
+    vreg_risen       = '0;
+    pll_risen        = '0;
+    vreg_code_checks = 0;
+    pll_code_checks  = 0;
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 2048;
     if (!$value$plusargs("RESET_CYCLES=%d", reset_cycles)) reset_cycles = 1;
     if (!$value$plusargs("FLOP_FILE=%s", flop_file)) flop_file = "x_flops.txt";
@@ -715,6 +759,8 @@ module lat_gls_reset_tb;
 
     // Print the verdict
     $display("%0d of %0d cycles had an output with X or Z", bad_cycles, cycles);
+    $display("codes checked: %0d of %0d regulator and %0d of %0d PLL port(s) with a request risen, in %0d and %0d port cycles",
+             $countones(vreg_risen), NV, $countones(pll_risen), NF, vreg_code_checks, pll_code_checks);
     if (first_bad >= 0) $display("the first was cycle %0d", first_bad);
     if (errors == 0) $display("RESET CHECK PASSED");
     else $display("RESET CHECK FAILED with %0d error(s)", errors);

@@ -356,6 +356,7 @@ def check_reset(args, out, models, summary):
         else:
             passed = False
         summary += [f"gls: reset run '{name}', {line}" for line in re.findall(r"^loop summary: (.*)$", text, re.M)]
+        summary += [f"gls: reset run '{name}', {line}" for line in re.findall(r"^(codes checked: .*)$", text, re.M)]
         if name == "loop" and "loop summary:" not in text:
             passed = False
         summary.append(f"gls: {'PASS' if passed else 'FAIL'} reset run '{name}'")

@@ -1298,15 +1298,22 @@ releases it. The script makes three runs of the bench, each from X again:
 | read | 64 | As idle, with an APB read of `DRP_EVENT_LOG` (0xEC0), whose entries are flops without reset, set up in cycle 0. `--read-addr` of `run_gls.py` reads another address |
 | loop | 5,120 | The epoch loop programmed over APB, with telemetry, sensor samples and device acknowledges, described below |
 
-Every run checks these outputs in every cycle from cycle 0:
+Every run checks these outputs in the reset cycle and in every cycle from
+cycle 0:
 
 `o_pready`, `o_pslverr`, `o_irq`, `o_core_thr_update`, `o_core_thr_level`,
 `o_core_pstate_update`, `o_core_pstate`, `o_core_epoch`, `o_vreg_req`,
-`o_vreg_code`, `o_pll_req`, `o_pll_code` and `o_prdata`
+`o_pll_req` and `o_prdata`
 
-Every group with an X or Z bit is an error. The state of every group is
-printed in the reset cycle, in cycle 0 and in the last cycle. The read run
-also checks `o_pready`, `o_prdata` and `o_pslverr` in its access phase.
+Every group with an X or Z bit is an error. The regulator and PLL codes are
+not reset and load only at a start, so they may be X until the first start
+after power-up. `o_vreg_code` and `o_pll_code` are therefore checked port by
+port. A port's code with an X or Z bit is an error in every cycle in which
+its request is not 0, and in every cycle from the one in which its request
+first rises. The end of the log gives the number of ports whose request rose
+and of the port cycles checked. The state of every group is printed in the
+reset cycle, in cycle 0 and in the last cycle. The read run also checks
+`o_pready`, `o_prdata` and `o_pslverr` in its access phase.
 
 #### Loop run
 
