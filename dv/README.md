@@ -1447,20 +1447,22 @@ set of cores in the loop run.
 
 These figures were measured with `make gls VARIANT=rail` and `make gls
 VARIANT=ivr` on the netlists of `make synth` of the present RTL. The machine
-was shared with layout runs and a two-core `.ci/run`, so the times are
-longer than on an idle machine.
+was shared with layout runs and test builds, so the times are longer than on
+an idle machine. The Verilator build of the ivr netlist bench was stopped
+twice by the runner's memory guard (2.7 and 2.8 GB free, beside two layout
+runs), so the ivr netlist tests did not run.
 
 | Step | rail | ivr |
 |---|---|---|
-| `make synth` (yosys step) | 273,836 cells, 8 min 40 s, 1.2 GB | 442,532 cells, 13 min 19 s, 1.9 GB |
-| Netlist | 27,398 flops | 43,687 flops |
-| yosys cell flattening | 68 s, 2.85 GB | 120 s, 4.60 GB |
-| Verilator build of the flattened netlist bench | 338 s, 3.41 GB | 534 s, 5.41 GB |
-| Netlist test runs (`droop_during_vramp`, `ep_random_a`, `ep_alloc_reset`, `warn_steady_one_trip`, `warn_droop_ramp_floor`) | All passed, 68 s | All passed, 104 s |
-| Icarus compile of the reset bench | 18 s, 2.85 GB | 30 s, 4.58 GB |
-| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 6,796 still X after the reset edges, 2,368 at the end (`u_evt_log` entries only), 84 s | Passed. 7,166 X after the reset edges, 2,368 at the end (`u_evt_log` entries only), 158 s |
-| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 3,968 X at the end, 20 s | Passed, the same read, 32 s |
-| Loop run, 5,120 cycles | Passed. 313 writes, 1,870 reads from the first result on, none unknown, in 34 passes. 292 P-state landings up to P5, 19 regulator and 73 PLL requests, all acknowledged. 2,368 X (`u_evt_log` only) from the end of epoch 1 on | Passed. 361 writes, 1,899 reads from the first result on, none unknown, in 9 passes. 283 P-state landings up to P5, 283 regulator and 283 PLL requests, all acknowledged. 2,368 X (`u_evt_log` only) from the end of epoch 1 on, 448 s |
+| `make synth` (wall clock of the whole target) | 316,856 cells, 25 min 42 s, 1.4 GB | 497,514 cells, 52 min 18 s, 2.2 GB |
+| Netlist | 31,914 flops | 50,276 flops |
+| yosys cell flattening | 120 s, 3.27 GB | 172 s, 5.13 GB |
+| Verilator build of the flattened netlist bench | 972 s, 3.94 GB | Stopped by the memory guard, not built |
+| Netlist test runs (`droop_during_vramp`, `ep_random_a`, `ep_alloc_reset`, `warn_steady_one_trip`, `warn_droop_ramp_floor`) | All passed, 120 s | Not run |
+| Icarus compile of the reset bench | 30 s, 3.30 GB | 46 s, 5.16 GB |
+| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 7,558 still X after the reset edge, 2,528 at the end (the 2,368 `u_evt_log` entries and the 160 regulator and PLL code flops, whose requests never rose), 130 s | Passed. 9,095 X after the reset edge, 3,392 at the end (2,368 `u_evt_log` entries and 1,024 code flops), 202 s |
+| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 4,593 X at the end, 24 s | Passed, the same read, 6,494 X at the end, 38 s |
+| Loop run, 5,120 cycles | Passed. 313 writes, 1,870 reads from the first result on, none unknown, in 34 passes. 292 P-state landings up to P5, 19 regulator and 73 PLL requests, all acknowledged, and the codes of all 4 regulator and 16 PLL ports known from their first rise (19,228 and 77,088 port cycles checked). 2,368 X (`u_evt_log` only) from the end of epoch 1 on, 388 s | Passed. 361 writes, 1,899 reads from the first result on, none unknown, in 9 passes. 283 P-state landings up to P5, 283 regulator and 283 PLL requests, all acknowledged, and the codes of all 64 regulator and 64 PLL ports known from their first rise (307,744 and 308,352 port cycles checked). 2,368 X (`u_evt_log` only) from the end of epoch 1 on, 658 s |
 
 The loop run of the ivr netlist failed before the ivr level search's running
 sum and the ivr front's pricing accumulator were given a reset. The first
