@@ -605,7 +605,9 @@ module lat_regs
   // pending groups come from the next state, because a boundary in the setup
   // cycle releases them.
   assign write_mask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
-  assign length_value = (decode.base[7:0] & ~write_mask[7:0]) | (i_pwdata[7:0] & write_mask[7:0]);
+  // Only the limits page has window lengths, so merge the length with its base alone. The warning
+  // and guardband read values settle late and would otherwise reach the refusal flop.
+  assign length_value = (limits_base[7:0] & ~write_mask[7:0]) | (i_pwdata[7:0] & write_mask[7:0]);
   assign zero_length = decode.length && (length_value == '0);
   assign group_pending = |(decode.group & pending_nxt);
   assign group_locked = |(decode.lock & lock);
