@@ -352,22 +352,24 @@ from 64 requests between two port budgets, and the ivr allocator front
 (`alloc`) also have their setup repaired to 40 ps beyond zero
 (`SETUP_SLACK_MARGIN`), for the same reason.
 
-The table lists every partition with the figures of `make pnr` as far as it
-ran. Cells are those of the partition's own synthesis. Area, utilization and
+The table lists every partition with the figures of its latest `make pnr`
+run. Cells are those of the partition's own synthesis. Area, utilization and
 slacks (ps) are those of the routed layout, setup at WC and hold at BC. A
-partition marked not finished was not run to a routed layout, and the
-known-issues list says why. In a row that says re-timed, the flow's final
-report step timed the same routed layout again with the present SDC.
-Outside the register block, the synthesizable code of every unit is the
-code that was laid out. Several units' simulation-only checks
-and comments changed after their layout, which synthesis does not read.
+result that begins with *Present SDC* comes from a layout of the present
+synthesizable RTL with the present `syn/lat_pmc.sdc`. Every other row was
+laid out before the reset and the issue rates were given the block inputs'
+budget, with both timed as wires between units (20% of the period, 250 ps
+earlier than the present budget allows), and its result says on which RTL.
+Those partitions are not yet laid out again (`weakness:pnr-partition-runs`).
+Simulation-only checks and comments changed after several layouts, which
+synthesis does not read.
 
 | Partition | Build | Modules | Parameters | Cells | Area (um2) | Utilization (%) | Setup WC | TNS WC | Hold BC | Unrouted | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `timebase` | both | lat_timebase |  | 2,421 | 373 | 60.9 | 111.4 | 0.0 | 18.1 | 0 | 0 | clean |
 | `droop_fe` | both | lat_droop_fe |  | 3,756 | 642 | 67.4 | 192.7 | 0.0 | 15.9 | 0 | 0 | clean |
 | `droop_seq` | both | lat_droop_seq |  | 1,282 | 169 | 37.6 | 220.3 | 0.0 | 18.7 | 0 | 0 | clean with the warning floor, at 35% utilization for its 821 pins (at 55% they did not fit its edge) |
-| `droop_warn` | both | lat_droop_warn |  | 14,944 | 1,957 | 58.3 | 192.5 | 0.0 | 17.0 | 0 | 0 | clean. Its worst path is a flop to the averages' output port |
+| `droop_warn` | both | lat_droop_warn |  | 14,944 | 1,957 | 58.3 | 192.5 | 0.0 | 17.0 | 0 | 0 | Present SDC: clean, with the same figures as its layout before the issue-rate budget. Its worst path is a flop to the averages' output port |
 | `evt_log` | both | lat_evt_log |  | 17,518 | 2,425 | 57.2 | 35.6 | 0.0 | 19.1 | 0 | 0 | clean on its second run, with the drop-count clear behind the adder (the first run missed by 141.2 ps with the clear in front of it, settling at 85%) |
 | `cur_therm` | both | lat_cur_therm |  | 2,080 | 331 | 71.7 | 14.9 | 0.0 | 18.8 | 0 | 0 | clean |
 | `tlm_tree` | both | lat_tlm_tree |  | 9,099 | 1,553 | 36.2 | 222.0 | 0.0 | 15.8 | 0 | 0 | clean |
@@ -375,11 +377,11 @@ and comments changed after their layout, which synthesis does not read.
 | `cap_ctrl` | both | lat_cap_ctrl |  | 9,771 | 1,447 | 63.0 | 220.6 | 0.0 | 15.2 | 0 | 0 | clean |
 | `regs_est_weight` | both | lat_regs_est_weight, lat_regs_table |  | 18,449 | 2,717 | 60.4 | 210.6 | 0.0 | 16.4 | 0 | 0 | clean |
 | `regs_est_leak` | both | lat_regs_est_leak, lat_regs_table |  | 24,999 | 3,731 | 60.7 | 24.9 | 0.0 | 14.1 | 0 | 0 | clean |
-| `sync_vreg` | rail | lat_sync | WIDTH 4 | 16 | 7 | 10.1 | 235.7 | 0.0 | 20.3 | 0 | 0 | clean |
-| `sync_pll` | rail | lat_sync | WIDTH 16 | 67 | 23 | 7.9 | 231.4 | 0.0 | 19.4 | 0 | 0 | clean |
+| `sync_vreg` | rail | lat_sync | WIDTH 4 | 16 | 7 | 10.0 | 237.1 | 0.0 | 19.5 | 0 | 0 | Present SDC: clean |
+| `sync_pll` | rail | lat_sync | WIDTH 16 | 67 | 23 | 7.7 | 232.1 | 0.0 | 19.6 | 0 | 0 | Present SDC: clean |
 | `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,318 | 400 | 63.0 | 110.6 | 0.0 | 19.1 | 0 | 0 | clean |
 | `estimator` | rail | lat_estimator, with est_leak cut |  | 25,133 | 2,690 | 21.8 | 233.9 | 0.0 | 14.2 | 0 | 0 | clean, on the present RTL, at 20% utilization for its 4,676 pins (at 25% they did not fit its edge). Before the guardband the whole estimator gave 31,463 cells, 3,848 um2 and +230.2 ps |
-| `regs` | rail | lat_regs, sub-blocks cut |  | 3,161 | 562 | 15.0 | 6.9 | 0.0 | 14.8 | 0 | 0 | clean with the warning page, at 11% utilization for its 2,524 pins (at 15% they did not fit its edge), with every register sub-block strobed without the VF lock. Its worst path is PSEL into the regs_direct write strobe (settling at 45%). Laid out again with the warning read value arriving at 78%, with the same figures |
+| `regs` | rail | lat_regs, sub-blocks cut |  | 3,181 | 559 | 12.0 | 11.0 | 0.0 | 14.8 | 0 | 0 | Present SDC: clean with the guardband page at 9% utilization for its 2,891 pins (at 11% they did not fit its edge), on its second run. The first, with the window-length check of a write merged with every page's base, missed setup by 78.5 ps on the guardband read value (settling at 78%) into the write-refusal flop, and the length now takes the limits page's base alone. Its worst path is the address's page bits into the event log's read strobe (settling at 42%) |
 | `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 43.6 | 0.0 | 17.7 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | rail | lat_regs_alloc_domain, lat_regs_table |  | 2,611 | 377 | 61.7 | 37.8 | 0.0 | 19.4 | 0 | 0 | clean |
 | `regs_alloc_bound` | rail | lat_regs_alloc_bound, lat_regs_table |  | 6,927 | 982 | 61.1 | 101.6 | 0.0 | 19.1 | 0 | 0 | clean |
@@ -395,13 +397,12 @@ and comments changed after their layout, which synthesis does not read.
 | `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 22,044 | 2,811 | 57.7 | 224.7 | 0.0 | 15.9 | 0 | 0 | clean, on the RTL before the running sum was given a reset, which the rail build never reads (one beat a pass) |
 | `alloc_ptab` | rail | lat_alloc_ptab | NMAX 4 | 4,899 | 736 | 47.1 | 123.4 | 0.0 | 16.0 | 0 | 0 | clean |
 | `alloc_rail_price` | rail | lat_alloc_rail_price |  | 36,977 | 4,374 | 55.9 | 214.3 | 0.0 | 16.5 | 0 | 0 | clean, on the RTL before the guardband. Its run on the present RTL was stopped by the machine's out-of-memory killer in detailed routing (8.5 GB, beside two other layouts and test runs), so the present RTL is not yet laid out |
-| `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 24,608 | 2,818 | 56.2 | -48.0 | -1,292.2 | 15.2 | 0 | 0 | missed setup by 48.0 ps on its first run with the guardband levels, on the RTL before its start logic was rebuilt for that path (weakness:dvfs-guardband-layout). The rebuilt RTL is not yet laid out. The row below is of the RTL before the guardband |
-| `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 22,774 | 2,664 | 56.5 | 1.1 | 0.0 | 16.6 | 0 | 0 | clean, laid out again with the regulators' pending frequency code and boot fallback, with 1.1 ps of setup to spare |
+| `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 27,309 | 3,138 | 55.9 | 98.2 | 0.0 | 15.4 | 0 | 0 | Present SDC: clean on the present RTL, with the start logic rebuilt for timing and the codes held through a reset. The first layout with the guardband levels, before that rebuild, missed setup by 48.0 ps (TNS -1,292.2) on the boot P-state setting into the PLL handshake counters |
 | `sync_vreg` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 104 | 7.8 | 214.7 | 0.0 | 18.2 | 0 | 0 | clean |
 | `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 651 | 23.4 | 26.4 | 0.0 | 18.4 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero (the first run missed by 12.4 ps on the P-state grant from 64 requests to o_ps_gnt) |
 | `estimator` | ivr | lat_estimator |  | 34,703 | 4,308 | 16.1 | 235.0 | 0.0 | 12.5 | 0 | 0 | clean |
-| `regs` | ivr | lat_regs, sub-blocks cut |  | 3,599 | 703 | 7.3 | 10.3 | 0.0 | 18.2 | 0 | 0 | clean with the warning page on its first run at 5% utilization for its pins, the VF lock at the VF table in regs_direct, and again with the warning read value arriving at 78%, with the same figures. Its worst path is the address's page bits into the event log's read strobe (settling at 42%). Before the warning page it was clean on its third run: the first missed setup by 83.8 ps on the sequencer's busy (settling at 30%) through the VF lock into the tables' write strobe (45%), and the second, with only the other sub-blocks' strobes freed of the lock, by 78.5 ps on the same path into the regs_direct strobe |
+| `regs` | ivr | lat_regs, sub-blocks cut |  | 3,474 | 648 | 6.9 | 3.0 | 0.0 | 13.8 | 0 | 0 | Present SDC: clean with the guardband page on its second run, with 3.0 ps of setup to spare. The first missed setup by 165.9 ps (TNS -471.9) on the same path as the rail build's first run. Its worst path is the address's page bits into the event log's read strobe (settling at 42%) |
 | `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 41.0 | 0.0 | 16.6 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | ivr | lat_regs_alloc_domain, lat_regs_table |  | 9,426 | 1,410 | 60.9 | 30.5 | 0.0 | 16.5 | 0 | 0 | clean |
 | `regs_alloc_bound` | ivr | lat_regs_alloc_bound, lat_regs_table |  | 26,762 | 3,749 | 60.5 | 100.8 | 0.0 | 13.7 | 0 | 0 | clean |
