@@ -366,7 +366,7 @@ synthesis does not read.
 
 | Partition | Build | Modules | Parameters | Cells | Area (um2) | Utilization (%) | Setup WC | TNS WC | Hold BC | Unrouted | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `timebase` | both | lat_timebase |  | 2,393 | 371 | 60.7 | 87.7 | 0.0 | 16.4 | 0 | 0 | Present SDC: clean, with 23.7 ps less setup slack than its layout with the reset at a unit wire's budget |
+| `timebase` | both | lat_timebase |  | 2,393 | 371 | 60.7 | 87.7 | 0.0 | 16.4 | 0 | 0 | Present SDC: clean |
 | `droop_fe` | both | lat_droop_fe |  | 3,756 | 642 | 67.4 | 192.7 | 0.0 | 15.9 | 0 | 0 | clean |
 | `droop_seq` | both | lat_droop_seq |  | 1,282 | 169 | 37.6 | 220.3 | 0.0 | 18.7 | 0 | 0 | Present SDC: clean, at 35% utilization for its 821 pins (at 55% they did not fit its edge) |
 | `droop_warn` | both | lat_droop_warn |  | 14,944 | 1,957 | 58.3 | 192.5 | 0.0 | 17.0 | 0 | 0 | Present SDC: clean, with the same figures as its layout before the issue-rate budget. Its worst path is a flop to the averages' output port |
