@@ -53,9 +53,12 @@ sequencer, the estimator's guardband scale and the allocator's pricing at
 each domain's level), in both builds. It is specified and tested at the top
 level in both builds, its long run, cover points and synthesis are measured
 (see Voltage-guardband adaptation under Measured results), and the partitions
-of the guardband unit, its register page (rail), and the estimator and its
-leakage path (rail) are laid out again. It is not yet part of a release, and `BUILD_ID` still reads 1.1, because the other
-partitions that it changed, the DVFS sequencer among them, are not yet laid
+of the guardband unit, its register page (rail), the estimator and its
+leakage path (rail), the register block and the price table of both builds
+and the rail DVFS sequencer are laid out again. It is not yet part of a
+release, and `BUILD_ID` still reads 1.1, because the allocator front and
+rail pricing (rail) and the allocator front and publish stage, DVFS
+sequencer, estimator, leakage path and guardband page (ivr) are not yet laid
 out again (`feature:guardband-closure` in Known issues). With its registers at their
 reset values every level is 0 and the block behaves as release 1.1. The
 table below is the sign-off of release 1.1. Its `make synth`, `make gls` and
@@ -233,7 +236,7 @@ and no power figure is measured.
 | Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | rail: 28 of 29 partitions routed clean on their present RTL (the thirteen units shared with ivr counted here, among them droop_warn and regs_warn), and alloc_level clean on the RTL before a reset that the rail build never reads. ivr: 16 of 16 routed clean on their present RTL, the dvfs partition at 16 of its 64 regulator and PLL domains, regs laid out again with the warning page. Each partition was laid out by its own run, and no single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included), `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model), `warn_steady_one_trip` and `warn_droop_ramp_floor` (the warning floor at every port 7 cycles after its sample and the floor under a droop ramp) pass on the netlist of the present RTL (31,914 flops). The ivr netlist tests did not run, because the runner stopped the netlist bench's build twice when the machine, shared with two layout runs, had less than 3.0 GB free. Release 1.1 passed the same tests on its netlists of both builds | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr, on the netlists of the present RTL (rail 31,914 and ivr 50,276 flops): the 11 control output groups known from the reset cycle through 2,048 idle cycles after it, and `o_vreg_code` and `o_pll_code`, which have no reset, known at every port from the first rise of its request and in every cycle in which it is high. An APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with the codes of every regulator and PLL port checked from their first request, and only the 2,368 event-log entry flops still X at its end | `make gls` |
-| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning and the guardband adaptation, lines and branches stay at 100% in both builds, with cover points for the warning unit, the guardband unit's states and the case of each guardband review finding | rail: lines 2,413 of 2,413, branches 859 of 859, cover points 182 of 182. ivr: lines 2,377 of 2,377, branches 864 of 864, cover points 181 of 181. 279 (rail) and 283 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`, among them the simulation-only checks. Measured in the eight-core `.ci/run` of the present RTL, whose ivr report counted 2,377 of 2,380 lines before the three lines of the ivr allocator's constant row levels, which Verilator settles once before reset, were excluded. The report was then run again on that run's coverage data | `make test COVERAGE=1` |
+| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning and the guardband adaptation, lines and branches stay at 100% in both builds, with cover points for the warning unit, the guardband unit's states and the case of each guardband review finding | rail: lines 2,414 of 2,414, branches 861 of 861, cover points 182 of 182. ivr: lines 2,378 of 2,378, branches 866 of 866, cover points 181 of 181. 279 (rail) and 283 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`, among them the simulation-only checks. Measured in the eight-core `.ci/run` of the present RTL before the window-length change of `lat_regs`, whose ivr figures were reported again on that run's coverage data after the six ivr DVFS unit tests, whose build had hit the runner's limit, were run in the same clone | `make test COVERAGE=1` |
 
 ### Voltage-guardband adaptation
 
@@ -296,18 +299,23 @@ assertion implies, and an eight-core run of that commit took 25 min 19 s
 modules they do not change, and a unit bench that compiles to the same
 objects in both builds is compiled once.
 
-The `.ci/run` of the present RTL, with the guardband adaptation, passed on a
-fresh clone with an empty HOME in 57 min 20 s on eight cores (19,430 CPU
-seconds, `/usr/bin/time`), beside two layout runs of two threads each. It ran
-282 tests in the rail build and 266 in the ivr build, all passing except the
-listed known issues (`spec_reset_first_cycle` in both builds and
-`dvfs_boot_vf_rewrite` in the rail build), 38 of 38 proofs and covers, the
-event-log equivalence, and 69 mutant rows (63 killed, 4 proved equivalent, 2
-waived, none survived, 1,899 s wall). The rail chain set its length: the
-coverage build of the rail top bench took 20 min, and `long_run` with the
-guardband, DVFS moves and regulator faults took 2,238 s under coverage
-against 1,510 s before. So the half hour on eight cores is no longer met
-(`target:ci-time`), and the two-core time was not measured on this tree.
+The `.ci/run` of the present RTL ran on a fresh clone with an empty HOME in
+1 h 2 min 48 s on eight cores (11,858 CPU seconds, `/usr/bin/time`), beside
+up to five layout runs and a netlist simulation, and failed one step. Lint,
+elab, 38 of 38 proofs and covers, the event-log equivalence and the mutant
+step (69 rows: 63 killed, 4 proved equivalent, 2 waived, none survived, 1,237
+s wall) passed. The rail tests passed, 297 of 299 with the other two the
+listed known issues (`spec_reset_first_cycle` and `dvfs_boot_vf_rewrite`),
+as did the rail coverage figures. In the ivr build the coverage build of the
+DVFS unit bench, whose test procedures Verilator inlines into one 12 MB
+source file, was stopped by the runner's build limit of 1,800 s while the
+layout runs held most of the cores, so its six tests failed and the ivr
+cover points counted 179 of 181. That build then took about 15 minutes on a
+less loaded machine, its six tests passed in the same clone, and the ivr
+coverage report on that run's data gave the figures of Measured results.
+The other 275 ivr tests passed, and `spec_reset_first_cycle` is a listed
+known issue. `long_run` took 1,767 s under coverage. The window-length change
+of `lat_regs` came after this run (see Known issues, `target:ci-time`).
 
 ## Layout
 
@@ -371,9 +379,9 @@ synthesis does not read.
 | `droop_seq` | both | lat_droop_seq |  | 1,282 | 169 | 37.6 | 220.3 | 0.0 | 18.7 | 0 | 0 | Present SDC: clean, at 35% utilization for its 821 pins (at 55% they did not fit its edge) |
 | `droop_warn` | both | lat_droop_warn |  | 14,944 | 1,957 | 58.3 | 192.5 | 0.0 | 17.0 | 0 | 0 | Present SDC: clean, with the same figures as its layout before the issue-rate budget. Its worst path is a flop to the averages' output port |
 | `evt_log` | both | lat_evt_log |  | 17,518 | 2,425 | 57.2 | 35.6 | 0.0 | 19.1 | 0 | 0 | clean on its second run, with the drop-count clear behind the adder (the first run missed by 141.2 ps with the clear in front of it, settling at 85%) |
-| `cur_therm` | both | lat_cur_therm |  | 2,080 | 331 | 71.7 | 14.9 | 0.0 | 18.8 | 0 | 0 | clean |
+| `cur_therm` | both | lat_cur_therm |  | 2,047 | 330 | 71.6 | 15.3 | 0.0 | 18.0 | 0 | 0 | Present SDC: clean |
 | `tlm_tree` | both | lat_tlm_tree |  | 9,099 | 1,553 | 36.2 | 222.0 | 0.0 | 15.8 | 0 | 0 | clean |
-| `limit_avg` | both | lat_limit_avg |  | 2,159 | 255 | 56.9 | 214.3 | 0.0 | 18.0 | 0 | 0 | clean |
+| `limit_avg` | both | lat_limit_avg |  | 2,031 | 241 | 56.9 | 213.9 | 0.0 | 17.3 | 0 | 0 | Present SDC: clean |
 | `cap_ctrl` | both | lat_cap_ctrl |  | 9,771 | 1,447 | 63.0 | 220.6 | 0.0 | 15.2 | 0 | 0 | clean |
 | `regs_est_weight` | both | lat_regs_est_weight, lat_regs_table |  | 18,449 | 2,717 | 60.4 | 210.6 | 0.0 | 16.4 | 0 | 0 | clean |
 | `regs_est_leak` | both | lat_regs_est_leak, lat_regs_table |  | 24,999 | 3,731 | 60.7 | 24.9 | 0.0 | 14.1 | 0 | 0 | clean |
@@ -382,7 +390,7 @@ synthesis does not read.
 | `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,318 | 400 | 63.0 | 110.6 | 0.0 | 19.1 | 0 | 0 | clean |
 | `estimator` | rail | lat_estimator, with est_leak cut |  | 25,133 | 2,690 | 21.8 | 233.9 | 0.0 | 14.2 | 0 | 0 | clean, on the present RTL, at 20% utilization for its 4,676 pins (at 25% they did not fit its edge). Before the guardband the whole estimator gave 31,463 cells, 3,848 um2 and +230.2 ps |
 | `regs` | rail | lat_regs, sub-blocks cut |  | 3,181 | 559 | 12.0 | 11.0 | 0.0 | 14.8 | 0 | 0 | Present SDC: clean with the guardband page at 9% utilization for its 2,891 pins (at 11% they did not fit its edge), on its second run. The first, with the window-length check of a write merged with every page's base, missed setup by 78.5 ps on the guardband read value (settling at 78%) into the write-refusal flop, and the length now takes the limits page's base alone. Its worst path is the address's page bits into the event log's read strobe (settling at 42%) |
-| `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 43.6 | 0.0 | 17.7 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
+| `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 43.6 | 0.0 | 17.7 | 0 | 0 | Present SDC: clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | rail | lat_regs_alloc_domain, lat_regs_table |  | 2,611 | 377 | 61.7 | 37.8 | 0.0 | 19.4 | 0 | 0 | clean |
 | `regs_alloc_bound` | rail | lat_regs_alloc_bound, lat_regs_table |  | 6,927 | 982 | 61.1 | 101.6 | 0.0 | 19.1 | 0 | 0 | clean |
 | `regs_alloc_price` | rail | lat_regs_alloc_price, lat_regs_table |  | 6,621 | 992 | 61.0 | 172.2 | 0.0 | 16.1 | 0 | 0 | clean, with its hit and read-only flags settling at 55% |
