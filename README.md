@@ -250,7 +250,7 @@ released. The targets are those of the feature's plan.
 | Droop latency exactly 6 and warning latency exactly 7 in the same run | 14,979 crossings that raised the level in force seen at every port of their groups exactly 6 cycles after their sample, and 21,310 warning trips exactly 7 cycles after theirs | `make test VARIANT=rail`, `long_run` |
 | The estimator bit-exact on every epoch with levels moving | 212 epochs in each build over the 7 `gb_*` epoch-loop tests, 525 (rail) and 8,405 (ivr) voltage reports with a change mid-epoch, no mismatch | `make test`, the `gb_*` epoch-loop tests |
 | Long window within 2% of the limit inside 40 epochs and fast window at most 5% over, with the adaptation on and clusters at different levels | 23 epochs (rail) and 22 epochs (ivr), fast-window peaks 4.88% and 4.43% under the fast limit, with 36 boundaries of the rail run holding three different cluster levels | `make test`, `gb_closed_loop` |
-| `lat_guardband` under 6,000 cells | 4,095 cells, routed clean (see Layout) | `make pnr PART=guardband` |
+| `lat_guardband` under 6,000 cells | 3,483 cells in its own synthesis (4,095 after placement), routed clean (see Layout) | `make pnr PART=guardband` |
 | The allocator keeps its latency and cell bounds | 320 cycles from the grant in both builds (checked at epoch cycles 325 and 645 by `a_grant_at_schedule` and `a_targets_at_schedule`). Cells in the synthesis of each build's allocator partitions: rail 90,801 (bound 100,000), ivr 78,267 (bound 80,000) | `make test`, `make pnr PNR_STEP=synth` |
 
 As a result and not a target, the first 10^6 cycles of the long run's
@@ -375,7 +375,7 @@ synthesis does not read.
 | Partition | Build | Modules | Parameters | Cells | Area (um2) | Utilization (%) | Setup WC | TNS WC | Hold BC | Unrouted | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `timebase` | both | lat_timebase |  | 2,393 | 371 | 60.7 | 87.7 | 0.0 | 16.4 | 0 | 0 | Present SDC: clean |
-| `droop_fe` | both | lat_droop_fe |  | 3,756 | 642 | 67.4 | 192.7 | 0.0 | 15.9 | 0 | 0 | clean |
+| `droop_fe` | both | lat_droop_fe |  | 3,681 | 625 | 67.7 | 219.9 | 0.0 | 16.0 | 0 | 0 | Present SDC: clean |
 | `droop_seq` | both | lat_droop_seq |  | 1,282 | 169 | 37.6 | 220.3 | 0.0 | 18.7 | 0 | 0 | Present SDC: clean, at 35% utilization for its 821 pins (at 55% they did not fit its edge) |
 | `droop_warn` | both | lat_droop_warn |  | 14,944 | 1,957 | 58.3 | 192.5 | 0.0 | 17.0 | 0 | 0 | Present SDC: clean, with the same figures as its layout before the issue-rate budget. Its worst path is a flop to the averages' output port |
 | `evt_log` | both | lat_evt_log |  | 17,518 | 2,425 | 57.2 | 35.6 | 0.0 | 19.1 | 0 | 0 | clean on its second run, with the drop-count clear behind the adder (the first run missed by 141.2 ps with the clear in front of it, settling at 85%) |
@@ -397,7 +397,7 @@ synthesis does not read.
 | `regs_direct` | rail | lat_regs_direct |  | 5,390 | 831 | 67.0 | 31.2 | 0.0 | 16.7 | 0 | 0 | clean, with the VF lock at its VF table, the write strobe at 45%, the write value at 50% and the error clears at 65%. Its worst path is the address to the read value (settling at 70%) |
 | `regs_limits` | both | lat_regs_limits |  | 6,767 | 990 | 61.0 | 42.6 | 0.0 | 17.5 | 0 | 0 | clean, laid out in each build with identical figures before it became a unit the same in both (write strobe and value settling at 75%, later than the present 45% and 50%) |
 | `regs_evt` | rail | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | clean, with the clear settling at 55% and the write strobe at 45% |
-| `guardband` | both | lat_guardband |  | 4,095 | 470 | 60.5 | 218.8 | 0.0 | 16.4 | 0 | 0 | clean, on the present RTL |
+| `guardband` | both | lat_guardband |  | 3,483 | 470 | 60.5 | 218.8 | 0.0 | 16.4 | 0 | 0 | Present SDC: clean, on the present RTL, with the same figures as its layout before the reset budget (4,095 cells after placement) |
 | `regs_gb` | rail | lat_regs_gb |  | 25,080 | 3,133 | 60.0 | 90.4 | 0.0 | 14.2 | 0 | 0 | clean, on the present RTL. Not yet laid out in the ivr build |
 | `est_leak` | rail | lat_est_leak |  | 19,028 | 1,951 | 60.4 | 231.4 | 0.0 | 19.6 | 0 | 0 | clean, on the present RTL (the estimator's leakage path, split off when the guardband scale took the ivr estimator past 40,000 cells). The ivr build is not yet laid out |
 | `regs_warn` | both | lat_regs_warn |  | 8,253 | 1,134 | 60.3 | 50.7 | 0.0 | 18.6 | 0 | 0 | clean on its second run, with its read value settling at 78%. The first run, with the read value at 70%, missed setup by 16.0 ps (TNS -27.1) on the address to the read value. Its worst path is still that one |
@@ -411,7 +411,7 @@ synthesis does not read.
 | `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 651 | 23.4 | 26.4 | 0.0 | 18.4 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero (the first run missed by 12.4 ps on the P-state grant from 64 requests to o_ps_gnt) |
 | `estimator` | ivr | lat_estimator |  | 34,703 | 4,308 | 16.1 | 235.0 | 0.0 | 12.5 | 0 | 0 | clean |
 | `regs` | ivr | lat_regs, sub-blocks cut |  | 3,474 | 648 | 6.9 | 3.0 | 0.0 | 13.8 | 0 | 0 | Present SDC: clean with the guardband page on its second run, with 3.0 ps of setup to spare. The first missed setup by 165.9 ps (TNS -471.9) on the same path as the rail build's first run. Its worst path is the address's page bits into the event log's read strobe (settling at 42%) |
-| `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 41.0 | 0.0 | 16.6 | 0 | 0 | clean, with the sub-blocks' hit flags settling at 55% |
+| `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 41.0 | 0.0 | 16.6 | 0 | 0 | Present SDC: clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | ivr | lat_regs_alloc_domain, lat_regs_table |  | 9,426 | 1,410 | 60.9 | 30.5 | 0.0 | 16.5 | 0 | 0 | clean |
 | `regs_alloc_bound` | ivr | lat_regs_alloc_bound, lat_regs_table |  | 26,762 | 3,749 | 60.5 | 100.8 | 0.0 | 13.7 | 0 | 0 | clean |
 | `regs_alloc_price` | ivr | lat_regs_alloc_price, lat_regs_table |  | 7,228 | 1,037 | 61.1 | 210.0 | 0.0 | 16.6 | 0 | 0 | clean, with its hit and read-only flags settling at 55% |
