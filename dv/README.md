@@ -1448,17 +1448,20 @@ set of cores in the loop run.
 These figures were measured with `make gls VARIANT=rail` and `make gls
 VARIANT=ivr` on the netlists of `make synth` of the present RTL. The machine
 was shared with layout runs and test builds, so the times are longer than on
-an idle machine. The Verilator build of the ivr netlist bench was stopped
-twice by the runner's memory guard (2.7 and 2.8 GB free, beside two layout
-runs), so the ivr netlist tests did not run.
+an idle machine. The runner's memory guard stopped the first two Verilator
+builds of the ivr netlist bench (2.7 and 2.8 GB free, beside two layout
+runs), and the ivr figures of that build and its tests come from a third run
+with `GLS_CHECK=top`. The rail netlist tests ran with the bench before the
+regulator and PLL models sampled the code through their own synchronizers,
+and the ivr ones with the present bench.
 
 | Step | rail | ivr |
 |---|---|---|
 | `make synth` (wall clock of the whole target) | 316,856 cells, 25 min 42 s, 1.4 GB | 497,514 cells, 52 min 18 s, 2.2 GB |
 | Netlist | 31,914 flops | 50,276 flops |
 | yosys cell flattening | 120 s, 3.27 GB | 172 s, 5.13 GB |
-| Verilator build of the flattened netlist bench | 972 s, 3.94 GB | Stopped by the memory guard, not built |
-| Netlist test runs (`droop_during_vramp`, `ep_random_a`, `ep_alloc_reset`, `warn_steady_one_trip`, `warn_droop_ramp_floor`) | All passed, 120 s | Not run |
+| Verilator build of the flattened netlist bench | 972 s, 3.94 GB | 819 s, 6.15 GB |
+| Netlist test runs (`droop_during_vramp`, `ep_random_a`, `ep_alloc_reset`, `warn_steady_one_trip`, `warn_droop_ramp_floor`) | All passed, 120 s | All passed, 156 s |
 | Icarus compile of the reset bench | 30 s, 3.30 GB | 46 s, 5.16 GB |
 | Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 7,558 still X after the reset edge, 2,528 at the end (the 2,368 `u_evt_log` entries and the 160 regulator and PLL code flops, whose requests never rose), 130 s | Passed. 9,095 X after the reset edge, 3,392 at the end (2,368 `u_evt_log` entries and 1,024 code flops), 202 s |
 | Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 4,593 X at the end, 24 s | Passed, the same read, 6,494 X at the end, 38 s |
