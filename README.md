@@ -387,7 +387,7 @@ synthesis does not read.
 | `regs_est_leak` | both | lat_regs_est_leak, lat_regs_table |  | 24,999 | 3,731 | 60.7 | 24.9 | 0.0 | 14.1 | 0 | 0 | clean |
 | `sync_vreg` | rail | lat_sync | WIDTH 4 | 16 | 7 | 10.0 | 237.1 | 0.0 | 19.5 | 0 | 0 | Present SDC: clean |
 | `sync_pll` | rail | lat_sync | WIDTH 16 | 67 | 23 | 7.7 | 232.1 | 0.0 | 19.6 | 0 | 0 | Present SDC: clean |
-| `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,318 | 400 | 63.1 | 31.2 | 0.0 | 20.1 | 0 | 0 | Present SDC: clean. Its worst path is now the reset into the P-state grant (o_ps_gnt, settling at 50%), which the later reset budget took from +110.6 ps to +31.2 ps |
+| `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,318 | 400 | 63.1 | 31.2 | 0.0 | 20.1 | 0 | 0 | Present SDC: clean. Its worst path is the reset into the P-state grant (o_ps_gnt, settling at 50%), at +31.2 ps, where its layout with the reset at a unit wire's budget had +110.6 ps on another path |
 | `estimator` | rail | lat_estimator, with est_leak cut |  | 25,133 | 2,690 | 21.8 | 233.9 | 0.0 | 14.2 | 0 | 0 | clean, on the present RTL, at 20% utilization for its 4,676 pins (at 25% they did not fit its edge). Before the guardband the whole estimator gave 31,463 cells, 3,848 um2 and +230.2 ps |
 | `regs` | rail | lat_regs, sub-blocks cut |  | 3,181 | 559 | 12.0 | 11.0 | 0.0 | 14.8 | 0 | 0 | Present SDC: clean with the guardband page at 9% utilization for its 2,891 pins (at 11% they did not fit its edge), on its second run. The first, with the window-length check of a write merged with every page's base, missed setup by 78.5 ps on the guardband read value (settling at 78%) into the write-refusal flop, and the length now takes the limits page's base alone. Its worst path is the address's page bits into the event log's read strobe (settling at 42%) |
 | `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 43.6 | 0.0 | 17.7 | 0 | 0 | Present SDC: clean, with the sub-blocks' hit flags settling at 55% |
