@@ -401,7 +401,7 @@ synthesis does not read.
 | `regs_gb` | rail | lat_regs_gb |  | 25,080 | 3,133 | 60.0 | 90.4 | 0.0 | 14.2 | 0 | 0 | clean, on the present RTL. Not yet laid out in the ivr build |
 | `est_leak` | rail | lat_est_leak |  | 19,028 | 1,951 | 60.4 | 231.4 | 0.0 | 19.6 | 0 | 0 | clean, on the present RTL (the estimator's leakage path, split off when the guardband scale took the ivr estimator past 40,000 cells). The ivr build is not yet laid out |
 | `regs_warn` | both | lat_regs_warn |  | 8,253 | 1,134 | 60.3 | 50.7 | 0.0 | 18.6 | 0 | 0 | clean on its second run, with its read value settling at 78%. The first run, with the read value at 70%, missed setup by 16.0 ps (TNS -27.1) on the address to the read value. Its worst path is still that one |
-| `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 20,280 | 2,531 | 38.2 | 20.2 | 0.0 | 17.6 | 0 | 0 | clean, laid out again after the promotion walk's staged last-beat flag, row and lane mask were given a reset |
+| `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 20,280 | 2,531 | 38.2 | 20.2 | 0.0 | 17.6 | 0 | 0 | clean, laid out again after the promotion walk's staged last-beat flag, row and lane mask were given a reset, on the RTL before the guardband |
 | `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 22,044 | 2,811 | 57.7 | 224.7 | 0.0 | 15.9 | 0 | 0 | clean, on the RTL before the running sum was given a reset, which the rail build never reads (one beat a pass) |
 | `alloc_ptab` | rail | lat_alloc_ptab |  | 5,157 | 1,140 | 35.9 | 205.9 | 0.0 | 15.8 | 0 | 0 | Present SDC: clean on the present RTL with the guardband levels, at 28% utilization for its 2,317 pins (at 32% and 40% they did not fit its edge). The price table has no parameters since it took the guardband levels and is the same module in both builds, with the same figures |
 | `alloc_rail_price` | rail | lat_alloc_rail_price |  | 36,977 | 4,374 | 55.9 | 214.3 | 0.0 | 16.5 | 0 | 0 | clean, on the RTL before the guardband. Its run on the present RTL was stopped by the machine's out-of-memory killer in detailed routing (8.5 GB, beside two other layouts and test runs), so the present RTL is not yet laid out |
@@ -409,7 +409,7 @@ synthesis does not read.
 | `sync_vreg` | ivr | lat_sync | WIDTH 64 | 270 | 100 | 7.5 | 233.2 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean |
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 100 | 7.5 | 233.2 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean |
 | `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 651 | 23.4 | 26.4 | 0.0 | 18.4 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero (the first run missed by 12.4 ps on the P-state grant from 64 requests to o_ps_gnt) |
-| `estimator` | ivr | lat_estimator |  | 34,703 | 4,308 | 16.1 | 235.0 | 0.0 | 12.5 | 0 | 0 | clean |
+| `estimator` | ivr | lat_estimator |  | 34,703 | 4,308 | 16.1 | 235.0 | 0.0 | 12.5 | 0 | 0 | clean, on the RTL before the guardband, with the leakage path inside it |
 | `regs` | ivr | lat_regs, sub-blocks cut |  | 3,474 | 648 | 6.9 | 3.0 | 0.0 | 13.8 | 0 | 0 | Present SDC: clean with the guardband page on its second run, with 3.0 ps of setup to spare. The first missed setup by 165.9 ps (TNS -471.9) on the same path as the rail build's first run. Its worst path is the address's page bits into the event log's read strobe (settling at 42%) |
 | `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 41.0 | 0.0 | 16.6 | 0 | 0 | Present SDC: clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | ivr | lat_regs_alloc_domain, lat_regs_table |  | 9,426 | 1,410 | 60.9 | 30.5 | 0.0 | 16.5 | 0 | 0 | clean |
@@ -420,8 +420,8 @@ synthesis does not read.
 | `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 33,576 | 4,374 | 17.0 | 8.8 | 0.0 | 10.6 | 0 | 0 | clean, with setup repaired to 40 ps beyond zero, at 15% utilization for its 6,663 pins, and with the run start to alloc_publish settling at 40%. Its worst path is the check flag from alloc_publish (settling at 20%) into the increment flops. An earlier layout missed setup by 22.8 ps (TNS -113.0) on that path before the 40 ps margin. On the present RTL, with the run start settling at 30%, the global route left -25.9 ps on the grant into the run start, a path from port to port with 150 ps of the period after the clock uncertainty, which the repair could not improve, and the run was stopped in its detailed route |
 | `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,676 | 3,939 | 51.4 | 172.2 | 0.0 | 14.5 | 0 | 0 | clean, at 45% utilization for its pins, laid out again after its running sum was given a reset |
 | `alloc_ptab` | ivr | lat_alloc_ptab |  | 5,157 | 1,140 | 35.9 | 205.9 | 0.0 | 15.8 | 0 | 0 | Present SDC: clean, the same module and figures as in the rail build, at 28% utilization (at 55% its pins did not fit its edge) |
-| `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,912 | 1,818 | 51.7 | 73.4 | 0.0 | 16.2 | 0 | 0 | clean, at 45% utilization for its pins, laid out again with the run start settling at 40% |
-| `dvfs` | ivr | lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs (lat_dvfs_ivr holds no logic) | NVD 16 of 64, FPV 1 | 44,140 | 5,116 | 56.5 | 33.0 | 0.0 | 13.8 | 0 | 0 | clean, laid out again with the regulators' pending frequency code and boot fallback. Its detailed route was killed once at the machine's memory limit beside other layouts and restarted. An earlier layout, with the error clears at 85%, missed setup by 197.9 ps on the clear into the handshake counters |
+| `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,912 | 1,818 | 51.7 | 73.4 | 0.0 | 16.2 | 0 | 0 | clean, at 45% utilization for its pins, laid out again with the run start settling at 40%, on the RTL before the guardband |
+| `dvfs` | ivr | lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs (lat_dvfs_ivr holds no logic) | NVD 16 of 64, FPV 1 | 44,140 | 5,116 | 56.5 | 33.0 | 0.0 | 13.8 | 0 | 0 | clean on the RTL before the guardband, laid out again with the regulators' pending frequency code and boot fallback. Its detailed route was killed once at the machine's memory limit beside other layouts and restarted. An earlier layout, with the error clears at 85%, missed setup by 197.9 ps on the clear into the handshake counters |
 
 ## Known issues
 
