@@ -1446,9 +1446,9 @@ set of cores in the loop run.
 ### Figures
 
 These figures were measured with `make gls VARIANT=rail` and `make gls
-VARIANT=ivr` on the netlists of `make synth` of the present RTL. The machine
-was shared with layout runs and test builds, so the times are longer than on
-an idle machine. The runner's memory guard stopped the first two Verilator
+VARIANT=ivr` on the netlists of `make synth` of the present RTL before the
+window-length change of `lat_regs`. The machine was shared with layout runs
+and test builds, so the times are longer than on an idle machine. The runner's memory guard stopped the first two Verilator
 builds of the ivr netlist bench (2.7 and 2.8 GB free, beside two layout
 runs), and the ivr figures of that build and its tests come from a third run
 with `GLS_CHECK=top`. The rail netlist tests ran with the bench before the
