@@ -233,7 +233,7 @@ and no power figure is measured.
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 83.7 s wall-clock time in the eight-core `.ci/run` of this release | `make equiv` |
 | One 400 MHz clock on ASAP7 | rail: 316,856 cells, 39,443.5 um2, worst setup slack +525.9 ps (the allocator's weight table into the level search). ivr: 497,514 cells, 60,643.7 um2, worst setup slack +492.8 ps (the ivr allocator's beat count into its increment flops). Slow corner, before placement, reset fan-out left out, on the present RTL before the window-length change of `lat_regs`, which `make synth` has not read. `make synth` took 25 min 42 s and 1.4 GB (rail) and 52 min 18 s and 2.2 GB (ivr), the two builds side by side beside three layout runs and test runs. Release 1.1 gave rail 273,836 cells at +364.8 ps and ivr 442,532 cells at +477.7 ps. The allocator's partitions, each in the synthesis of its own layout run, before the guardband: rail alloc 20,280, alloc_level 22,044, alloc_ptab 4,899, alloc_rail_price 36,977; ivr alloc 33,576, alloc_level 26,676, alloc_ptab 3,232, alloc_publish 11,912 | `make synth`, `make pnr PNR_STEP=synth` |
-| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | With the present SDC, in which the reset and the issue rates have the block inputs' budget, 21 partitions are routed clean on their present synthesizable RTL, each by its own run: the seven units shared by both builds timebase, droop_fe, droop_seq, droop_warn, cur_therm, limit_avg and guardband, rail sync_vreg, sync_pll, thr_tree, regs, regs_tables, regs_evt, regs_alloc_domain, alloc_ptab and dvfs, and ivr sync_vreg, sync_pll, regs, regs_tables, regs_evt and alloc_ptab. The other partitions (rail 17 of 32 and ivr 12 of 18, counting the shared units in the rail build) were routed clean earlier with the reset at a unit wire's budget, several of them on older RTL (ivr dvfs among them), and ivr regs_gb has not been laid out (`weakness:pnr-partition-runs`, `weakness:dvfs-guardband-layout`). No single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
+| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | With the present SDC, in which the reset and the issue rates have the block inputs' budget, 22 partitions are routed clean on their present synthesizable RTL, each by its own run: the seven units shared by both builds timebase, droop_fe, droop_seq, droop_warn, cur_therm, limit_avg and guardband, rail sync_vreg, sync_pll, thr_tree, regs, regs_tables, regs_evt, regs_alloc_domain, alloc_ptab and dvfs, and ivr sync_vreg, sync_pll, thr_tree, regs, regs_tables, regs_evt and alloc_ptab. The other partitions (rail 17 of 32 and ivr 11 of 18, counting the shared units in the rail build) were routed clean earlier with the reset at a unit wire's budget, several of them on older RTL (ivr dvfs among them), and ivr regs_gb has not been laid out (`weakness:pnr-partition-runs`, `weakness:dvfs-guardband-layout`). No single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included), `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model), `warn_steady_one_trip` and `warn_droop_ramp_floor` (the warning floor at every port 7 cycles after its sample and the floor under a droop ramp) pass on the netlist of that `make synth` (31,914 flops), run with the bench before the regulator and PLL models sampled the code through their own synchronizers. The same five tests passed on the ivr netlist of that `make synth` (50,276 flops) with the present bench, after the runner's memory guard had stopped two earlier builds of its netlist bench on a machine shared with layout runs. Release 1.1 passed the same tests on its netlists of both builds | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr, on the netlists of that `make synth` (rail 31,914 and ivr 50,276 flops): the 11 control output groups known from the reset cycle through 2,048 idle cycles after it, and `o_vreg_code` and `o_pll_code`, which have no reset, known at every port from the first rise of its request and in every cycle in which it is high. An APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with the codes of every regulator and PLL port checked from their first request, and only the 2,368 event-log entry flops still X at its end | `make gls` |
 | 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning and the guardband adaptation, lines and branches stay at 100% in both builds, with cover points for the warning unit, the guardband unit's states and the case of each guardband review finding | rail: lines 2,414 of 2,414, branches 861 of 861, cover points 182 of 182. ivr: lines 2,378 of 2,378, branches 866 of 866, cover points 181 of 181. 279 (rail) and 283 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`, among them the simulation-only checks. Measured in the eight-core `.ci/run` of the present RTL before the window-length change of `lat_regs`, whose ivr figures were reported again on that run's coverage data after the six ivr DVFS unit tests, whose build had hit the runner's limit, were run in the same clone | `make test COVERAGE=1` |
@@ -408,7 +408,7 @@ synthesis does not read.
 | `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 27,309 | 3,138 | 55.9 | 98.2 | 0.0 | 15.4 | 0 | 0 | Present SDC: clean on the present RTL, with the start logic rebuilt for timing and the codes held through a reset. The first layout with the guardband levels, before that rebuild, missed setup by 48.0 ps (TNS -1,292.2) on the boot P-state setting into the PLL handshake counters |
 | `sync_vreg` | ivr | lat_sync | WIDTH 64 | 270 | 100 | 7.5 | 233.2 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean |
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 100 | 7.5 | 233.2 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean |
-| `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 651 | 23.4 | 26.4 | 0.0 | 18.4 | 0 | 0 | clean on its second run, with setup repaired to 40 ps beyond zero (the first run missed by 12.4 ps on the P-state grant from 64 requests to o_ps_gnt) |
+| `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 652 | 23.4 | 22.9 | 0.0 | 18.9 | 0 | 0 | Present SDC: clean, with setup repaired to 40 ps beyond zero. Its worst path is the reset into the P-state grant (o_ps_gnt, settling at 50%), at +22.9 ps. Its first layout before that margin missed by 12.4 ps on the P-state grant from 64 requests |
 | `estimator` | ivr | lat_estimator |  | 34,703 | 4,308 | 16.1 | 235.0 | 0.0 | 12.5 | 0 | 0 | clean, on the RTL before the guardband, with the leakage path inside it |
 | `regs` | ivr | lat_regs, sub-blocks cut |  | 3,474 | 648 | 6.9 | 3.0 | 0.0 | 13.8 | 0 | 0 | Present SDC: clean with the guardband page on its second run, with 3.0 ps of setup to spare. The first missed setup by 165.9 ps (TNS -471.9) on the same path as the rail build's first run. Its worst path is the address's page bits into the event log's read strobe (settling at 42%) |
 | `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 41.0 | 0.0 | 16.6 | 0 | 0 | Present SDC: clean, with the sub-blocks' hit flags settling at 55% |
