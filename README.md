@@ -52,14 +52,13 @@ Since release 1.1 the RTL has gained the voltage-guardband adaptation
 sequencer, the estimator's guardband scale and the allocator's pricing at
 each domain's level), in both builds. It is specified and tested at the top
 level in both builds, its long run, cover points and synthesis are measured
-(see Voltage-guardband adaptation under Measured results), and the partitions
-of the guardband unit, its register page (rail), the estimator and its
-leakage path (rail), the register block and the price table of both builds
-and the rail DVFS sequencer are laid out again. It is not yet part of a
-release, and `BUILD_ID` still reads 1.1, because the allocator front and
-rail pricing (rail) and the allocator front and publish stage, DVFS
-sequencer, estimator, leakage path and guardband page (ivr) are not yet laid
-out again (`feature:guardband-closure` in Known issues). With its registers at their
+(see Voltage-guardband adaptation under Measured results), and every
+partition it touches is laid out again except the allocator front and rail
+pricing (rail) and the allocator front, estimator and leakage path (ivr).
+It is not yet part of a release, and `BUILD_ID` still reads 1.1, because
+those partitions are not yet routed clean and the global routes of both
+allocator fronts left negative setup slack (`feature:guardband-closure` and
+`target:alloc-front-timing` in Known issues). With its registers at their
 reset values every level is 0 and the block behaves as release 1.1. The
 table below is the sign-off of release 1.1. Its `make synth`, `make gls` and
 layout rows are of the RTL before the guardband, apart from the layouts of the Layout
@@ -232,9 +231,9 @@ and no power figure is measured.
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles, with the timeout and the gap each held at a constant from 0 to 5 | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 83.7 s wall-clock time in the eight-core `.ci/run` of this release | `make equiv` |
-| One 400 MHz clock on ASAP7 | rail: 316,856 cells, 39,443.5 um2, worst setup slack +525.9 ps (the allocator's weight table into the level search). ivr: 497,514 cells, 60,643.7 um2, worst setup slack +492.8 ps (the ivr allocator's beat count into its increment flops). Slow corner, before placement, reset fan-out left out, on the present RTL before the window-length change of `lat_regs`, which `make synth` has not read. `make synth` took 25 min 42 s and 1.4 GB (rail) and 52 min 18 s and 2.2 GB (ivr), the two builds side by side beside three layout runs and test runs. Release 1.1 gave rail 273,836 cells at +364.8 ps and ivr 442,532 cells at +477.7 ps. The allocator's partitions, each in the synthesis of its own layout run, before the guardband: rail alloc 20,280, alloc_level 22,044, alloc_ptab 4,899, alloc_rail_price 36,977; ivr alloc 33,576, alloc_level 26,676, alloc_ptab 3,232, alloc_publish 11,912 | `make synth`, `make pnr PNR_STEP=synth` |
-| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | With the present SDC, in which the reset and the issue rates have the block inputs' budget, 22 partitions are routed clean on their present synthesizable RTL, each by its own run: the seven units shared by both builds timebase, droop_fe, droop_seq, droop_warn, cur_therm, limit_avg and guardband, rail sync_vreg, sync_pll, thr_tree, regs, regs_tables, regs_evt, regs_alloc_domain, alloc_ptab and dvfs, and ivr sync_vreg, sync_pll, thr_tree, regs, regs_tables, regs_evt and alloc_ptab. The other partitions (rail 17 of 32 and ivr 11 of 18, counting the shared units in the rail build) were routed clean earlier with the reset at a unit wire's budget, several of them on older RTL (ivr dvfs among them), and ivr regs_gb has not been laid out (`weakness:pnr-partition-runs`, `weakness:dvfs-guardband-layout`). No single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
-| The synthesized netlist passes one top-level test | rail: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included), `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model), `warn_steady_one_trip` and `warn_droop_ramp_floor` (the warning floor at every port 7 cycles after its sample and the floor under a droop ramp) pass on the netlist of that `make synth` (31,914 flops), run with the bench before the regulator and PLL models sampled the code through their own synchronizers. The same five tests passed on the ivr netlist of that `make synth` (50,276 flops) with the present bench, after the runner's memory guard had stopped two earlier builds of its netlist bench on a machine shared with layout runs. Release 1.1 passed the same tests on its netlists of both builds | `make gls` |
+| One 400 MHz clock on ASAP7 | rail: 316,502 cells, 39,412.5 um2, worst setup slack +458.8 ps (the estimator's product stage into its dynamic-power accumulator). ivr: 493,853 cells, 60,373.8 um2, worst setup slack +496.8 ps (the level search's trial value into its over flags). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 12 min 26 s and 1.5 GB (rail) and 18 min 19 s and 2.2 GB (ivr), one after the other beside layout runs. Release 1.1 gave rail 273,836 cells at +364.8 ps and ivr 442,532 cells at +477.7 ps. The allocator's partitions, each in the synthesis of its own layout run on the present RTL: rail alloc 26,430, alloc_level 22,044, alloc_ptab 5,157, alloc_rail_price 37,170; ivr alloc 34,534, alloc_level 26,676, alloc_ptab 5,157, alloc_publish 11,900 | `make synth`, `make pnr PART=name` |
+| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | Not met for every partition. With the present SDC, in which the reset and the issue rates have the block inputs' budget, 44 partitions are routed clean on their present synthesizable RTL (rail 29 of 32, counting the shared units, and ivr 15 of 18), each by its own run: all 14 units shared by both builds (laid out from the rail build), rail sync_vreg, sync_pll, thr_tree, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, est_leak, alloc_level, alloc_ptab and dvfs, and ivr sync_vreg, sync_pll, thr_tree, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, alloc_level, alloc_ptab, alloc_publish and dvfs. Not yet routed clean on the present RTL: rail estimator, alloc and alloc_rail_price, and ivr estimator, est_leak and alloc. The global routes of both allocator fronts left negative setup slack (rail -78.8 ps, ivr -66.9 ps) and their detailed routes, like that of rail alloc_rail_price, were killed at the machine's memory limit (`weakness:pnr-partition-runs`, `target:alloc-front-timing`). No single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
+| The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included), `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model), `warn_steady_one_trip` and `warn_droop_ramp_floor` (the warning floor at every port 7 cycles after its sample and the floor under a droop ramp) pass with the present bench on the netlists of that `make synth` of the present RTL (rail 31,914 and ivr 50,276 flops). `make gls` took 26 min 22 s and 4.2 GB (rail) and 40 min 14 s and 6.4 GB (ivr) beside layout runs. Release 1.1 passed the same tests on its netlists of both builds | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr, on the netlists of that `make synth` (rail 31,914 and ivr 50,276 flops): the 11 control output groups known from the reset cycle through 2,048 idle cycles after it, and `o_vreg_code` and `o_pll_code`, which have no reset, known at every port from the first rise of its request and in every cycle in which it is high. An APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with the codes of every regulator and PLL port checked from their first request, and only the 2,368 event-log entry flops still X at its end | `make gls` |
 | 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning and the guardband adaptation, lines and branches stay at 100% in both builds, with cover points for the warning unit, the guardband unit's states and the case of each guardband review finding | rail: lines 2,414 of 2,414, branches 861 of 861, cover points 182 of 182. ivr: lines 2,378 of 2,378, branches 866 of 866, cover points 181 of 181. 279 (rail) and 283 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`, among them the simulation-only checks. Measured in the eight-core `.ci/run` of the present RTL before the window-length change of `lat_regs`, whose ivr figures were reported again on that run's coverage data after the six ivr DVFS unit tests, whose build had hit the runner's limit, were run in the same clone | `make test COVERAGE=1` |
 
@@ -358,17 +357,21 @@ synchronizers. The flow repairs hold at the fast corner to 20 ps above zero
 cannot take it below zero. The ivr throttle tree, whose P-state grant is decoded
 from 64 requests between two port budgets, and the ivr allocator front
 (`alloc`) also have their setup repaired to 40 ps beyond zero
-(`SETUP_SLACK_MARGIN`), for the same reason.
+(`SETUP_SLACK_MARGIN`), for the same reason, and so does the ivr direct
+register sub-block (`regs_direct`), whose read value is selected from the
+address between two port budgets.
 
 The table lists every partition with the figures of its latest `make pnr`
 run. Cells are those of the partition's own synthesis. Area, utilization and
 slacks (ps) are those of the routed layout, setup at WC and hold at BC. A
 result that begins with *Present SDC* comes from a layout of the present
-synthesizable RTL with the present `syn/lat_pmc.sdc`. Every other row was
-laid out before the reset and the issue rates were given the block inputs'
-budget, with both timed as wires between units (20% of the period, 250 ps
-earlier than the present budget allows), and its result says on which RTL.
-Those partitions are not yet laid out again (`weakness:pnr-partition-runs`).
+synthesizable RTL with the present `syn/lat_pmc.sdc`. Every other row gives
+the figures of a layout made before the reset and the issue rates were given
+the block inputs' budget, with both timed as wires between units (20% of the
+period, 250 ps earlier than the present budget allows), or none, and its
+result says on which RTL and how far the run on the present RTL got. Those
+partitions are not yet routed clean with the present SDC
+(`weakness:pnr-partition-runs`).
 Simulation-only checks and comments changed after several layouts, which
 synthesis does not read.
 
@@ -378,13 +381,13 @@ synthesis does not read.
 | `droop_fe` | both | lat_droop_fe |  | 3,681 | 625 | 67.7 | 219.9 | 0.0 | 16.0 | 0 | 0 | Present SDC: clean |
 | `droop_seq` | both | lat_droop_seq |  | 1,282 | 169 | 37.6 | 220.3 | 0.0 | 18.7 | 0 | 0 | Present SDC: clean, at 35% utilization for its 821 pins (at 55% they did not fit its edge) |
 | `droop_warn` | both | lat_droop_warn |  | 14,944 | 1,957 | 58.3 | 192.5 | 0.0 | 17.0 | 0 | 0 | Present SDC: clean, with the same figures as its layout before the issue-rate budget. Its worst path is a flop to the averages' output port |
-| `evt_log` | both | lat_evt_log |  | 17,518 | 2,425 | 57.2 | 35.6 | 0.0 | 19.1 | 0 | 0 | clean on its second run, with the drop-count clear behind the adder (the first run missed by 141.2 ps with the clear in front of it, settling at 85%) |
+| `evt_log` | both | lat_evt_log |  | 17,518 | 2,425 | 57.2 | 35.6 | 0.0 | 19.1 | 0 | 0 | Present SDC: clean, laid out from the rail build, with the drop-count clear behind its adder (an earlier layout missed by 141.2 ps with the clear in front of it) |
 | `cur_therm` | both | lat_cur_therm |  | 2,047 | 330 | 71.6 | 15.3 | 0.0 | 18.0 | 0 | 0 | Present SDC: clean |
-| `tlm_tree` | both | lat_tlm_tree |  | 9,099 | 1,553 | 36.2 | 222.0 | 0.0 | 15.8 | 0 | 0 | clean |
+| `tlm_tree` | both | lat_tlm_tree |  | 9,099 | 1,546 | 36.1 | 227.7 | 0.0 | 14.9 | 0 | 0 | Present SDC: clean, laid out from the rail build |
 | `limit_avg` | both | lat_limit_avg |  | 2,031 | 241 | 56.9 | 213.9 | 0.0 | 17.3 | 0 | 0 | Present SDC: clean |
-| `cap_ctrl` | both | lat_cap_ctrl |  | 9,771 | 1,447 | 63.0 | 220.6 | 0.0 | 15.2 | 0 | 0 | clean |
-| `regs_est_weight` | both | lat_regs_est_weight, lat_regs_table |  | 18,449 | 2,717 | 60.4 | 210.6 | 0.0 | 16.4 | 0 | 0 | clean |
-| `regs_est_leak` | both | lat_regs_est_leak, lat_regs_table |  | 24,999 | 3,731 | 60.7 | 24.9 | 0.0 | 14.1 | 0 | 0 | clean |
+| `cap_ctrl` | both | lat_cap_ctrl |  | 9,771 | 1,447 | 63.0 | 220.6 | 0.0 | 15.2 | 0 | 0 | Present SDC: clean, laid out from the rail build |
+| `regs_est_weight` | both | lat_regs_est_weight, lat_regs_table |  | 18,449 | 2,739 | 60.9 | 214.8 | 0.0 | 15.3 | 0 | 0 | Present SDC: clean, laid out from the rail build |
+| `regs_est_leak` | both | lat_regs_est_leak, lat_regs_table |  | 24,999 | 3,752 | 61.1 | 32.0 | 0.0 | 14.7 | 0 | 0 | Present SDC: clean, laid out from the rail build |
 | `sync_vreg` | rail | lat_sync | WIDTH 4 | 16 | 7 | 10.0 | 237.1 | 0.0 | 19.5 | 0 | 0 | Present SDC: clean |
 | `sync_pll` | rail | lat_sync | WIDTH 16 | 67 | 23 | 7.7 | 232.1 | 0.0 | 19.6 | 0 | 0 | Present SDC: clean |
 | `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,318 | 400 | 63.1 | 31.2 | 0.0 | 20.1 | 0 | 0 | Present SDC: clean. Its worst path is the reset into the P-state grant (o_ps_gnt, settling at 50%), at +31.2 ps, where its layout with the reset at a unit wire's budget had +110.6 ps on another path |
@@ -392,36 +395,38 @@ synthesis does not read.
 | `regs` | rail | lat_regs, sub-blocks cut |  | 3,181 | 559 | 12.0 | 11.0 | 0.0 | 14.8 | 0 | 0 | Present SDC: clean with the guardband page at 9% utilization for its 2,891 pins (at 11% they did not fit its edge), on its second run. The first, with the window-length check of a write merged with every page's base, missed setup by 78.5 ps on the guardband read value (settling at 78%) into the write-refusal flop, and the length now takes the limits page's base alone. Its worst path is the address's page bits into the event log's read strobe (settling at 42%) |
 | `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 43.6 | 0.0 | 17.7 | 0 | 0 | Present SDC: clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | rail | lat_regs_alloc_domain, lat_regs_table |  | 2,611 | 377 | 61.7 | 37.8 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean |
-| `regs_alloc_bound` | rail | lat_regs_alloc_bound, lat_regs_table |  | 6,927 | 982 | 61.1 | 101.6 | 0.0 | 19.1 | 0 | 0 | clean |
-| `regs_alloc_price` | rail | lat_regs_alloc_price, lat_regs_table |  | 6,621 | 992 | 61.0 | 172.2 | 0.0 | 16.1 | 0 | 0 | clean, with its hit and read-only flags settling at 55% |
-| `regs_direct` | rail | lat_regs_direct |  | 5,390 | 831 | 67.0 | 31.2 | 0.0 | 16.7 | 0 | 0 | clean, with the VF lock at its VF table, the write strobe at 45%, the write value at 50% and the error clears at 65%. Its worst path is the address to the read value (settling at 70%) |
-| `regs_limits` | both | lat_regs_limits |  | 6,767 | 990 | 61.0 | 42.6 | 0.0 | 17.5 | 0 | 0 | clean, laid out in each build with identical figures before it became a unit the same in both (write strobe and value settling at 75%, later than the present 45% and 50%) |
+| `regs_alloc_bound` | rail | lat_regs_alloc_bound, lat_regs_table |  | 6,927 | 982 | 61.1 | 101.6 | 0.0 | 19.1 | 0 | 0 | Present SDC: clean |
+| `regs_alloc_price` | rail | lat_regs_alloc_price, lat_regs_table |  | 6,621 | 992 | 61.0 | 172.2 | 0.0 | 16.1 | 0 | 0 | Present SDC: clean, with its hit and read-only flags settling at 55% |
+| `regs_direct` | rail | lat_regs_direct |  | 5,390 | 831 | 67.0 | 31.2 | 0.0 | 16.7 | 0 | 0 | Present SDC: clean, with the VF lock at its VF table, the write strobe at 45%, the write value at 50% and the error clears at 65%. Its worst path is the address to the read value (settling at 70%) |
+| `regs_limits` | both | lat_regs_limits |  | 6,767 | 990 | 61.0 | 61.4 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean, laid out from the rail build, with its write strobe at 45% and write value at 50% |
 | `regs_evt` | rail | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | Present SDC: clean, with the clear settling at 55% and the write strobe at 45% |
 | `guardband` | both | lat_guardband |  | 3,483 | 470 | 60.5 | 218.8 | 0.0 | 16.4 | 0 | 0 | Present SDC: clean, on the present RTL, with the same figures as its layout before the reset budget (4,095 cells after placement) |
-| `regs_gb` | rail | lat_regs_gb |  | 25,080 | 3,133 | 60.0 | 90.4 | 0.0 | 14.2 | 0 | 0 | clean, on the present RTL. Not yet laid out in the ivr build |
-| `est_leak` | rail | lat_est_leak |  | 19,028 | 1,951 | 60.4 | 231.4 | 0.0 | 19.6 | 0 | 0 | clean, on the present RTL (the estimator's leakage path, split off when the guardband scale took the ivr estimator past 40,000 cells). The ivr build is not yet laid out |
-| `regs_warn` | both | lat_regs_warn |  | 8,253 | 1,134 | 60.3 | 50.7 | 0.0 | 18.6 | 0 | 0 | clean on its second run, with its read value settling at 78%. The first run, with the read value at 70%, missed setup by 16.0 ps (TNS -27.1) on the address to the read value. Its worst path is still that one |
-| `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 20,280 | 2,531 | 38.2 | 20.2 | 0.0 | 17.6 | 0 | 0 | clean, laid out again after the promotion walk's staged last-beat flag, row and lane mask were given a reset, on the RTL before the guardband |
-| `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 22,044 | 2,811 | 57.7 | 224.7 | 0.0 | 15.9 | 0 | 0 | clean, on the RTL before the running sum was given a reset, which the rail build never reads (one beat a pass) |
+| `regs_gb` | rail | lat_regs_gb |  | 22,481 | 3,132 | 60.0 | 145.3 | 0.0 | 13.8 | 0 | 0 | Present SDC: clean |
+| `est_leak` | rail | lat_est_leak |  | 16,795 | 1,951 | 60.4 | 231.4 | 0.0 | 19.6 | 0 | 0 | Present SDC: clean (the estimator's leakage path, split off when the guardband scale took the ivr estimator past 40,000 cells) |
+| `regs_warn` | both | lat_regs_warn |  | 8,253 | 1,134 | 60.3 | 50.7 | 0.0 | 18.6 | 0 | 0 | Present SDC: clean, laid out from the rail build, with its read value settling at 78%. An earlier run with the read value at 70% missed by 16.0 ps (TNS -27.1) on the address to the read value, which is still its worst path |
+| `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 20,280 | 2,531 | 38.2 | 20.2 | 0.0 | 17.6 | 0 | 0 | Not yet laid out clean on the present RTL with the present SDC. The figures are of its layout with the reset at a unit wire's budget, on the RTL before the guardband (clean). On the present RTL (26,430 cells, 5,050 pins, laid out at 21% utilization because at 35% its pins did not fit its edge) the global route left -78.8 ps at the slow corner on a path from port to port: a configuration word (a unit wire settling at 20%) through the guardband level's select of the squared-voltage table into the wire to alloc_rail_price (settling at 30%), which leaves that select 150 ps of the period after the clock uncertainty. Its detailed route was then killed by the machine's out-of-memory killer at 10.4 GB beside other layouts |
+| `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 22,044 | 2,813 | 57.7 | 221.6 | 0.0 | 16.0 | 0 | 0 | Present SDC: clean |
 | `alloc_ptab` | rail | lat_alloc_ptab |  | 5,157 | 1,140 | 35.9 | 205.9 | 0.0 | 15.8 | 0 | 0 | Present SDC: clean on the present RTL with the guardband levels, at 28% utilization for its 2,317 pins (at 32% and 40% they did not fit its edge). The price table has no parameters since it took the guardband levels and is the same module in both builds, with the same figures |
-| `alloc_rail_price` | rail | lat_alloc_rail_price |  | 36,977 | 4,374 | 55.9 | 214.3 | 0.0 | 16.5 | 0 | 0 | clean, on the RTL before the guardband. Its run on the present RTL was stopped by the machine's out-of-memory killer in detailed routing (8.5 GB, beside two other layouts and test runs), so the present RTL is not yet laid out |
+| `alloc_rail_price` | rail | lat_alloc_rail_price |  | 36,977 | 4,374 | 55.9 | 214.3 | 0.0 | 16.5 | 0 | 0 | Not yet laid out clean on the present RTL with the present SDC. The figures are of its layout with the reset at a unit wire's budget, on the RTL before the guardband (clean). On the present RTL (37,170 cells) the global route left +185.9 ps at the slow corner, and its detailed route was killed by the machine's out-of-memory killer at 9.9 GB beside other layouts |
 | `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 27,309 | 3,138 | 55.9 | 98.2 | 0.0 | 15.4 | 0 | 0 | Present SDC: clean on the present RTL, with the start logic rebuilt for timing and the codes held through a reset. The first layout with the guardband levels, before that rebuild, missed setup by 48.0 ps (TNS -1,292.2) on the boot P-state setting into the PLL handshake counters |
 | `sync_vreg` | ivr | lat_sync | WIDTH 64 | 270 | 100 | 7.5 | 233.2 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean |
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 100 | 7.5 | 233.2 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean |
 | `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 652 | 23.4 | 22.9 | 0.0 | 18.9 | 0 | 0 | Present SDC: clean, with setup repaired to 40 ps beyond zero. Its worst path is the reset into the P-state grant (o_ps_gnt, settling at 50%), at +22.9 ps. Its first layout before that margin missed by 12.4 ps on the P-state grant from 64 requests |
-| `estimator` | ivr | lat_estimator |  | 34,703 | 4,308 | 16.1 | 235.0 | 0.0 | 12.5 | 0 | 0 | clean, on the RTL before the guardband, with the leakage path inside it |
+| `estimator` | ivr | lat_estimator |  | 34,703 | 4,308 | 16.1 | 235.0 | 0.0 | 12.5 | 0 | 0 | Not yet laid out on the present RTL. The figures are of its layout with the reset at a unit wire's budget, on the RTL before the guardband, with the leakage path inside it (clean). On the present RTL, with the leakage path cut (24,583 cells, 6,536 pins), its pins did not fit the edge of its die at 14% utilization (5,900 places), and no run at a lower utilization has been made |
+| `est_leak` | ivr | lat_est_leak |  | 17,491 |  |  |  |  |  |  |  | Not yet laid out. At 55% and 44% utilization its 2,833 pins did not fit the edge of its die (2,520 and 2,808 places) |
 | `regs` | ivr | lat_regs, sub-blocks cut |  | 3,474 | 648 | 6.9 | 3.0 | 0.0 | 13.8 | 0 | 0 | Present SDC: clean with the guardband page on its second run, with 3.0 ps of setup to spare. The first missed setup by 165.9 ps (TNS -471.9) on the same path as the rail build's first run. Its worst path is the address's page bits into the event log's read strobe (settling at 42%) |
 | `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 41.0 | 0.0 | 16.6 | 0 | 0 | Present SDC: clean, with the sub-blocks' hit flags settling at 55% |
-| `regs_alloc_domain` | ivr | lat_regs_alloc_domain, lat_regs_table |  | 9,426 | 1,410 | 60.9 | 30.5 | 0.0 | 16.5 | 0 | 0 | clean |
-| `regs_alloc_bound` | ivr | lat_regs_alloc_bound, lat_regs_table |  | 26,762 | 3,749 | 60.5 | 100.8 | 0.0 | 13.7 | 0 | 0 | clean |
-| `regs_alloc_price` | ivr | lat_regs_alloc_price, lat_regs_table |  | 7,228 | 1,037 | 61.1 | 210.0 | 0.0 | 16.6 | 0 | 0 | clean, with its hit and read-only flags settling at 55% |
-| `regs_direct` | ivr | lat_regs_direct |  | 7,095 | 1,007 | 46.9 | 2.1 | 0.0 | 16.6 | 0 | 0 | clean, with the VF lock at its VF table, the write strobe at 45%, the write value at 50% and the error clears at 65%. Its worst path is the address to the read value (settling at 70%), with 2.1 ps to spare |
+| `regs_alloc_domain` | ivr | lat_regs_alloc_domain, lat_regs_table |  | 9,426 | 1,408 | 60.8 | 16.0 | 0.0 | 15.2 | 0 | 0 | Present SDC: clean |
+| `regs_alloc_bound` | ivr | lat_regs_alloc_bound, lat_regs_table |  | 26,762 | 3,748 | 60.5 | 109.5 | 0.0 | 17.5 | 0 | 0 | Present SDC: clean |
+| `regs_alloc_price` | ivr | lat_regs_alloc_price, lat_regs_table |  | 7,228 | 1,036 | 61.0 | 204.1 | 0.0 | 18.4 | 0 | 0 | Present SDC: clean, with its hit and read-only flags settling at 55% |
+| `regs_direct` | ivr | lat_regs_direct |  | 7,095 | 1,031 | 48.0 | 32.7 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean on its second run, with setup repaired to 40 ps beyond zero. The first, without that margin, missed by 5.6 ps (TNS -9.1) on the address into the read value (settling at 70%), which is still its worst path |
+| `regs_gb` | ivr | lat_regs_gb |  | 22,872 | 3,118 | 59.3 | 127.6 | 0.0 | 15.3 | 0 | 0 | Present SDC: clean |
 | `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | Present SDC: clean, the same figures as in the rail build |
-| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 33,576 | 4,374 | 17.0 | 8.8 | 0.0 | 10.6 | 0 | 0 | clean, with setup repaired to 40 ps beyond zero, at 15% utilization for its 6,663 pins, and with the run start to alloc_publish settling at 40%. Its worst path is the check flag from alloc_publish (settling at 20%) into the increment flops. An earlier layout missed setup by 22.8 ps (TNS -113.0) on that path before the 40 ps margin. On the present RTL, with the run start settling at 30%, the global route left -25.9 ps on the grant into the run start, a path from port to port with 150 ps of the period after the clock uncertainty, which the repair could not improve, and the run was stopped in its detailed route |
-| `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,676 | 3,939 | 51.4 | 172.2 | 0.0 | 14.5 | 0 | 0 | clean, at 45% utilization for its pins, laid out again after its running sum was given a reset |
+| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 33,576 | 4,374 | 17.0 | 8.8 | 0.0 | 10.6 | 0 | 0 | Not yet laid out clean on the present RTL with the present SDC. The figures are of its layout with the reset at a unit wire's budget, on the RTL before the guardband, with setup repaired to 40 ps beyond zero (clean, worst path the check flag from alloc_publish into the increment flops). On the present RTL (34,534 cells, 8,432 pins, laid out at 9% utilization because at 15% and 10% its pins did not fit its edge) the global route left -66.9 ps at the slow corner, after the same repair, on the check flag from alloc_publish (settling at 20%) through the candidate selection into a candidate flop. Its detailed route was then killed by the machine's out-of-memory killer at 14.9 GB beside other layouts |
+| `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,676 | 3,939 | 51.4 | 172.2 | 0.0 | 14.5 | 0 | 0 | Present SDC: clean, at 45% utilization for its pins |
 | `alloc_ptab` | ivr | lat_alloc_ptab |  | 5,157 | 1,140 | 35.9 | 205.9 | 0.0 | 15.8 | 0 | 0 | Present SDC: clean, the same module and figures as in the rail build, at 28% utilization (at 55% its pins did not fit its edge) |
-| `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,912 | 1,818 | 51.7 | 73.4 | 0.0 | 16.2 | 0 | 0 | clean, at 45% utilization for its pins, laid out again with the run start settling at 40%, on the RTL before the guardband |
-| `dvfs` | ivr | lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs (lat_dvfs_ivr holds no logic) | NVD 16 of 64, FPV 1 | 44,140 | 5,116 | 56.5 | 33.0 | 0.0 | 13.8 | 0 | 0 | clean on the RTL before the guardband, laid out again with the regulators' pending frequency code and boot fallback. Its detailed route was killed once at the machine's memory limit beside other layouts and restarted. An earlier layout, with the error clears at 85%, missed setup by 197.9 ps on the clear into the handshake counters |
+| `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,900 | 1,826 | 52.0 | 84.6 | 0.0 | 16.5 | 0 | 0 | Present SDC: clean, at 45% utilization for its pins, with the run start settling at 40% |
+| `dvfs` | ivr | lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs (lat_dvfs_ivr holds no logic) | NVD 16 of 64, FPV 1 | 49,892 | 5,825 | 55.8 | 96.4 | 0.0 | 16.3 | 0 | 0 | Present SDC: clean on the present RTL, its detailed route resumed with four threads (14.6 GB peak) from the global route of an earlier run on the same RTL, whose first detailed route had been killed at the machine's memory limit. An earlier layout, with the error clears at 85%, missed setup by 197.9 ps on the clear into the handshake counters |
 
 ## Known issues
 

@@ -1446,26 +1446,21 @@ set of cores in the loop run.
 ### Figures
 
 These figures were measured with `make gls VARIANT=rail` and `make gls
-VARIANT=ivr` on the netlists of `make synth` of the present RTL before the
-window-length change of `lat_regs`. The machine was shared with layout runs
-and test builds, so the times are longer than on an idle machine. The runner's memory guard stopped the first two Verilator
-builds of the ivr netlist bench (2.7 and 2.8 GB free, beside two layout
-runs), and the ivr figures of that build and its tests come from a third run
-with `GLS_CHECK=top`. The rail netlist tests ran with the bench before the
-regulator and PLL models sampled the code through their own synchronizers,
-and the ivr ones with the present bench.
+VARIANT=ivr` on the netlists of `make synth` of the present RTL, with the
+present bench, one build after the other. The machine was shared with layout
+runs, so the times are longer than on an idle machine.
 
 | Step | rail | ivr |
 |---|---|---|
-| `make synth` (wall clock of the whole target) | 316,856 cells, 25 min 42 s, 1.4 GB | 497,514 cells, 52 min 18 s, 2.2 GB |
+| `make synth` (wall clock of the whole target) | 316,502 cells, 12 min 26 s, 1.5 GB | 493,853 cells, 18 min 19 s, 2.2 GB |
 | Netlist | 31,914 flops | 50,276 flops |
-| yosys cell flattening | 120 s, 3.27 GB | 172 s, 5.13 GB |
-| Verilator build of the flattened netlist bench | 972 s, 3.94 GB | 819 s, 6.15 GB |
-| Netlist test runs (`droop_during_vramp`, `ep_random_a`, `ep_alloc_reset`, `warn_steady_one_trip`, `warn_droop_ramp_floor`) | All passed, 120 s | All passed, 156 s |
-| Icarus compile of the reset bench | 30 s, 3.30 GB | 46 s, 5.16 GB |
-| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 7,558 still X after the reset edge, 2,528 at the end (the 2,368 `u_evt_log` entries and the 160 regulator and PLL code flops, whose requests never rose), 130 s | Passed. 9,095 X after the reset edge, 3,392 at the end (2,368 `u_evt_log` entries and 1,024 code flops), 202 s |
-| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 4,593 X at the end, 24 s | Passed, the same read, 6,494 X at the end, 38 s |
-| Loop run, 5,120 cycles | Passed. 313 writes, 1,870 reads from the first result on, none unknown, in 34 passes. 292 P-state landings up to P5, 19 regulator and 73 PLL requests, all acknowledged, and the codes of all 4 regulator and 16 PLL ports known from their first rise (19,228 and 77,088 port cycles checked). 2,368 X (`u_evt_log` only) from the end of epoch 1 on, 388 s | Passed. 361 writes, 1,899 reads from the first result on, none unknown, in 9 passes. 283 P-state landings up to P5, 283 regulator and 283 PLL requests, all acknowledged, and the codes of all 64 regulator and 64 PLL ports known from their first rise (307,744 and 308,352 port cycles checked). 2,368 X (`u_evt_log` only) from the end of epoch 1 on, 658 s |
+| yosys cell flattening | 106 s, 3.29 GB | 150 s, 5.15 GB |
+| Verilator build of the flattened netlist bench | 794 s, 3.98 GB | 1,258 s, 6.12 GB |
+| Netlist test runs (`droop_during_vramp`, `ep_random_a`, `ep_alloc_reset`, `warn_steady_one_trip`, `warn_droop_ramp_floor`) | All passed, 104 s | All passed, 140 s |
+| Icarus compile of the reset bench | 28 s, 3.30 GB | 42 s, 5.14 GB |
+| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 7,558 still X after the reset edge, 2,528 at the end (the 2,368 `u_evt_log` entries and the 160 regulator and PLL code flops, whose requests never rose), 132 s | Passed. 9,095 X after the reset edge, 3,392 at the end (2,368 `u_evt_log` entries and 1,024 code flops), 204 s |
+| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 4,593 X at the end, 26 s | Passed, the same read, 6,494 X at the end, 34 s |
+| Loop run, 5,120 cycles | Passed. 313 writes, 1,870 reads from the first result on, none unknown, in 34 passes. 292 P-state landings up to P5, 19 regulator and 73 PLL requests, all acknowledged, and the codes of all 4 regulator and 16 PLL ports known from their first rise (19,228 and 77,088 port cycles checked). 2,368 X (`u_evt_log` only) from the end of epoch 1 on, 390 s | Passed. 361 writes, 1,899 reads from the first result on, none unknown, in 9 passes. 283 P-state landings up to P5, 283 regulator and 283 PLL requests, all acknowledged, and the codes of all 64 regulator and 64 PLL ports known from their first rise (307,744 and 308,352 port cycles checked). 2,368 X (`u_evt_log` only) from the end of epoch 1 on, 584 s |
 
 The loop run of the ivr netlist failed before the ivr level search's running
 sum and the ivr front's pricing accumulator were given a reset. The first
