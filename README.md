@@ -232,7 +232,7 @@ and no power figure is measured.
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 83.7 s wall-clock time in the eight-core `.ci/run` of this release | `make equiv` |
 | One 400 MHz clock on ASAP7 | rail: 316,502 cells, 39,412.5 um2, worst setup slack +458.8 ps (the estimator's product stage into its dynamic-power accumulator). ivr: 493,853 cells, 60,373.8 um2, worst setup slack +496.8 ps (the level search's trial value into its over flags). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 12 min 26 s and 1.5 GB (rail) and 18 min 19 s and 2.2 GB (ivr), one after the other beside layout runs. Release 1.1 gave rail 273,836 cells at +364.8 ps and ivr 442,532 cells at +477.7 ps. The allocator's partitions, each in the synthesis of its own layout run on the present RTL: rail alloc 26,430, alloc_level 22,044, alloc_ptab 5,157, alloc_rail_price 37,170; ivr alloc 34,534, alloc_level 26,676, alloc_ptab 5,157, alloc_publish 11,900 | `make synth`, `make pnr PART=name` |
-| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | Not met for every partition. With the present SDC, in which the reset and the issue rates have the block inputs' budget, 44 partitions are routed clean on their present synthesizable RTL (rail 29 of 32, counting the shared units, and ivr 15 of 18), each by its own run: all 14 units shared by both builds (laid out from the rail build), rail sync_vreg, sync_pll, thr_tree, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, est_leak, alloc_level, alloc_ptab and dvfs, and ivr sync_vreg, sync_pll, thr_tree, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, alloc_level, alloc_ptab, alloc_publish and dvfs. Not yet routed clean on the present RTL: rail estimator, alloc and alloc_rail_price, and ivr estimator, est_leak and alloc. The global routes of both allocator fronts left negative setup slack (rail -78.8 ps, ivr -66.9 ps) and their detailed routes, like that of rail alloc_rail_price, were killed at the machine's memory limit (`weakness:pnr-partition-runs`, `target:alloc-front-timing`). No single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
+| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | Not met for every partition. With the present SDC, in which the reset and the issue rates have the block inputs' budget, 45 partitions are routed clean on their present synthesizable RTL (rail 30 of 32, counting the shared units, and ivr 15 of 18), each by its own run: all 14 units shared by both builds (laid out from the rail build), rail sync_vreg, sync_pll, thr_tree, estimator, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, est_leak, alloc_level, alloc_ptab and dvfs, and ivr sync_vreg, sync_pll, thr_tree, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, alloc_level, alloc_ptab, alloc_publish and dvfs. Not yet routed clean on the present RTL: rail alloc and alloc_rail_price, and ivr estimator, est_leak and alloc. The global routes of both allocator fronts left negative setup slack (rail -78.8 ps, ivr -66.9 ps) and their detailed routes, like that of rail alloc_rail_price, were killed at the machine's memory limit (`weakness:pnr-partition-runs`, `target:alloc-front-timing`). No single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included), `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model), `warn_steady_one_trip` and `warn_droop_ramp_floor` (the warning floor at every port 7 cycles after its sample and the floor under a droop ramp) pass with the present bench on the netlists of that `make synth` of the present RTL (rail 31,914 and ivr 50,276 flops). `make gls` took 26 min 22 s and 4.2 GB (rail) and 40 min 14 s and 6.4 GB (ivr) beside layout runs. Release 1.1 passed the same tests on its netlists of both builds | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr, on the netlists of that `make synth` (rail 31,914 and ivr 50,276 flops): the 11 control output groups known from the reset cycle through 2,048 idle cycles after it, and `o_vreg_code` and `o_pll_code`, which have no reset, known at every port from the first rise of its request and in every cycle in which it is high. An APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with the codes of every regulator and PLL port checked from their first request, and only the 2,368 event-log entry flops still X at its end | `make gls` |
 | 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning and the guardband adaptation, lines and branches stay at 100% in both builds, with cover points for the warning unit, the guardband unit's states and the case of each guardband review finding | rail: lines 2,414 of 2,414, branches 861 of 861, cover points 182 of 182. ivr: lines 2,378 of 2,378, branches 866 of 866, cover points 181 of 181. 279 (rail) and 283 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`, among them the simulation-only checks. Measured in the eight-core `.ci/run` of the present RTL before the window-length change of `lat_regs`, whose ivr figures were reported again on that run's coverage data after the six ivr DVFS unit tests, whose build had hit the runner's limit, were run in the same clone | `make test COVERAGE=1` |
@@ -391,7 +391,7 @@ synthesis does not read.
 | `sync_vreg` | rail | lat_sync | WIDTH 4 | 16 | 7 | 10.0 | 237.1 | 0.0 | 19.5 | 0 | 0 | Present SDC: clean |
 | `sync_pll` | rail | lat_sync | WIDTH 16 | 67 | 23 | 7.7 | 232.1 | 0.0 | 19.6 | 0 | 0 | Present SDC: clean |
 | `thr_tree` | rail | lat_thr_tree | NREQ 16 | 2,318 | 400 | 63.1 | 31.2 | 0.0 | 20.1 | 0 | 0 | Present SDC: clean. Its worst path is the reset into the P-state grant (o_ps_gnt, settling at 50%), at +31.2 ps, where its layout with the reset at a unit wire's budget had +110.6 ps on another path |
-| `estimator` | rail | lat_estimator, with est_leak cut |  | 25,133 | 2,690 | 21.8 | 233.9 | 0.0 | 14.2 | 0 | 0 | clean, on the present RTL, at 20% utilization for its 4,676 pins (at 25% they did not fit its edge). Before the guardband the whole estimator gave 31,463 cells, 3,848 um2 and +230.2 ps |
+| `estimator` | rail | lat_estimator, with est_leak cut |  | 21,585 | 2,690 | 21.8 | 233.9 | 0.0 | 14.2 | 0 | 0 | Present SDC: clean, at 20% utilization for its 4,676 pins (at 25% they did not fit its edge), with the same figures as its layout with the reset at a unit wire's budget. Before the guardband the whole estimator gave 31,463 cells, 3,848 um2 and +230.2 ps |
 | `regs` | rail | lat_regs, sub-blocks cut |  | 3,181 | 559 | 12.0 | 11.0 | 0.0 | 14.8 | 0 | 0 | Present SDC: clean with the guardband page at 9% utilization for its 2,891 pins (at 11% they did not fit its edge), on its second run. The first, with the window-length check of a write merged with every page's base, missed setup by 78.5 ps on the guardband read value (settling at 78%) into the write-refusal flop, and the length now takes the limits page's base alone. Its worst path is the address's page bits into the event log's read strobe (settling at 42%) |
 | `regs_tables` | rail | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 43.6 | 0.0 | 17.7 | 0 | 0 | Present SDC: clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | rail | lat_regs_alloc_domain, lat_regs_table |  | 2,611 | 377 | 61.7 | 37.8 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean |
