@@ -54,7 +54,7 @@ each domain's level), in both builds. It is specified and tested at the top
 level in both builds, its long run, cover points and synthesis are measured
 (see Voltage-guardband adaptation under Measured results), and every
 partition it touches is laid out again except the allocator front and rail
-pricing (rail) and the allocator front, estimator and leakage path (ivr).
+pricing (rail) and the allocator front and estimator (ivr).
 It is not yet part of a release, and `BUILD_ID` still reads 1.1, because
 those partitions are not yet routed clean and the global routes of both
 allocator fronts left negative setup slack (`feature:guardband-closure` and
@@ -232,7 +232,7 @@ and no power figure is measured.
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 83.7 s wall-clock time in the eight-core `.ci/run` of this release | `make equiv` |
 | One 400 MHz clock on ASAP7 | rail: 316,502 cells, 39,412.5 um2, worst setup slack +458.8 ps (the estimator's product stage into its dynamic-power accumulator). ivr: 493,853 cells, 60,373.8 um2, worst setup slack +496.8 ps (the level search's trial value into its over flags). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 12 min 26 s and 1.5 GB (rail) and 18 min 19 s and 2.2 GB (ivr), one after the other beside layout runs. Release 1.1 gave rail 273,836 cells at +364.8 ps and ivr 442,532 cells at +477.7 ps. The allocator's partitions, each in the synthesis of its own layout run on the present RTL: rail alloc 26,430, alloc_level 22,044, alloc_ptab 5,157, alloc_rail_price 37,170; ivr alloc 34,534, alloc_level 26,676, alloc_ptab 5,157, alloc_publish 11,900 | `make synth`, `make pnr PART=name` |
-| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | Not met for every partition. With the present SDC, in which the reset and the issue rates have the block inputs' budget, 45 partitions are routed clean on their present synthesizable RTL (rail 30 of 32, counting the shared units, and ivr 15 of 18), each by its own run: all 14 units shared by both builds (laid out from the rail build), rail sync_vreg, sync_pll, thr_tree, estimator, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, est_leak, alloc_level, alloc_ptab and dvfs, and ivr sync_vreg, sync_pll, thr_tree, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, alloc_level, alloc_ptab, alloc_publish and dvfs. Not yet routed clean on the present RTL: rail alloc and alloc_rail_price, and ivr estimator, est_leak and alloc. The global routes of both allocator fronts left negative setup slack (rail -78.8 ps, ivr -66.9 ps) and their detailed routes, like that of rail alloc_rail_price, were killed at the machine's memory limit (`weakness:pnr-partition-runs`, `target:alloc-front-timing`). No single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
+| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | Not met for every partition. With the present SDC, in which the reset and the issue rates have the block inputs' budget, 46 partitions are routed clean on their present synthesizable RTL (rail 30 of 32, counting the shared units, and ivr 16 of 18), each by its own run: all 14 units shared by both builds (laid out from the rail build), rail sync_vreg, sync_pll, thr_tree, estimator, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, est_leak, alloc_level, alloc_ptab and dvfs, and ivr sync_vreg, sync_pll, thr_tree, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, est_leak, alloc_level, alloc_ptab, alloc_publish and dvfs. Not yet routed clean on the present RTL: rail alloc and alloc_rail_price, and ivr estimator and alloc. The global routes of both allocator fronts left negative setup slack (rail -78.8 ps, ivr -66.9 ps) and their detailed routes, like that of rail alloc_rail_price, were killed at the machine's memory limit (`weakness:pnr-partition-runs`, `target:alloc-front-timing`). No single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included), `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model), `warn_steady_one_trip` and `warn_droop_ramp_floor` (the warning floor at every port 7 cycles after its sample and the floor under a droop ramp) pass with the present bench on the netlists of that `make synth` of the present RTL (rail 31,914 and ivr 50,276 flops). `make gls` took 26 min 22 s and 4.2 GB (rail) and 40 min 14 s and 6.4 GB (ivr) beside layout runs. Release 1.1 passed the same tests on its netlists of both builds | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr, on the netlists of that `make synth` (rail 31,914 and ivr 50,276 flops): the 11 control output groups known from the reset cycle through 2,048 idle cycles after it, and `o_vreg_code` and `o_pll_code`, which have no reset, known at every port from the first rise of its request and in every cycle in which it is high. An APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with the codes of every regulator and PLL port checked from their first request, and only the 2,368 event-log entry flops still X at its end | `make gls` |
 | 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning and the guardband adaptation, lines and branches stay at 100% in both builds, with cover points for the warning unit, the guardband unit's states and the case of each guardband review finding | rail: lines 2,414 of 2,414, branches 861 of 861, cover points 182 of 182. ivr: lines 2,378 of 2,378, branches 866 of 866, cover points 181 of 181. 279 (rail) and 283 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`, among them the simulation-only checks. Measured in the eight-core `.ci/run` of the present RTL before the window-length change of `lat_regs`, whose ivr figures were reported again on that run's coverage data after the six ivr DVFS unit tests, whose build had hit the runner's limit, were run in the same clone | `make test COVERAGE=1` |
@@ -413,7 +413,7 @@ synthesis does not read.
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 100 | 7.5 | 233.2 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean |
 | `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 652 | 23.4 | 22.9 | 0.0 | 18.9 | 0 | 0 | Present SDC: clean, with setup repaired to 40 ps beyond zero. Its worst path is the reset into the P-state grant (o_ps_gnt, settling at 50%), at +22.9 ps. Its first layout before that margin missed by 12.4 ps on the P-state grant from 64 requests |
 | `estimator` | ivr | lat_estimator |  | 34,703 | 4,308 | 16.1 | 235.0 | 0.0 | 12.5 | 0 | 0 | Not yet laid out on the present RTL. The figures are of its layout with the reset at a unit wire's budget, on the RTL before the guardband, with the leakage path inside it (clean). On the present RTL, with the leakage path cut (24,583 cells, 6,536 pins), its pins did not fit the edge of its die at 14% utilization (5,900 places), and no run at a lower utilization has been made |
-| `est_leak` | ivr | lat_est_leak |  | 17,491 |  |  |  |  |  |  |  | Not yet laid out. At 55% and 44% utilization its 2,833 pins did not fit the edge of its die (2,520 and 2,808 places) |
+| `est_leak` | ivr | lat_est_leak |  | 17,491 | 2,036 | 46.4 | 218.3 | 0.0 | 17.5 | 0 | 0 | Present SDC: clean, at 42% utilization for its 2,833 pins (at 55% and 44% they did not fit its edge) |
 | `regs` | ivr | lat_regs, sub-blocks cut |  | 3,474 | 648 | 6.9 | 3.0 | 0.0 | 13.8 | 0 | 0 | Present SDC: clean with the guardband page on its second run, with 3.0 ps of setup to spare. The first missed setup by 165.9 ps (TNS -471.9) on the same path as the rail build's first run. Its worst path is the address's page bits into the event log's read strobe (settling at 42%) |
 | `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 41.0 | 0.0 | 16.6 | 0 | 0 | Present SDC: clean, with the sub-blocks' hit flags settling at 55% |
 | `regs_alloc_domain` | ivr | lat_regs_alloc_domain, lat_regs_table |  | 9,426 | 1,408 | 60.8 | 16.0 | 0.0 | 15.2 | 0 | 0 | Present SDC: clean |
