@@ -235,7 +235,7 @@ and no power figure is measured.
 | Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | Not met for every partition. With the present SDC, in which the reset and the issue rates have the block inputs' budget, 46 partitions are routed clean on their present synthesizable RTL (rail 30 of 32, counting the shared units, and ivr 16 of 18), each by its own run: all 14 units shared by both builds (laid out from the rail build), rail sync_vreg, sync_pll, thr_tree, estimator, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, est_leak, alloc_level, alloc_ptab and dvfs, and ivr sync_vreg, sync_pll, thr_tree, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, est_leak, alloc_level, alloc_ptab, alloc_publish and dvfs. Not yet routed clean on the present RTL: rail alloc and alloc_rail_price, and ivr estimator and alloc. The global routes of both allocator fronts left negative setup slack (rail -78.8 ps, ivr -66.9 ps) and their detailed routes, like that of rail alloc_rail_price, were killed at the machine's memory limit (`weakness:pnr-partition-runs`, `target:alloc-front-timing`). No single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included), `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model), `warn_steady_one_trip` and `warn_droop_ramp_floor` (the warning floor at every port 7 cycles after its sample and the floor under a droop ramp) pass with the present bench on the netlists of that `make synth` of the present RTL (rail 31,914 and ivr 50,276 flops). `make gls` took 26 min 22 s and 4.2 GB (rail) and 40 min 14 s and 6.4 GB (ivr) beside layout runs. Release 1.1 passed the same tests on its netlists of both builds | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr, on the netlists of that `make synth` (rail 31,914 and ivr 50,276 flops): the 11 control output groups known from the reset cycle through 2,048 idle cycles after it, and `o_vreg_code` and `o_pll_code`, which have no reset, known at every port from the first rise of its request and in every cycle in which it is high. An APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with the codes of every regulator and PLL port checked from their first request, and only the 2,368 event-log entry flops still X at its end | `make gls` |
-| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning and the guardband adaptation, lines and branches stay at 100% in both builds, with cover points for the warning unit, the guardband unit's states and the case of each guardband review finding | rail: lines 2,414 of 2,414, branches 861 of 861, cover points 182 of 182. ivr: lines 2,378 of 2,378, branches 866 of 866, cover points 181 of 181. 279 (rail) and 283 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`, among them the simulation-only checks. Measured in the eight-core `.ci/run` of the present RTL before the window-length change of `lat_regs`, whose ivr figures were reported again on that run's coverage data after the six ivr DVFS unit tests, whose build had hit the runner's limit, were run in the same clone | `make test COVERAGE=1` |
+| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning and the guardband adaptation, lines and branches stay at 100% in both builds, with cover points for the warning unit, the guardband unit's states and the case of each guardband review finding | rail: lines 2,414 of 2,414, branches 861 of 861, cover points 182 of 182. ivr: lines 2,378 of 2,378, branches 866 of 866, cover points 181 of 181. 279 (rail) and 283 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`, among them the simulation-only checks. Measured in the eight-core `.ci/run` of the present RTL | `make test COVERAGE=1` |
 
 ### Voltage-guardband adaptation
 
@@ -299,22 +299,16 @@ modules they do not change, and a unit bench that compiles to the same
 objects in both builds is compiled once.
 
 The `.ci/run` of the present RTL ran on a fresh clone with an empty HOME in
-1 h 2 min 48 s on eight cores (11,858 CPU seconds, `/usr/bin/time`), beside
-up to five layout runs and a netlist simulation, and failed one step. Lint,
-elab, 38 of 38 proofs and covers, the event-log equivalence and the mutant
-step (69 rows: 63 killed, 4 proved equivalent, 2 waived, none survived, 1,237
-s wall) passed. The rail tests passed, 297 of 299 with the other two the
-listed known issues (`spec_reset_first_cycle` and `dvfs_boot_vf_rewrite`),
-as did the rail coverage figures. In the ivr build the coverage build of the
-DVFS unit bench, whose test procedures Verilator inlines into one 12 MB
-source file, was stopped by the runner's build limit of 1,800 s while the
-layout runs held most of the cores, so its six tests failed and the ivr
-cover points counted 179 of 181. That build then took about 15 minutes on a
-less loaded machine, its six tests passed in the same clone, and the ivr
-coverage report on that run's data gave the figures of Measured results.
-The other 275 ivr tests passed, and `spec_reset_first_cycle` is a listed
-known issue. `long_run` took 1,767 s under coverage. The window-length change
-of `lat_regs` came after this run (see Known issues, `target:ci-time`).
+34 min 39 s on eight cores (9,997 CPU seconds of user time, `/usr/bin/time`),
+beside up to three layout runs, and passed. Lint, elab, 38 of 38 proofs and
+covers, the event-log equivalence and the mutant step (69 rows: 63 killed, 4
+proved equivalent, 2 waived, none survived, 1,043 s wall) passed. In the rail
+build 297 of 299 tests passed and the other two are listed known issues
+(`spec_reset_first_cycle` and `dvfs_boot_vf_rewrite`). In the ivr build 281 of
+282 passed and `spec_reset_first_cycle` is a listed known issue. `long_run`
+took 1,517 s under coverage. The run read the RTL, tests and scripts of the
+present tree, and the commits after it changed only documents, the known
+issues that name no test and layout settings, which CI does not run.
 
 ## Layout
 
