@@ -108,7 +108,7 @@ endif
 
 # Lower utilization where the pins need a longer edge than the cells give.
 # The placer fits about ten pins on each micrometre of the edge.
-PART_UTIL_estimator = $(if $(filter ivr,$(VARIANT)),14,20)
+PART_UTIL_estimator = $(if $(filter ivr,$(VARIANT)),11,20)
 PART_UTIL_est_leak = $(if $(filter ivr,$(VARIANT)),42,)
 PART_UTIL_tlm_tree = 28
 PART_UTIL_droop_seq = 35
