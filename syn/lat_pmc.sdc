@@ -132,10 +132,11 @@ set settle_table {
         lat_cut_u_level__i_start lat_cut_u_ptab__i_start lat_cut_u_rail_price__i_pstate*
         lat_cut_u_level__i_weight* lat_cut_u_level__i_floor* lat_cut_u_level__i_ceil*
         lat_cut_u_ptab__i_pcoef* lat_cut_u_ptab__i_vsq*
-        lat_cut_u_rail_price__i_pcoef* lat_cut_u_rail_price__i_vsq*
+        lat_cut_u_rail_price__i_pcoef*
         lat_cut_u_ptab__o_done lat_cut_u_level__o_done o_busy i_dvfs_busy
         lat_cut_u_publish__i_handover}
   0.40 {lat_cut_u_publish__i_start}
+  0.40 {lat_cut_u_rail_price__i_vsq*}
   0.35 {lat_cut_u_tables__o_value* lat_cut_u_tables__o_base*
         lat_cut_u_gb__o_table_value* lat_cut_u_gb__o_table_base*}
   0.36 {lat_cut_u_tables__i_addr* lat_cut_u_limits__i_addr* lat_cut_u_direct__i_addr*
@@ -238,8 +239,14 @@ if {$design eq "lat_alloc_ptab"} {
 if {$design eq "lat_alloc_publish"} {
   lappend settle_table 0.30 {i_handover} 0.40 {i_start}
 }
+# The rail build's voltage terms are the squared-voltage table selected by
+# each rail's guardband level in the allocator front. The table comes from
+# the register block at 20% and the select crosses the front's whole die, so
+# at 30% the front's global route left 79 ps of negative slack in make pnr.
+# They settle at 40%, because the price stage only registers them through
+# its P-state select.
 if {$design eq "lat_alloc_rail_price"} {
-  lappend settle_table 0.30 {i_pstate* i_pcoef* i_vsq*}
+  lappend settle_table 0.30 {i_pstate* i_pcoef*} 0.40 {i_vsq*}
 }
 
 set settled {}
