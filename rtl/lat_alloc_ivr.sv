@@ -126,7 +126,7 @@ module lat_alloc_ivr
   /* verilator lint_off UNUSEDSIGNAL */
   price_t        [  GB_LEVELS-1:0][NPSTATE-1:0] ptab_rows;
   /* verilator lint_on UNUSEDSIGNAL */
-  gb_level_t                                    row_gb_level;
+  gb_level_t                                    check_gb_level;
   domain_price_t [            0:0][NPSTATE-1:0] own_price;
   logic                                         check;
   pstate_t       [      NCORE-1:0]              check_pstate;
@@ -145,10 +145,12 @@ module lat_alloc_ivr
   logic                                         price_fire_quant;
   logic                                         price_first;
   row_t                                         price_row;
+  row_t                                         quant_price_row;
+  row_t                                         check_row;
   beat_t                                        check_beat_r;
   pstate_t       [QUANT_LANES-1:0]              lane_pstate;
-  logic          [QUANT_LANES-1:0]              lane_present;
   logic          [QUANT_LANES-1:0]              lane_match;
+  logic          [QUANT_LANES-1:0]              check_match;
   logic          [QUANT_LANES-1:0]              lane_cand;
   domain_price_t [QUANT_LANES-1:0]              lane_inc;
   domain_price_t [QUANT_LANES-1:0]              lane_price;
@@ -285,7 +287,7 @@ module lat_alloc_ivr
   // The table registers the request, and the request leaves a flop, so it is set two cycles
   // ahead. The quantization passes and the check passes both visit the levels in order, so the
   // table is back at level 0 when each of them ends.
-  assign row_gb_level = check ? gb_level_t'(check_beat_r >> ROW_W) : pass_r;
+  assign check_gb_level = gb_level_t'(check_beat_r >> ROW_W);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -341,27 +343,42 @@ module lat_alloc_ivr
   end
 
   // Price the row quantized a beat earlier, or a row of the promoted targets
+  // The candidate flags and increments are written only in quantization beats, so they are
+  // worked out from the quantization row alone, and the check flag of the publish stage selects
+  // only the price that is summed. A check beat looks up the price of each promoted P-state on
+  // its own, so that the check flag and the promoted P-states, which cross from the publish
+  // stage, stay off the paths into the candidate and increment flops.
   assign price_fire_quant = (phase_r == PH_QUANT) && (cnt_r != '0);
   assign price_fire = price_fire_quant || (check && check_beat_r < CHECK_BEATS);
-  assign price_row = check ? row_t'(check_beat_r) : row_t'(cnt_r - 1'b1);
+  assign quant_price_row = row_t'(cnt_r - 1'b1);
+  assign check_row = row_t'(check_beat_r);
+  assign price_row = check ? check_row : quant_price_row;
 
   always_comb begin
     for (int i = 0; i < QUANT_LANES; i++) begin
-      int k;
+      int kq;
+      int kc;
       logic [15:0] ceil_eff;
       domain_price_t price_now;
       domain_price_t price_up;
-      k = int'(price_row) * QUANT_LANES + i;
-      lane_pstate[i] = check ? check_pstate[k] : pstate_r[k];
-      lane_present[i] = present_r[k];
-      lane_match[i] = (gb_level_r[k] == row_gb_level);
-      ceil_eff = (i_cfg.ceil_mw[k] < i_cfg.floor_mw[k]) ? i_cfg.floor_mw[k] : i_cfg.ceil_mw[k];
+      domain_price_t price_check;
+      kq = int'(quant_price_row) * QUANT_LANES + i;
+      kc = int'(check_row) * QUANT_LANES + i;
+      lane_pstate[i] = pstate_r[kq];
+      lane_match[i] = (gb_level_r[kq] == pass_r);
+      check_match[i] = (gb_level_r[kc] == check_gb_level);
+      ceil_eff = (i_cfg.ceil_mw[kq] < i_cfg.floor_mw[kq]) ? i_cfg.floor_mw[kq] : i_cfg.ceil_mw[kq];
       price_now = own_price[0][lane_pstate[i]];
       price_up = own_price[0][lane_pstate[i]+1'b1];
-      lane_cand[i] = lane_present[i] && (lane_pstate[i] != TOP_PSTATE)
+      price_check = own_price[0][check_pstate[kc]];
+      lane_cand[i] = present_r[kq] && (lane_pstate[i] != TOP_PSTATE)
           && (price_up <= domain_price_t'(ceil_eff));
       lane_inc[i] = (price_up > price_now) ? price_up - price_now : '0;
-      lane_price[i] = (lane_present[i] && lane_match[i]) ? price_now : '0;
+      if (check) begin
+        lane_price[i] = (present_r[kc] && check_match[i]) ? price_check : '0;
+      end else begin
+        lane_price[i] = (present_r[kq] && lane_match[i]) ? price_now : '0;
+      end
     end
   end
 
@@ -446,7 +463,7 @@ module lat_alloc_ivr
           if (quant_fire && quant_row == row_t'(r) && quant_match[i]) begin
             pstate_r[r*QUANT_LANES+i] <= quant_pstate[i];
           end
-          if (price_fire_quant && price_row == row_t'(r) && lane_match[i]) begin
+          if (price_fire_quant && quant_price_row == row_t'(r) && lane_match[i]) begin
             cand_r[r*QUANT_LANES+i] <= lane_cand[i];
             inc_r[r*QUANT_LANES+i]  <= lane_inc[i];
           end
@@ -540,7 +557,7 @@ module lat_alloc_ivr
   logic [QUANT_LANES-1:0] price_row_written;
 
   assign quant_row_written = quant_written_r[int'(quant_row)*QUANT_LANES+:QUANT_LANES];
-  assign price_row_written = price_written_r[int'(price_row)*QUANT_LANES+:QUANT_LANES];
+  assign price_row_written = price_written_r[int'(quant_price_row)*QUANT_LANES+:QUANT_LANES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || start) begin
@@ -552,7 +569,7 @@ module lat_alloc_ivr
           quant_written_r[int'(quant_row)*QUANT_LANES+i] <= 1'b1;
         end
         if (price_fire_quant && lane_match[i]) begin
-          price_written_r[int'(price_row)*QUANT_LANES+i] <= 1'b1;
+          price_written_r[int'(quant_price_row)*QUANT_LANES+i] <= 1'b1;
         end
       end
     end
