@@ -144,7 +144,6 @@ module lat_alloc_ivr
   logic                                         price_fire;
   logic                                         price_fire_quant;
   logic                                         price_first;
-  row_t                                         price_row;
   row_t                                         quant_price_row;
   row_t                                         check_row;
   beat_t                                        check_beat_r;
@@ -287,8 +286,6 @@ module lat_alloc_ivr
   // The table registers the request, and the request leaves a flop, so it is set two cycles
   // ahead. The quantization passes and the check passes both visit the levels in order, so the
   // table is back at level 0 when each of them ends.
-  assign check_gb_level = gb_level_t'(check_beat_r >> ROW_W);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ptab_rotate_r <= 1'b0;
@@ -344,15 +341,14 @@ module lat_alloc_ivr
 
   // Price the row quantized a beat earlier, or a row of the promoted targets
   // The candidate flags and increments are written only in quantization beats, so they are
-  // worked out from the quantization row alone, and the check flag of the publish stage selects
-  // only the price that is summed. A check beat looks up the price of each promoted P-state on
-  // its own, so that the check flag and the promoted P-states, which cross from the publish
-  // stage, stay off the paths into the candidate and increment flops.
+  // worked out from the quantization row alone. A check beat looks up the price of each
+  // promoted P-state on its own, so that the check flag and the promoted P-states, which cross
+  // from the publish stage, stay off the paths into the candidate and increment flops.
   assign price_fire_quant = (phase_r == PH_QUANT) && (cnt_r != '0);
   assign price_fire = price_fire_quant || (check && check_beat_r < CHECK_BEATS);
   assign quant_price_row = row_t'(cnt_r - 1'b1);
   assign check_row = row_t'(check_beat_r);
-  assign price_row = check ? check_row : quant_price_row;
+  assign check_gb_level = gb_level_t'(check_beat_r >> ROW_W);
 
   always_comb begin
     for (int i = 0; i < QUANT_LANES; i++) begin
@@ -538,9 +534,8 @@ module lat_alloc_ivr
   a_quant_row_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) quant_fire |-> int'(quant_row) < BEATS);
 
-  a_price_row_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      price_fire |-> int'(price_row) < BEATS && !(check && price_fire_quant));
+  a_check_outside_quant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(check && price_fire_quant));
 
   a_check_beat_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_beat_r <= CHECK_BEATS);

@@ -70,9 +70,9 @@ RTL, measured below the release figures, is the test of record for it.
 The release was signed off with these commands on its RTL. The `make
 synth`, `make pnr` and `make gls` figures are those of the RTL of this
 release. The partitions whose RTL the warning did not touch keep their
-layouts of release 1.0. Since the figures of this release were measured,
-the RTL has changed only in comments and in the simulation-only assertions
-of the warning unit, which synthesis does not read.
+layouts of release 1.0. Between the measurement of these figures and the
+release, its RTL changed only in comments and in the simulation-only
+assertions of the warning unit, which synthesis does not read.
 
 | Command | Result |
 |---|---|
@@ -183,8 +183,9 @@ VARIANT=all`), `make equiv` and the mutants of both builds (`make mutants
 VARIANT=all`) start beside the tests, and lint and elab run while the top
 benches build. On fewer cores the proofs and mutants start when the first of
 the two test runs ends, because beside both test runs they starve the bench
-builds past their 30-minute limit. Each step writes its log to
-`build/ci_*.log`, and `.ci/run` prints the logs when the steps end.
+builds past their 30-minute limit. The test runs, proofs, equivalence and
+mutants write their logs to `build/ci_*.log`, which `.ci/run` prints when
+each step ends, and lint and elab print straight to its output.
 The flows expect Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
 SymbiYosys and eqy with yices and bitwuzla, OpenROAD-flow-scripts with the ASAP7 platform
 and Python 3.11 or 3.13 with NumPy and SciPy.
@@ -355,8 +356,8 @@ from 64 requests between two port budgets, and the ivr allocator front
 register sub-block (`regs_direct`), whose read value is selected from the
 address between two port budgets.
 
-The table lists every partition with the figures of its latest `make pnr`
-run. Cells are those of the partition's own synthesis. Area, utilization and
+The table lists every partition with the figures of its latest routed
+`make pnr` run. Cells are those of the partition's own synthesis. Area, utilization and
 slacks (ps) are those of the routed layout, setup at WC and hold at BC. A
 result that begins with *Present SDC* comes from a layout of the present
 synthesizable RTL with the present `syn/lat_pmc.sdc`. Every other row gives

@@ -128,6 +128,7 @@ lines it names.
 | `lat_alloc_promote` single-lane pointer arm | any | Unreachable, both builds walk on 4 or 16 lanes |
 | `lat_alloc_rail` default phase arm | rail | Unreachable, the register is reset and loaded only with the five named phases |
 | `lat_alloc_ivr` default phase arm | ivr | Unreachable, the register is reset and loaded only with the four named phases |
+| `lat_alloc_ivr` row levels of the price table | ivr | Constant, each row's level is its row number. Verilator settles the block once before reset and never runs it again |
 | `lat_alloc_publish` default phase arm | any | Unreachable, the register is reset and loaded only with the five named phases |
 | `lat_alloc_publish` floor-sum saturation | rail | Unreachable, 16 floors of at most 65,535 mW sum to 1,048,560, below the 20-bit maximum of 1,048,575. The ivr build sums 64 floors and counts this arm |
 | `lat_alloc_sum` guards of a partial group | any | Unreachable, the one instance adds the 16 lanes of the level search, so every group of four at every stage is full |
@@ -873,7 +874,10 @@ the ports are predicted with the warning floor, and it checks the reads and
 refusals of the warning page, `DRP_GROUP_LEVEL` and
 `IRQ_STATUS.WARN_TRIP`, and the port latency of every warning and droop
 that raises a group (see Epoch-loop reference model, Droop model and early
-warning). Use it as a post script.
+warning). It runs the guardband unit on the front end's crossings and
+trips and checks every read of the guardband page and
+`IRQ_STATUS.GB_MAX_RAISE` (see Epoch-loop reference model, Voltage
+guardband). Use it as a post script.
 
 To replay long runs quickly, the model skips cycles in which nothing can
 change. In the other cycles it reuses the front end's outputs while the codes
@@ -885,11 +889,6 @@ cycles, without coverage) it took 300 CPU s, against 826 CPU s before these
 shortcuts in a run beside it on a shared machine, and printed the same lines.
 The bench took 614 CPU s for that run, about 57 percent of it in the clocked
 blocks of the design and the bench top and a quarter in the bench's classes.
-warning). It runs the guardband unit on the front end's crossings and
-trips and checks every read of the guardband page and
-`IRQ_STATUS.GB_MAX_RAISE` (see Epoch-loop reference model, Voltage
-guardband). Use it as a post script. It skips cycles in which nothing can
-change, so long runs replay quickly.
 
 `make formal` also proves the droop path from the detector codes to the core
 ports against a model written from the same sections of the specification,

@@ -67,10 +67,14 @@ runner reported each of them as `NO-APPLY`. M46 to M55, the rows of those
 five sub-blocks, left in turn when every table moved into
 `lat_regs_table.sv`, because their lines went with the move, and the proof
 of M55 left with them. The allocator rows that left with its rebuild are
-described below. The table now holds 59 rows, 54 of the rail build and 5 of
-the ivr build. The `regs` unit has 17 of them (M24, M36 to M39, M76 to M85,
-M100 and M101), the `alloc` unit 16 (M60, M62 to M68, M71 to M75 and M91 to
-M93) and the `tlm_tree` unit 5 (M86 to M90).
+described below. The table now holds 69 rows, 64 of the rail build and 5 of
+the ivr build. The `regs` unit has 19 of them (M24, M36 to M39, M76 to M85,
+M100, M101, M104 and M105), the `alloc` unit 18 (M60, M62 to M68, M71 to
+M75, M91 to M93, M109 and M110) and the `tlm_tree` unit 5 (M86 to M90).
+M102 to M111 are rows of the guardband adaptation and of the units it
+changed: `lat_guardband.sv` (M102, M103 and M111), `lat_regs_gb.sv` (M104
+and M105), `lat_dvfs_vdom.sv` (M106 and M107), `lat_estimator.sv` (M108),
+`lat_alloc_rail.sv` (M109) and `lat_alloc_ptab.sv` (M110).
 
 M17, M20 and M27 moved to new lines of `lat_estimator.sv`, with their text
 unchanged, when comments were added above the estimator's data flops. They
@@ -109,7 +113,7 @@ lines went with the rebuild and the runner reports each of them as
 waiver of M29. Nine of the old texts, such as the counter increments, still
 occur on other lines of the new files. The rows were not moved to those
 lines. M60 to M75 replace them, eight control and eight data rows spread
-over the six allocator files. M60 to M62 are in `lat_alloc_ivr.sv` and run
+over the six allocator files. M60 and M62 (and M61 until it left) are in `lat_alloc_ivr.sv` and run
 in the ivr build, and M63 to M65 are in `lat_alloc_rail.sv`. The rows of
 the shared files run in the rail build, except M67. M67 changes the weight
 row register of `lat_alloc_level`, which exists only when the search reads
@@ -125,6 +129,9 @@ allocator began to price at guardband levels, because the ivr quantization
 now ends on its level passes and the price table keeps its rows in a ring
 that the fronts scale to their core counts, so their lines are gone. The
 rows still in the two tops moved to new lines with their text unchanged.
+M60, M62, M92 and M93 moved again, with their text unchanged, when the ivr
+pricing lanes took the candidate flags and increments from the
+quantization row alone.
 M68 is proved equivalent with the default setup (1,449 partitions, which
 took about 1,000 CPU seconds when the default ran smtbmc on each of them
 and now take about 90 with SAT induction first). M75
