@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed independently before any RTL was written, and
+The plan was reviewed before any RTL was written, and
 concrete cases were worked through it. A second review of the
 plan added five cases, and rows 18 to 23 are faults found later in the
 design itself. The early droop warning had its own review, in the last
@@ -257,7 +257,7 @@ Time-shared allocator
 ---------------------
 
 The allocator was changed from one datapath per domain to lanes that stream
-the domains one aligned row a beat. The change was reviewed independently
+the domains one aligned row a beat. The change was reviewed
 before its RTL was written, working from the requirements, the plan and the
 allocator's specification. The rows below are
 the cases found.

@@ -126,7 +126,7 @@ PART_UTIL_sync_pll = 5
 
 # Setup repair margin (ps) of the partitions whose routed worst path missed
 PART_SETUP_MARGIN_thr_tree = $(if $(filter ivr,$(VARIANT)),40,)
-PART_SETUP_MARGIN_alloc = $(if $(filter ivr,$(VARIANT)),40,)
+PART_SETUP_MARGIN_alloc = 40
 PART_SETUP_MARGIN_regs_direct = $(if $(filter ivr,$(VARIANT)),40,)
 
 ifeq ($(VARIANT),ivr)

@@ -1234,6 +1234,8 @@ and a cycle or tick is counted from the start of the simulation.
 The runs used the seeds of the test list (3 and 4 for the two tree tests,
 21 and 42 for the others) with the fault switched on by a plusarg that only
 the copy reads. Without a plusarg, the same copies passed the same tests.
+The copies with the planted faults are not kept in the repository, so these
+results cannot be reproduced from the tree.
 Checks in modules that are instanced inside a generate loop of their parent,
 such as the handshake engines of the DVFS sequencer, were not part of this
 review.
