@@ -1203,6 +1203,50 @@ bind lat_alloc_rail lat_alloc_gb_cover u_gb_cover (
 );
 `endif
 
+`ifdef LAT_VARIANT_IVR
+// Check pricing of promoted P-states, ivr build only
+module lat_alloc_check_cover
+  import lat_pkg::*;
+#(
+    parameter int LANES = 8
+) (
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic                  i_check_beat,
+    input gb_level_t             i_level,
+    input logic      [LANES-1:0] i_counted,
+    input pstate_t   [LANES-1:0] i_quant_pstate,
+    input pstate_t   [LANES-1:0] i_check_pstate
+);
+  logic promoted;
+
+  // Find a counted lane priced away from its quantized P-state
+  always_comb begin
+    promoted = 1'b0;
+    for (int i = 0; i < LANES; i++) begin
+      if (i_counted[i] && i_check_pstate[i] != i_quant_pstate[i]) promoted = 1'b1;
+    end
+  end
+
+  // A lane is counted only at the level of its pass, so the level test holds for that lane
+  c_alloc_check_promoted_gb :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_check_beat && i_level != '0 && promoted);
+endmodule
+
+bind lat_alloc_ivr lat_alloc_check_cover #(
+    .LANES(QUANT_LANES)
+) u_check_cover (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_check_beat  (check && check_beat_r < CHECK_BEATS),
+    .i_level       (check_gb_level),
+    .i_counted     (present_r[int'(check_row)*QUANT_LANES+:QUANT_LANES] & check_match),
+    .i_quant_pstate(pstate_r[int'(check_row)*QUANT_LANES+:QUANT_LANES]),
+    .i_check_pstate(check_pstate[int'(check_row)*QUANT_LANES+:QUANT_LANES])
+);
+`endif
+
 // Estimator beats priced across a level change
 module lat_estimator_gb_cover
   import lat_pkg::*;

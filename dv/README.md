@@ -176,6 +176,11 @@ loaded since (finding G3). `c_vreg_gb_move` counts a new move at a level above
 threshold, depends on the bench's detector model and is checked by
 `gb_detector_traffic`, not by a cover point.
 
+`c_alloc_check_promoted_gb` exists only in the ivr build. It counts a check
+beat of the allocator in which a present lane at a level above 0 is priced at
+a promoted P-state that differs from its quantized one, so the check's own
+price lookup is exercised.
+
 | Plan item | Module | Cover points |
 |---|---|---|
 | Droop levels | `lat_droop_seq_cover` | `c_level_1` to `c_level_7` |
@@ -203,6 +208,7 @@ threshold, depends on the bench's detector model and is checked by
 | Guardband period and boundary cycle | `lat_guardband_cover` | `c_gb_period_end_raise`, `c_gb_period_end_no_raise`, `c_gb_period_one`, `c_gb_period_256`, `c_gb_cross_on_boundary`, `c_gb_cross_on_clear`, `c_gb_severe_on_clear`, `c_gb_count_saturated` |
 | Guardband settings and counters | `lat_regs_gb_cover` | `c_gb_step_taken`, `c_gb_step_refused_enable`, `c_gb_step_refused_busy`, `c_gb_counter_clear_on_pulse` |
 | Guardband pricing (G1) | `lat_alloc_gb_cover` | `c_alloc_gb_acked_above`, `c_alloc_gb_decided_above`, `c_alloc_gb_mixed` |
+| Check pricing of promoted P-states | `lat_alloc_check_cover` | `c_alloc_check_promoted_gb` |
 | Guardband in the estimator (G2) | `lat_estimator_gb_cover` | `c_est_gb_level_change`, `c_est_gb_level_only`, `c_est_gb_level_and_index`, `c_est_gb_level_held` |
 | Guardband in regulator moves (G3, G4) | `lat_dvfs_vreg_gb_cover` | `c_vreg_gb_move`, `c_vreg_gb_level_only_raise`, `c_vreg_gb_level_only_lower`, `c_vreg_gb_code_saturated`, `c_vreg_gb_retry_old_level`, `c_vreg_gb_recovery_old_level` |
 | Severe flag after the crossing (G5) | `lat_guardband_cover` | `c_gb_severe_after_cross` |
