@@ -58,6 +58,13 @@ module lat_alloc_ivr
   localparam int PROMOTE_CYCLES = 8;
   localparam int RUN_CYCLES = HANDOVER_CYCLES + 1 + PROMOTE_CYCLES + SUM_READY + 1;
 
+  // First and last cycle of the publish stage's check phase, counted from the hand-over
+  localparam int CHECK_FIRST = PROMOTE_CYCLES + 2;
+  localparam int CHECK_LAST = CHECK_FIRST + SUM_READY;
+  localparam int WINDOW_W = $clog2(CHECK_LAST + 1);
+  localparam logic [WINDOW_W-1:0] WINDOW_FIRST = WINDOW_W'(CHECK_FIRST);
+  localparam logic [WINDOW_W-1:0] WINDOW_LAST = WINDOW_W'(CHECK_LAST);
+
   localparam pstate_t TOP_PSTATE = pstate_t'(NPSTATE - 1);
 
   typedef logic [ROW_W-1:0] row_t;
@@ -126,9 +133,11 @@ module lat_alloc_ivr
   /* verilator lint_off UNUSEDSIGNAL */
   price_t        [  GB_LEVELS-1:0][NPSTATE-1:0] ptab_rows;
   /* verilator lint_on UNUSEDSIGNAL */
-  gb_level_t                                    check_gb_level;
+  gb_level_t                                    row_gb_level;
   domain_price_t [            0:0][NPSTATE-1:0] own_price;
   logic                                         check;
+  logic          [   WINDOW_W-1:0]              window_r;
+  logic                                         publish_check;
   pstate_t       [      NCORE-1:0]              check_pstate;
   logic                                         floor_limit_nxt;
 
@@ -144,12 +153,11 @@ module lat_alloc_ivr
   logic                                         price_fire;
   logic                                         price_fire_quant;
   logic                                         price_first;
-  row_t                                         quant_price_row;
-  row_t                                         check_row;
+  row_t                                         price_row;
   beat_t                                        check_beat_r;
   pstate_t       [QUANT_LANES-1:0]              lane_pstate;
+  logic          [QUANT_LANES-1:0]              lane_present;
   logic          [QUANT_LANES-1:0]              lane_match;
-  logic          [QUANT_LANES-1:0]              check_match;
   logic          [QUANT_LANES-1:0]              lane_cand;
   domain_price_t [QUANT_LANES-1:0]              lane_inc;
   domain_price_t [QUANT_LANES-1:0]              lane_price;
@@ -229,6 +237,25 @@ module lat_alloc_ivr
 
   assign handover = handover_r;
 
+  // Follow the check phase of the publish stage
+  // The phase has a fixed length after the hand-over, so the front times it with its own counter
+  // instead of taking the publish stage's flag. That flag arrives late across the partition edge
+  // and would otherwise select the row and P-state of every pricing lane ahead of the candidate
+  // and increment flops.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_r <= '0;
+    end else if (handover) begin
+      window_r <= WINDOW_W'(1);
+    end else if (window_r == WINDOW_LAST) begin
+      window_r <= '0;
+    end else if (window_r != '0) begin
+      window_r <= window_r + 1'b1;
+    end
+  end
+
+  assign check = (window_r >= WINDOW_FIRST);
+
   // Price each domain at the higher of its decided and acknowledged levels, taken at the grant
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -286,6 +313,8 @@ module lat_alloc_ivr
   // The table registers the request, and the request leaves a flop, so it is set two cycles
   // ahead. The quantization passes and the check passes both visit the levels in order, so the
   // table is back at level 0 when each of them ends.
+  assign row_gb_level = check ? gb_level_t'(check_beat_r >> ROW_W) : pass_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ptab_rotate_r <= 1'b0;
@@ -340,41 +369,27 @@ module lat_alloc_ivr
   end
 
   // Price the row quantized a beat earlier, or a row of the promoted targets
-  // The candidate flags and increments are written only in quantization beats, so they are
-  // worked out from the quantization row alone. A check beat looks up the price of each
-  // promoted P-state on its own, so that the check flag and the promoted P-states, which cross
-  // from the publish stage, stay off the paths into the candidate and increment flops.
   assign price_fire_quant = (phase_r == PH_QUANT) && (cnt_r != '0);
   assign price_fire = price_fire_quant || (check && check_beat_r < CHECK_BEATS);
-  assign quant_price_row = row_t'(cnt_r - 1'b1);
-  assign check_row = row_t'(check_beat_r);
-  assign check_gb_level = gb_level_t'(check_beat_r >> ROW_W);
+  assign price_row = check ? row_t'(check_beat_r) : row_t'(cnt_r - 1'b1);
 
   always_comb begin
     for (int i = 0; i < QUANT_LANES; i++) begin
-      int kq;
-      int kc;
+      int k;
       logic [15:0] ceil_eff;
       domain_price_t price_now;
       domain_price_t price_up;
-      domain_price_t price_check;
-      kq = int'(quant_price_row) * QUANT_LANES + i;
-      kc = int'(check_row) * QUANT_LANES + i;
-      lane_pstate[i] = pstate_r[kq];
-      lane_match[i] = (gb_level_r[kq] == pass_r);
-      check_match[i] = (gb_level_r[kc] == check_gb_level);
-      ceil_eff = (i_cfg.ceil_mw[kq] < i_cfg.floor_mw[kq]) ? i_cfg.floor_mw[kq] : i_cfg.ceil_mw[kq];
+      k = int'(price_row) * QUANT_LANES + i;
+      lane_pstate[i] = check ? check_pstate[k] : pstate_r[k];
+      lane_present[i] = present_r[k];
+      lane_match[i] = (gb_level_r[k] == row_gb_level);
+      ceil_eff = (i_cfg.ceil_mw[k] < i_cfg.floor_mw[k]) ? i_cfg.floor_mw[k] : i_cfg.ceil_mw[k];
       price_now = own_price[0][lane_pstate[i]];
       price_up = own_price[0][lane_pstate[i]+1'b1];
-      price_check = own_price[0][check_pstate[kc]];
-      lane_cand[i] = present_r[kq] && (lane_pstate[i] != TOP_PSTATE)
+      lane_cand[i] = lane_present[i] && (lane_pstate[i] != TOP_PSTATE)
           && (price_up <= domain_price_t'(ceil_eff));
       lane_inc[i] = (price_up > price_now) ? price_up - price_now : '0;
-      if (check) begin
-        lane_price[i] = (present_r[kc] && check_match[i]) ? price_check : '0;
-      end else begin
-        lane_price[i] = (present_r[kq] && lane_match[i]) ? price_now : '0;
-      end
+      lane_price[i] = (lane_present[i] && lane_match[i]) ? price_now : '0;
     end
   end
 
@@ -459,7 +474,7 @@ module lat_alloc_ivr
           if (quant_fire && quant_row == row_t'(r) && quant_match[i]) begin
             pstate_r[r*QUANT_LANES+i] <= quant_pstate[i];
           end
-          if (price_fire_quant && quant_price_row == row_t'(r) && lane_match[i]) begin
+          if (price_fire_quant && price_row == row_t'(r) && lane_match[i]) begin
             cand_r[r*QUANT_LANES+i] <= lane_cand[i];
             inc_r[r*QUANT_LANES+i]  <= lane_inc[i];
           end
@@ -497,7 +512,7 @@ module lat_alloc_ivr
       .i_floor_limit  (floor_limit_r),
       .i_manual       (i_cfg.manual),
       .i_manual_target(i_cfg.manual_target),
-      .o_check        (check),
+      .o_check        (publish_check),
       .o_check_pstate (check_pstate),
       .i_check_total  (acc_r),
       .o_valid        (o_valid),
@@ -537,6 +552,9 @@ module lat_alloc_ivr
   a_check_outside_quant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(check && price_fire_quant));
 
+  a_check_follows_publish :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check == publish_check);
+
   a_check_beat_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_beat_r <= CHECK_BEATS);
 
@@ -552,7 +570,7 @@ module lat_alloc_ivr
   logic [QUANT_LANES-1:0] price_row_written;
 
   assign quant_row_written = quant_written_r[int'(quant_row)*QUANT_LANES+:QUANT_LANES];
-  assign price_row_written = price_written_r[int'(quant_price_row)*QUANT_LANES+:QUANT_LANES];
+  assign price_row_written = price_written_r[int'(price_row)*QUANT_LANES+:QUANT_LANES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || start) begin
@@ -564,7 +582,7 @@ module lat_alloc_ivr
           quant_written_r[int'(quant_row)*QUANT_LANES+i] <= 1'b1;
         end
         if (price_fire_quant && lane_match[i]) begin
-          price_written_r[int'(quant_price_row)*QUANT_LANES+i] <= 1'b1;
+          price_written_r[int'(price_row)*QUANT_LANES+i] <= 1'b1;
         end
       end
     end

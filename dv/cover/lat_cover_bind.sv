@@ -1240,10 +1240,10 @@ bind lat_alloc_ivr lat_alloc_check_cover #(
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_check_beat  (check && check_beat_r < CHECK_BEATS),
-    .i_level       (check_gb_level),
-    .i_counted     (present_r[int'(check_row)*QUANT_LANES+:QUANT_LANES] & check_match),
-    .i_quant_pstate(pstate_r[int'(check_row)*QUANT_LANES+:QUANT_LANES]),
-    .i_check_pstate(check_pstate[int'(check_row)*QUANT_LANES+:QUANT_LANES])
+    .i_level       (row_gb_level),
+    .i_counted     (lane_present & lane_match),
+    .i_quant_pstate(pstate_r[int'(price_row)*QUANT_LANES+:QUANT_LANES]),
+    .i_check_pstate(check_pstate[int'(price_row)*QUANT_LANES+:QUANT_LANES])
 );
 `endif
 

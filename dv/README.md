@@ -178,8 +178,7 @@ threshold, depends on the bench's detector model and is checked by
 
 `c_alloc_check_promoted_gb` exists only in the ivr build. It counts a check
 beat of the allocator in which a present lane at a level above 0 is priced at
-a promoted P-state that differs from its quantized one, so the check's own
-price lookup is exercised.
+a promoted P-state that differs from its quantized one.
 
 | Plan item | Module | Cover points |
 |---|---|---|
