@@ -342,7 +342,10 @@ two partitions that meet their budgets meet the period together. The
 fractions come from the arrival of each wire in the partitions' own
 synthesis: 20% for a wire sent from a flop, later for the wires decoded in
 the cycle itself (the APB write strobe at 45%), each fraction with its reason in
-the SDC. Port delays are timed from the clock at one register of the
+the SDC. One fraction comes from a layout instead: the rail build's voltage
+terms, which the allocator front selects by each rail's guardband level and
+sends to its pricing stage, settle at 40%, because at 30% the front's global
+route missed setup on that select. Port delays are timed from the clock at one register of the
 partition, so they follow its own tree, and the trees of all partitions are
 taken to be balanced to one insertion delay at the block's clock pin. The
 reset is timed like any other input after placement. The only exception is
@@ -350,8 +353,8 @@ the false path from the regulator and PLL acknowledges into their
 synchronizers. The flow repairs hold at the fast corner to 20 ps above zero
 (`HOLD_SLACK_MARGIN`), so that the wire the router adds to a repaired path
 cannot take it below zero. The ivr throttle tree, whose P-state grant is decoded
-from 64 requests between two port budgets, and the ivr allocator front
-(`alloc`) also have their setup repaired to 40 ps beyond zero
+from 64 requests between two port budgets, and the allocator fronts
+(`alloc`) of both builds also have their setup repaired to 40 ps beyond zero
 (`SETUP_SLACK_MARGIN`), for the same reason, and so does the ivr direct
 register sub-block (`regs_direct`), whose read value is selected from the
 address between two port budgets.
@@ -402,7 +405,7 @@ synthesis does not read.
 | `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 20,280 | 2,531 | 38.2 | 20.2 | 0.0 | 17.6 | 0 | 0 | Not yet laid out clean on the present RTL with the present SDC. The figures are of its layout with the reset at a unit wire's budget, on the RTL before the guardband (clean). On the present RTL (26,430 cells, 5,050 pins, laid out at 21% utilization because at 35% its pins did not fit its edge) the global route left -78.8 ps at the slow corner on a path from port to port: a configuration word (a unit wire settling at 20%) through the guardband level's select of the squared-voltage table into the wire to alloc_rail_price (settling at 30%), which leaves that select 150 ps of the period after the clock uncertainty. Its detailed route was then killed by the machine's out-of-memory killer at 10.4 GB beside other layouts |
 | `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 22,044 | 2,813 | 57.7 | 221.6 | 0.0 | 16.0 | 0 | 0 | Present SDC: clean |
 | `alloc_ptab` | rail | lat_alloc_ptab |  | 5,157 | 1,140 | 35.9 | 205.9 | 0.0 | 15.8 | 0 | 0 | Present SDC: clean on the present RTL with the guardband levels, at 28% utilization for its 2,317 pins (at 32% and 40% they did not fit its edge). The price table has no parameters since it took the guardband levels and is the same module in both builds, with the same figures |
-| `alloc_rail_price` | rail | lat_alloc_rail_price |  | 36,977 | 4,374 | 55.9 | 214.3 | 0.0 | 16.5 | 0 | 0 | Not yet laid out clean on the present RTL with the present SDC. The figures are of its layout with the reset at a unit wire's budget, on the RTL before the guardband (clean). On the present RTL (37,170 cells) the global route left +185.9 ps at the slow corner, and its detailed route was killed by the machine's out-of-memory killer at 9.9 GB beside other layouts |
+| `alloc_rail_price` | rail | lat_alloc_rail_price |  | 37,170 | 4,465 | 56.7 | 201.6 | 0.0 | 13.5 | 0 | 0 | Present SDC: clean, with the voltage terms from the allocator front settling at 40%. Its detailed route peaked at 10.9 GB with six threads |
 | `dvfs` | rail | lat_dvfs_rail, lat_dvfs_core, lat_dvfs_vdom, lat_dvfs_fdom, lat_dvfs_hs | NVD 4, FPV 4 | 27,309 | 3,138 | 55.9 | 98.2 | 0.0 | 15.4 | 0 | 0 | Present SDC: clean on the present RTL, with the start logic rebuilt for timing and the codes held through a reset. The first layout with the guardband levels, before that rebuild, missed setup by 48.0 ps (TNS -1,292.2) on the boot P-state setting into the PLL handshake counters |
 | `sync_vreg` | ivr | lat_sync | WIDTH 64 | 270 | 100 | 7.5 | 233.2 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean |
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 100 | 7.5 | 233.2 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean |

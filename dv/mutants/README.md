@@ -59,6 +59,14 @@ ceiling. Of the ivr allocator tests only `edge` puts a raised price on a
 ceiling, so only it catches M92. M93 adds the two prices whose difference
 is the increment, and `random` catches it.
 
+M112 was written by hand when the ivr front began to time the check phase
+with its own window counter (`window_r`). It clears the counter at
+`WINDOW_LAST + 1'b1` instead of `WINDOW_LAST`, so the window ends a cycle
+late and the local check flag stays set for one cycle after the check phase
+of the publish stage. The check beats are spent by then, and that cycle prices
+nothing. The assertion `a_check_follows_publish`, which compares the local
+flag with the publish stage's `o_check`, stops `random` in its first run.
+
 Of the first 30 rows, 12 are left. M07 and M16 left the table because they
 did not build, and M31 was added as a control row in place of M07. M06, M09,
 M15, M18, M19, M23 and M30 left because their lines of `lat_regs_tables.sv`
@@ -67,10 +75,10 @@ runner reported each of them as `NO-APPLY`. M46 to M55, the rows of those
 five sub-blocks, left in turn when every table moved into
 `lat_regs_table.sv`, because their lines went with the move, and the proof
 of M55 left with them. The allocator rows that left with its rebuild are
-described below. The table now holds 69 rows, 64 of the rail build and 5 of
+described below. The table now holds 70 rows, 64 of the rail build and 6 of
 the ivr build. The `regs` unit has 19 of them (M24, M36 to M39, M76 to M85,
-M100, M101, M104 and M105), the `alloc` unit 18 (M60, M62 to M68, M71 to
-M75, M91 to M93, M109 and M110) and the `tlm_tree` unit 5 (M86 to M90).
+M100, M101, M104 and M105), the `alloc` unit 19 (M60, M62 to M68, M71 to
+M75, M91 to M93, M109, M110 and M112) and the `tlm_tree` unit 5 (M86 to M90).
 M102 to M111 are rows of the guardband adaptation and of the units it
 changed: `lat_guardband.sv` (M102, M103 and M111), `lat_regs_gb.sv` (M104
 and M105), `lat_dvfs_vdom.sv` (M106 and M107), `lat_estimator.sv` (M108),
