@@ -419,8 +419,9 @@ Voltage-guardband adaptation
 The voltage-guardband adaptation was planned as the second later feature.
 Its plan was reviewed in its first version, in which the guardband was any
 offset of 0 to 15 codes per cluster, by working concrete cases through it
-and recomputing its budgets. The five cases below changed the plan, and the
-specification follows the changed plan.
+and recomputing its budgets. The five cases G1 to G5 changed the plan, and the
+specification follows the changed plan. G6 is a fault that the layouts of
+the design found.
 
 .. list-table::
    :header-rows: 1
@@ -481,3 +482,20 @@ specification follows the changed plan.
        ``GB_SEVERE``.
      - ``gb_severe_deepening``, ``guardband:severe``, proof ``gb_level``,
        cover point ``c_gb_severe_after_cross``
+   * - G6
+     - Pricing at guardband levels put new logic between partition budgets
+       in both allocator fronts. In the rail build the level select of the
+       squared-voltage table lay between the register block's wire (20% of
+       the period) and the wire to the pricing stage (30%), and the front's
+       global route missed setup by 78.8 ps. In the ivr build the publish
+       stage's check flag, a partition input at 20%, selected the row and
+       P-state of every pricing lane ahead of the candidate compare, and
+       the front missed by 66.9 ps.
+     - Medium
+     - The rail voltage terms settle at 40%, and the rail front's setup is
+       repaired to 40 ps beyond zero like the ivr front's. The ivr front
+       times the check phase with its own counter from the hand-over, and
+       the publish stage's flag only feeds an assertion.
+     - ``make pnr PART=alloc`` in both builds and ``PART=alloc_rail_price``,
+       assertion ``a_check_follows_publish``, the ``alloc`` unit tests,
+       ``ep_alloc``, ``ep_alloc_reset``, mutant M112

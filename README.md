@@ -232,7 +232,7 @@ and no power figure is measured.
 | Every regulator request ends in an acknowledge or a timeout within a bound | Proved, unbounded (abc pdr), bound 6T + G cycles, with the timeout and the gap each held at a constant from 0 to 5 | `make formal`, `dvfs_vreq` |
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 83.7 s wall-clock time in the eight-core `.ci/run` of this release | `make equiv` |
-| One 400 MHz clock on ASAP7 | rail: 316,502 cells, 39,412.5 um2, worst setup slack +458.8 ps (the estimator's product stage into its dynamic-power accumulator). ivr: 493,853 cells, 60,373.8 um2, worst setup slack +496.8 ps (the level search's trial value into its over flags). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 12 min 26 s and 1.5 GB (rail) and 18 min 19 s and 2.2 GB (ivr), one after the other beside layout runs. Release 1.1 gave rail 273,836 cells at +364.8 ps and ivr 442,532 cells at +477.7 ps. The allocator's partitions, each in the synthesis of its own layout run on the present RTL: rail alloc 26,430, alloc_level 22,044, alloc_ptab 5,157, alloc_rail_price 37,170; ivr alloc 34,534, alloc_level 26,676, alloc_ptab 5,157, alloc_publish 11,900 | `make synth`, `make pnr PART=name` |
+| One 400 MHz clock on ASAP7 | rail: 316,502 cells, 39,412.5 um2, worst setup slack +458.8 ps (the estimator's product stage into its dynamic-power accumulator). ivr: 493,243 cells, 60,301.7 um2, worst setup slack +513.3 ps (the allocator front's check window into its candidate flops). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 12 min 26 s and 1.5 GB (rail) and 19 min 2 s and 2.2 GB (ivr) beside layout runs. Release 1.1 gave rail 273,836 cells at +364.8 ps and ivr 442,532 cells at +477.7 ps. The allocator's partitions, each in the synthesis of its own layout run on the present RTL: rail alloc 26,430, alloc_level 22,044, alloc_ptab 5,157, alloc_rail_price 37,170; ivr alloc 34,197, alloc_level 26,676, alloc_ptab 5,157, alloc_publish 11,900 | `make synth`, `make pnr PART=name` |
 | Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | Not met for every partition. With the present SDC, in which the reset and the issue rates have the block inputs' budget, 46 partitions are routed clean on their present synthesizable RTL (rail 30 of 32, counting the shared units, and ivr 16 of 18), each by its own run: all 14 units shared by both builds (laid out from the rail build), rail sync_vreg, sync_pll, thr_tree, estimator, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, est_leak, alloc_level, alloc_ptab and dvfs, and ivr sync_vreg, sync_pll, thr_tree, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, est_leak, alloc_level, alloc_ptab, alloc_publish and dvfs. Not yet routed clean on the present RTL: rail alloc and alloc_rail_price, and ivr estimator and alloc. The global routes of both allocator fronts left negative setup slack (rail -78.8 ps, ivr -66.9 ps) and their detailed routes, like that of rail alloc_rail_price, were killed at the machine's memory limit (`weakness:pnr-partition-runs`, `target:alloc-front-timing`). No single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included), `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model), `warn_steady_one_trip` and `warn_droop_ramp_floor` (the warning floor at every port 7 cycles after its sample and the floor under a droop ramp) pass with the present bench on the netlists of that `make synth` of the present RTL (rail 31,914 and ivr 50,276 flops). `make gls` took 26 min 22 s and 4.2 GB (rail) and 40 min 14 s and 6.4 GB (ivr) beside layout runs. Release 1.1 passed the same tests on its netlists of both builds | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr, on the netlists of that `make synth` (rail 31,914 and ivr 50,276 flops): the 11 control output groups known from the reset cycle through 2,048 idle cycles after it, and `o_vreg_code` and `o_pll_code`, which have no reset, known at every port from the first rise of its request and in every cycle in which it is high. An APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with the codes of every regulator and PLL port checked from their first request, and only the 2,368 event-log entry flops still X at its end | `make gls` |
@@ -251,7 +251,7 @@ released. The targets are those of the feature's plan.
 | The estimator bit-exact on every epoch with levels moving | 212 epochs in each build over the 7 `gb_*` epoch-loop tests, 525 (rail) and 8,405 (ivr) voltage reports with a change mid-epoch, no mismatch | `make test`, the `gb_*` epoch-loop tests |
 | Long window within 2% of the limit inside 40 epochs and fast window at most 5% over, with the adaptation on and clusters at different levels | 23 epochs (rail) and 22 epochs (ivr), fast-window peaks 4.88% and 4.43% under the fast limit, with 36 boundaries of the rail run holding three different cluster levels | `make test`, `gb_closed_loop` |
 | `lat_guardband` under 6,000 cells | 3,483 cells in its own synthesis (4,095 after placement), routed clean (see Layout) | `make pnr PART=guardband` |
-| The allocator keeps its latency and cell bounds | 320 cycles from the grant in both builds (checked at epoch cycles 325 and 645 by `a_grant_at_schedule` and `a_targets_at_schedule`). Cells in the synthesis of each build's allocator partitions: rail 90,801 (bound 100,000), ivr 78,267 (bound 80,000) | `make test`, `make pnr PNR_STEP=synth` |
+| The allocator keeps its latency and cell bounds | 320 cycles from the grant in both builds (checked at epoch cycles 325 and 645 by `a_grant_at_schedule` and `a_targets_at_schedule`). Cells in the synthesis of each build's allocator partitions: rail 90,801 (bound 100,000), ivr 77,930 (bound 80,000) | `make test`, `make pnr PNR_STEP=synth` |
 
 As a result and not a target, the first 10^6 cycles of the long run's
 stimulus were run with the adaptation on and with a fixed guardband
@@ -324,8 +324,8 @@ the fast corner (BC), unrouted nets and router DRC count. It fails on a
 missing report, an unparsed line or any violation. `make pnr` runs outside
 CI.
 
-Neither build fits the flow whole (rail 273,836 and ivr 442,532 cells in
-`make synth`, against 40,000), so the flow takes the block unit by unit from
+Neither build fits the flow whole (rail 316,502 and ivr 493,243 cells in
+`make synth` of the present RTL, against 40,000), so the flow takes the block unit by unit from
 one `syn/config.mk` and one `syn/lat_pmc.sdc`. A partition is the module at
 one instance of the build, with the build's parameters, and with its child
 instances that are partitions of their own cut away (`syn/partitions.mk`,
@@ -402,7 +402,7 @@ synthesis does not read.
 | `regs_gb` | rail | lat_regs_gb |  | 22,481 | 3,132 | 60.0 | 145.3 | 0.0 | 13.8 | 0 | 0 | Present SDC: clean |
 | `est_leak` | rail | lat_est_leak |  | 16,795 | 1,951 | 60.4 | 231.4 | 0.0 | 19.6 | 0 | 0 | Present SDC: clean (the estimator's leakage path, split off when the guardband scale took the ivr estimator past 40,000 cells) |
 | `regs_warn` | both | lat_regs_warn |  | 8,253 | 1,134 | 60.3 | 50.7 | 0.0 | 18.6 | 0 | 0 | Present SDC: clean, laid out from the rail build, with its read value settling at 78%. An earlier run with the read value at 70% missed by 16.0 ps (TNS -27.1) on the address to the read value, which is still its worst path |
-| `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 20,280 | 2,531 | 38.2 | 20.2 | 0.0 | 17.6 | 0 | 0 | Not yet laid out clean on the present RTL with the present SDC. The figures are of its layout with the reset at a unit wire's budget, on the RTL before the guardband (clean). On the present RTL (26,430 cells, 5,050 pins, laid out at 21% utilization because at 35% its pins did not fit its edge) the global route left -78.8 ps at the slow corner on a path from port to port: a configuration word (a unit wire settling at 20%) through the guardband level's select of the squared-voltage table into the wire to alloc_rail_price (settling at 30%), which leaves that select 150 ps of the period after the clock uncertainty. Its detailed route was then killed by the machine's out-of-memory killer at 10.4 GB beside other layouts |
+| `alloc` | rail | lat_alloc_rail with 4 quantizer lanes, lat_alloc_publish and lat_alloc_promote, with level, ptab and rail_price cut |  | 26,430 | 3,377 | 23.4 | 24.5 | 0.0 | 17.4 | 0 | 0 | Present SDC: clean on its third run, at 21% utilization for its 5,050 pins (at 35% they did not fit its edge), with the voltage terms to alloc_rail_price settling at 40% and setup repaired to 40 ps beyond zero. Its first global route, with the terms at 30%, left -78.8 ps on the guardband level's select of the squared-voltage table between two port budgets, and its detailed route was killed at the machine's memory limit. With the terms at 40% the second left +0.5 ps on the trial P-states to alloc_rail_price, and that run was stopped before its detailed route. The third, with the setup repair, left +3.1 ps on the grant into the level search's start and routed with a 13.7 GB peak in its detailed route |
 | `alloc_level` | rail | lat_alloc_level, lat_alloc_sum | N 16, LANES 16 | 22,044 | 2,813 | 57.7 | 221.6 | 0.0 | 16.0 | 0 | 0 | Present SDC: clean |
 | `alloc_ptab` | rail | lat_alloc_ptab |  | 5,157 | 1,140 | 35.9 | 205.9 | 0.0 | 15.8 | 0 | 0 | Present SDC: clean on the present RTL with the guardband levels, at 28% utilization for its 2,317 pins (at 32% and 40% they did not fit its edge). The price table has no parameters since it took the guardband levels and is the same module in both builds, with the same figures |
 | `alloc_rail_price` | rail | lat_alloc_rail_price |  | 37,170 | 4,465 | 56.7 | 201.6 | 0.0 | 13.5 | 0 | 0 | Present SDC: clean, with the voltage terms from the allocator front settling at 40%. Its detailed route peaked at 10.9 GB with six threads |
@@ -410,7 +410,7 @@ synthesis does not read.
 | `sync_vreg` | ivr | lat_sync | WIDTH 64 | 270 | 100 | 7.5 | 233.2 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean |
 | `sync_pll` | ivr | lat_sync | WIDTH 64 | 270 | 100 | 7.5 | 233.2 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean |
 | `thr_tree` | ivr | lat_thr_tree | NREQ 64 | 3,982 | 652 | 23.4 | 22.9 | 0.0 | 18.9 | 0 | 0 | Present SDC: clean, with setup repaired to 40 ps beyond zero. Its worst path is the reset into the P-state grant (o_ps_gnt, settling at 50%), at +22.9 ps. Its first layout before that margin missed by 12.4 ps on the P-state grant from 64 requests |
-| `estimator` | ivr | lat_estimator |  | 34,703 | 4,308 | 16.1 | 235.0 | 0.0 | 12.5 | 0 | 0 | Not yet laid out on the present RTL. The figures are of its layout with the reset at a unit wire's budget, on the RTL before the guardband, with the leakage path inside it (clean). On the present RTL, with the leakage path cut (24,583 cells, 6,536 pins), its pins did not fit the edge of its die at 14% utilization (5,900 places), and no run at a lower utilization has been made |
+| `estimator` | ivr | lat_estimator |  | 24,583 | 3,097 | 12.6 | 227.7 | 0.0 | 15.1 | 0 | 0 | Present SDC: clean, with the leakage path cut, at 11% utilization for its 6,536 pins (at 14% its die edge held 5,900 places for them). Before the guardband the estimator with its leakage path inside gave 34,703 cells, 4,308 um2 and +235.0 ps |
 | `est_leak` | ivr | lat_est_leak |  | 17,491 | 2,036 | 46.4 | 218.3 | 0.0 | 17.5 | 0 | 0 | Present SDC: clean, at 42% utilization for its 2,833 pins (at 55% and 44% they did not fit its edge) |
 | `regs` | ivr | lat_regs, sub-blocks cut |  | 3,474 | 648 | 6.9 | 3.0 | 0.0 | 13.8 | 0 | 0 | Present SDC: clean with the guardband page on its second run, with 3.0 ps of setup to spare. The first missed setup by 165.9 ps (TNS -471.9) on the same path as the rail build's first run. Its worst path is the address's page bits into the event log's read strobe (settling at 42%) |
 | `regs_tables` | ivr | lat_regs_tables, sub-blocks cut |  | 77 | 32 | 14.2 | 41.0 | 0.0 | 16.6 | 0 | 0 | Present SDC: clean, with the sub-blocks' hit flags settling at 55% |
