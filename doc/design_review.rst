@@ -496,6 +496,7 @@ the design found.
        repaired to 40 ps beyond zero like the ivr front's. The ivr front
        times the check phase with its own counter from the hand-over, and
        the publish stage's flag only feeds an assertion.
-     - ``make pnr PART=alloc`` in both builds and ``PART=alloc_rail_price``,
+     - ``make pnr PART=alloc`` (rail routed clean, ivr through its global
+       route) and ``PART=alloc_rail_price``,
        assertion ``a_check_follows_publish``, the ``alloc`` unit tests,
        ``ep_alloc``, ``ep_alloc_reset``, mutant M112

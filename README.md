@@ -53,12 +53,13 @@ sequencer, the estimator's guardband scale and the allocator's pricing at
 each domain's level), in both builds. It is specified and tested at the top
 level in both builds, its long run, cover points and synthesis are measured
 (see Voltage-guardband adaptation under Measured results), and every
-partition it touches is laid out again except the allocator front and rail
-pricing (rail) and the allocator front and estimator (ivr).
-It is not yet part of a release, and `BUILD_ID` still reads 1.1, because
-those partitions are not yet routed clean and the global routes of both
-allocator fronts left negative setup slack (`feature:guardband-closure` and
-`target:alloc-front-timing` in Known issues). With its registers at their
+partition it touches is laid out again and routed clean except the ivr
+allocator front, whose global route meets setup but whose detailed route
+has not finished within the machine's memory. It is not yet part of a
+release, and `BUILD_ID` still reads 1.1, because that partition is not yet
+routed and no single `make pnr` over all partitions of a build has run
+(`feature:guardband-closure` and `target:alloc-front-timing` in Known
+issues). With its registers at their
 reset values every level is 0 and the block behaves as release 1.1. The
 table below is the sign-off of release 1.1. Its `make synth`, `make gls` and
 layout rows are of the RTL before the guardband, apart from the layouts of the Layout
@@ -233,10 +234,10 @@ and no power figure is measured.
 | Each telemetry slot counted exactly once per epoch | Proved, k-induction depth 4. The unit bench also checks every slot of every epoch at the tree's ports over 3,000 random epochs with resets, and with a reset in each cycle around every slot's arrival | `make formal`, `tlm_slot`. `make test`, `tlm_tree:random` and `tlm_tree:boundary` |
 | The event log's rewritten entry write behaves like the write before it | Proved on a miter of the two logs, k-induction depth 1 (bitwuzla), with no assumption on the entries' power-up contents. The miter also compares the drop count, so the proof covers the later move of the drop-count clear behind its adder. 83.7 s wall-clock time in the eight-core `.ci/run` of this release | `make equiv` |
 | One 400 MHz clock on ASAP7 | rail: 316,502 cells, 39,412.5 um2, worst setup slack +458.8 ps (the estimator's product stage into its dynamic-power accumulator). ivr: 493,243 cells, 60,301.7 um2, worst setup slack +513.3 ps (the allocator front's check window into its candidate flops). Slow corner, before placement, reset fan-out left out, on the present RTL. `make synth` took 12 min 26 s and 1.5 GB (rail) and 19 min 2 s and 2.2 GB (ivr) beside layout runs. Release 1.1 gave rail 273,836 cells at +364.8 ps and ivr 442,532 cells at +477.7 ps. The allocator's partitions, each in the synthesis of its own layout run on the present RTL: rail alloc 26,430, alloc_level 22,044, alloc_ptab 5,157, alloc_rail_price 37,170; ivr alloc 34,197, alloc_level 26,676, alloc_ptab 5,157, alloc_publish 11,900 | `make synth`, `make pnr PART=name` |
-| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | Not met for every partition. With the present SDC, in which the reset and the issue rates have the block inputs' budget, 46 partitions are routed clean on their present synthesizable RTL (rail 30 of 32, counting the shared units, and ivr 16 of 18), each by its own run: all 14 units shared by both builds (laid out from the rail build), rail sync_vreg, sync_pll, thr_tree, estimator, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, est_leak, alloc_level, alloc_ptab and dvfs, and ivr sync_vreg, sync_pll, thr_tree, regs, regs_tables, regs_direct, regs_evt, regs_alloc_domain, regs_alloc_bound, regs_alloc_price, regs_gb, est_leak, alloc_level, alloc_ptab, alloc_publish and dvfs. Not yet routed clean on the present RTL: rail alloc and alloc_rail_price, and ivr estimator and alloc. The global routes of both allocator fronts left negative setup slack (rail -78.8 ps, ivr -66.9 ps) and their detailed routes, like that of rail alloc_rail_price, were killed at the machine's memory limit (`weakness:pnr-partition-runs`, `target:alloc-front-timing`). No single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout) | `make pnr PART=name` |
+| Every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners at 400 MHz | Not met for every partition. With the present SDC, in which the reset and the issue rates have the block inputs' budget, 49 partitions are routed clean on their present synthesizable RTL (rail 32 of 32, counting the shared units, and ivr 17 of 18), each by its own run. Not yet routed: the ivr allocator front (`alloc`), whose global route left +45.4 ps at the slow corner and whose detailed route did not finish within the machine's 24 GB (`target:alloc-front-timing`). No single `make pnr` over all partitions of a build has run, so there is no report-script verdict over a whole build (see Layout and `weakness:pnr-partition-runs`) | `make pnr PART=name` |
 | The synthesized netlist passes one top-level test | rail and ivr: `droop_during_vramp` (6-cycle droop latency at every port, checked by the droop model), `ep_random_a` (20 epochs, every result register bit-exact against the reference model, the estimator included), `ep_alloc_reset` (resets around allocator runs, every segment after a reset checked against the model), `warn_steady_one_trip` and `warn_droop_ramp_floor` (the warning floor at every port 7 cycles after its sample and the floor under a droop ramp) pass with the present bench on the netlists of that `make synth` of the present RTL (rail 31,914 and ivr 50,276 flops). `make gls` took 26 min 22 s and 4.2 GB (rail) and 40 min 14 s and 6.4 GB (ivr) beside layout runs. Release 1.1 passed the same tests on its netlists of both builds | `make gls` |
 | The netlist, started from X in Icarus, leaves reset with every control output known | rail and ivr, on the netlists of that `make synth` (rail 31,914 and ivr 50,276 flops): the 11 control output groups known from the reset cycle through 2,048 idle cycles after it, and `o_vreg_code` and `o_pll_code`, which have no reset, known at every port from the first rise of its request and in every cycle in which it is high. An APB read set up in cycle 0 returns known data with PSLVERR low, and a loop run of 5,120 cycles (limits, estimator and allocator tables programmed over APB, telemetry, sensor samples and device acknowledges) reads every result word known from the first result on and sees P-state commands up to P5 at the core ports (rail 292 landings, ivr 283), with the codes of every regulator and PLL port checked from their first request, and only the 2,368 event-log entry flops still X at its end | `make gls` |
-| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning and the guardband adaptation, lines and branches stay at 100% in both builds, with cover points for the warning unit, the guardband unit's states and the case of each guardband review finding | rail: lines 2,414 of 2,414, branches 861 of 861, cover points 182 of 182. ivr: lines 2,378 of 2,378, branches 866 of 866, cover points 181 of 181. 279 (rail) and 283 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`, among them the simulation-only checks. Measured in the eight-core `.ci/run` of the present RTL | `make test COVERAGE=1` |
+| 90% of lines and branches, and the test plan's cover points, counted from the first clock edge out of reset. With the early droop warning and the guardband adaptation, lines and branches stay at 100% in both builds, with cover points for the warning unit, the guardband unit's states and the case of each guardband review finding | rail: lines 2,414 of 2,414, branches 861 of 861, cover points 182 of 182. ivr: lines 2,387 of 2,387, branches 871 of 871, cover points 182 of 182. 279 (rail) and 283 (ivr) points are excluded, each with its reason in `dv/coverage/exclusions.txt`, among them the simulation-only checks. Measured in the eight-core `.ci/run` of the present RTL | `make test COVERAGE=1` |
 
 ### Voltage-guardband adaptation
 
@@ -300,16 +301,17 @@ modules they do not change, and a unit bench that compiles to the same
 objects in both builds is compiled once.
 
 The `.ci/run` of the present RTL ran on a fresh clone with an empty HOME in
-34 min 39 s on eight cores (9,997 CPU seconds of user time, `/usr/bin/time`),
-beside up to three layout runs, and passed. Lint, elab, 38 of 38 proofs and
-covers, the event-log equivalence and the mutant step (69 rows: 63 killed, 4
-proved equivalent, 2 waived, none survived, 1,043 s wall) passed. In the rail
+38 min 28 s on eight cores (11,249 CPU seconds of user time, `/usr/bin/time`),
+beside a netlist bench build for its first 21 minutes and the detailed
+route of a layout for its last 29, and passed. Lint, elab, 38 of 38 proofs and covers, the
+event-log equivalence and the mutant step (70 rows: 64 killed, 4 proved
+equivalent, 2 waived, none survived, 1,167 s wall) passed. In the rail
 build 297 of 299 tests passed and the other two are listed known issues
 (`spec_reset_first_cycle` and `dvfs_boot_vf_rewrite`). In the ivr build 281 of
 282 passed and `spec_reset_first_cycle` is a listed known issue. `long_run`
-took 1,517 s under coverage. The run read the RTL, tests and scripts of the
-present tree, and the commits after it changed only documents, the known
-issues that name no test and layout settings, which CI does not run.
+took 1,536 s under coverage. The run read the RTL, tests and scripts of the
+present tree, and the commits after it changed only documents and the known
+issues that name no test.
 
 ## Layout
 
@@ -420,7 +422,7 @@ synthesis does not read.
 | `regs_direct` | ivr | lat_regs_direct |  | 7,095 | 1,031 | 48.0 | 32.7 | 0.0 | 19.4 | 0 | 0 | Present SDC: clean on its second run, with setup repaired to 40 ps beyond zero. The first, without that margin, missed by 5.6 ps (TNS -9.1) on the address into the read value (settling at 70%), which is still its worst path |
 | `regs_gb` | ivr | lat_regs_gb |  | 22,872 | 3,118 | 59.3 | 127.6 | 0.0 | 15.3 | 0 | 0 | Present SDC: clean |
 | `regs_evt` | ivr | lat_regs_evt |  | 445 | 81 | 26.9 | 16.9 | 0.0 | 20.5 | 0 | 0 | Present SDC: clean, the same figures as in the rail build |
-| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 33,576 | 4,374 | 17.0 | 8.8 | 0.0 | 10.6 | 0 | 0 | Not yet laid out clean on the present RTL with the present SDC. The figures are of its layout with the reset at a unit wire's budget, on the RTL before the guardband, with setup repaired to 40 ps beyond zero (clean, worst path the check flag from alloc_publish into the increment flops). On the present RTL (34,534 cells, 8,432 pins, laid out at 9% utilization because at 15% and 10% its pins did not fit its edge) the global route left -66.9 ps at the slow corner, after the same repair, on the check flag from alloc_publish (settling at 20%) through the candidate selection into a candidate flop. Its detailed route was then killed by the machine's out-of-memory killer at 14.9 GB beside other layouts |
+| `alloc` | ivr | lat_alloc_ivr with 8 quantizer lanes, with level, ptab and publish cut |  | 33,576 | 4,374 | 17.0 | 8.8 | 0.0 | 10.6 | 0 | 0 | Not yet routed on the present RTL with the present SDC. The figures are of its layout with the reset at a unit wire's budget, on the RTL before the guardband, with setup repaired to 40 ps beyond zero (clean, worst path the check flag from alloc_publish into the increment flops). With the guardband levels (34,534 cells, 8,432 pins, laid out at 9% utilization because at 15% and 10% its pins did not fit its edge) the global route left -66.9 ps at the slow corner, after the same repair, on the check flag from alloc_publish (settling at 20%) through the pricing lanes' selects into a candidate flop. On the present RTL, which times the check phase with its own counter (34,197 cells), the global route left +45.4 ps, flop to flop. Both detailed routes were killed by the machine's out-of-memory killer, the second at a 24.3 GB peak with six threads and no other job. A third, resumed from the same global route with two threads, reached its first optimization pass at 22.3 GB and was stopped unfinished to free the memory for the netlist tests |
 | `alloc_level` | ivr | lat_alloc_level, lat_alloc_sum | N 64, LANES 16 | 26,676 | 3,939 | 51.4 | 172.2 | 0.0 | 14.5 | 0 | 0 | Present SDC: clean, at 45% utilization for its pins |
 | `alloc_ptab` | ivr | lat_alloc_ptab |  | 5,157 | 1,140 | 35.9 | 205.9 | 0.0 | 15.8 | 0 | 0 | Present SDC: clean, the same module and figures as in the rail build, at 28% utilization (at 55% its pins did not fit its edge) |
 | `alloc_publish` | ivr | lat_alloc_publish, lat_alloc_promote | LANES 16 | 11,900 | 1,826 | 52.0 | 84.6 | 0.0 | 16.5 | 0 | 0 | Present SDC: clean, at 45% utilization for its pins, with the run start settling at 40% |
