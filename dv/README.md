@@ -1451,22 +1451,26 @@ set of cores in the loop run.
 
 ### Figures
 
-These figures were measured with `make gls VARIANT=rail` and `make gls
-VARIANT=ivr` on the netlists of `make synth` of the present RTL, with the
-present bench, one build after the other. The machine was shared with layout
-runs, so the times are longer than on an idle machine.
+These figures were measured on the netlists of `make synth` of the present
+RTL, with the present bench: `make gls VARIANT=rail`, and for the ivr build
+`make gls VARIANT=ivr`, whose reset check passed and whose netlist bench
+build was stopped twice by the script's memory guard beside layout runs,
+and then `make gls VARIANT=ivr GLS_CHECK=top BUILD_JOBS=4` on the same
+netlist. That last build reused the compiler cache of the stopped builds.
+The machine was shared with layout runs, so the times are longer than on an
+idle machine.
 
 | Step | rail | ivr |
 |---|---|---|
-| `make synth` (wall clock of the whole target) | 316,502 cells, 12 min 26 s, 1.5 GB | 493,853 cells, 18 min 19 s, 2.2 GB |
-| Netlist | 31,914 flops | 50,276 flops |
-| yosys cell flattening | 106 s, 3.29 GB | 150 s, 5.15 GB |
-| Verilator build of the flattened netlist bench | 794 s, 3.98 GB | 1,258 s, 6.12 GB |
-| Netlist test runs (`droop_during_vramp`, `ep_random_a`, `ep_alloc_reset`, `warn_steady_one_trip`, `warn_droop_ramp_floor`) | All passed, 104 s | All passed, 140 s |
-| Icarus compile of the reset bench | 28 s, 3.30 GB | 42 s, 5.14 GB |
-| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 7,558 still X after the reset edge, 2,528 at the end (the 2,368 `u_evt_log` entries and the 160 regulator and PLL code flops, whose requests never rose), 132 s | Passed. 9,095 X after the reset edge, 3,392 at the end (2,368 `u_evt_log` entries and 1,024 code flops), 204 s |
-| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 4,593 X at the end, 26 s | Passed, the same read, 6,494 X at the end, 34 s |
-| Loop run, 5,120 cycles | Passed. 313 writes, 1,870 reads from the first result on, none unknown, in 34 passes. 292 P-state landings up to P5, 19 regulator and 73 PLL requests, all acknowledged, and the codes of all 4 regulator and 16 PLL ports known from their first rise (19,228 and 77,088 port cycles checked). 2,368 X (`u_evt_log` only) from the end of epoch 1 on, 390 s | Passed. 361 writes, 1,899 reads from the first result on, none unknown, in 9 passes. 283 P-state landings up to P5, 283 regulator and 283 PLL requests, all acknowledged, and the codes of all 64 regulator and 64 PLL ports known from their first rise (307,744 and 308,352 port cycles checked). 2,368 X (`u_evt_log` only) from the end of epoch 1 on, 584 s |
+| `make synth` (wall clock of the whole target) | 316,502 cells, 12 min 26 s, 1.5 GB | 493,243 cells, 19 min 2 s, 2.2 GB |
+| Netlist | 31,914 flops | 50,282 flops |
+| yosys cell flattening | 106 s, 3.29 GB | 148 s, 5.11 GB (160 s in the reset run) |
+| Verilator build of the flattened netlist bench | 794 s, 3.98 GB | 452 s, 6.09 GB |
+| Netlist test runs (`droop_during_vramp`, `ep_random_a`, `ep_alloc_reset`, `warn_steady_one_trip`, `warn_droop_ramp_floor`) | All passed, 104 s | All passed, 190 s |
+| Icarus compile of the reset bench | 28 s, 3.30 GB | 42 s, 5.13 GB |
+| Idle run, 2,048 cycles | Passed. Every flop X before the first edge, 7,558 still X after the reset edge, 2,528 at the end (the 2,368 `u_evt_log` entries and the 160 regulator and PLL code flops, whose requests never rose), 132 s | Passed. 9,095 X after the reset edge, 3,392 at the end (2,368 `u_evt_log` entries and 1,024 code flops), 210 s |
+| Read run, 64 cycles | Passed. `DRP_EVENT_LOG` read in cycle 0 returns 0 with `PSLVERR` low, 4,593 X at the end, 26 s | Passed, the same read, 6,494 X at the end, 40 s |
+| Loop run, 5,120 cycles | Passed. 313 writes, 1,870 reads from the first result on, none unknown, in 34 passes. 292 P-state landings up to P5, 19 regulator and 73 PLL requests, all acknowledged, and the codes of all 4 regulator and 16 PLL ports known from their first rise (19,228 and 77,088 port cycles checked). 2,368 X (`u_evt_log` only) from the end of epoch 1 on, 390 s | Passed. 361 writes, 1,899 reads from the first result on, none unknown, in 9 passes. 283 P-state landings up to P5, 283 regulator and 283 PLL requests, all acknowledged, and the codes of all 64 regulator and 64 PLL ports known from their first rise (307,744 and 308,352 port cycles checked). 2,368 X (`u_evt_log` only) from the end of epoch 1 on, 562 s |
 
 The loop run of the ivr netlist failed before the ivr level search's running
 sum and the ivr front's pricing accumulator were given a reset. The first
